@@ -43,7 +43,9 @@ through one command port and receives one completion per command.
 
 The handshake is the usual valid and ready pair. ``cmd_data`` must be stable
 while ``cmd_valid`` is asserted and ``cmd_ready`` is low. A unit executes its
-own commands in order and reports them in order. ``done_valid`` has no ready
+own commands in order and reports them in order, except gb_kexp and gb_dma,
+whose lanes and ports run several commands at once and may report them in any
+order. ``done_valid`` has no ready
 signal, so gb_seq must take one completion per unit in every cycle. A unit
 reports completion only after its last scratchpad write of that command has
 been granted, so that any read granted later returns the new data.
@@ -55,6 +57,22 @@ signal: gb_seq stops issuing the job's commands and waits for those already
 issued to complete.
 
 The tag is ``GB_TAG_W`` bits wide and means nothing to the unit.
+
+Footprint
+---------
+
+A job's minimum region, in limbs of ``N/256`` lines, is
+
+``F = 3(l+1) + 2*alpha + 3K + 5`` for a key switch, and
+
+``F = (l+1) + 2*alpha + 2*min(R, 2)*(l+1+K) + K + 7`` for a rotation job,
+
+which counts the NTT-form input, the coefficient-form ping-pong buffer, one or
+two accumulator pairs, the ModDown source buffer of ``K+1`` limbs and one limb
+for each ring (targets, key b, key a and the c ring, plus two automorphism
+rings for a rotation job). A job with ``F*N/256 > 12*SPAD_ROWS`` is rejected
+at launch with TOO_LARGE. gb_seq may give a job more ring space than the
+minimum when the scratchpad has room.
 
 Scratchpad requesters
 ---------------------

@@ -1,0 +1,39 @@
+# Goby-FHE build and test targets
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= 2
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+INC := -Irtl/include
+VL_SIM_FLAGS := $(INC) --x-assign unique --x-initial unique --assert -O2 \
+	-CFLAGS "-O2 -std=c++17" -Wno-fatal -j $(JOBS)
+
+# Unit and top-level tests register themselves here
+UNIT_TESTS :=
+include $(sort $(wildcard dv/unit/*/test.mk))
+include $(sort $(wildcard dv/top/test.mk))
+include $(sort $(wildcard dv/model/test.mk))
+
+# Modules linted on their own until every build has a top
+LINT_TOPS := $(shell sed -n 's/^\/\/ lint-top: *//p' rtl/gb_units.f)
+
+.PHONY: all lint test elab mutants clean
+all: lint test elab
+
+lint:
+	@$(PYTHON) dv/scripts/lint.py
+
+test:
+	@$(PYTHON) dv/scripts/run_tests.py $(UNIT_TESTS)
+
+elab:
+	@$(PYTHON) dv/scripts/elab.py
+
+mutants:
+	@$(PYTHON) dv/scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)
