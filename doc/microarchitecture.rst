@@ -196,3 +196,129 @@ gb_seq takes a reference on a slot at launch with ``acq_valid`` and
 an active image), ``acq_image`` and ``acq_gen``. A launch in the same cycle
 as a commit gets the old image. gb_seq gives the reference back with
 ``rel_valid``, ``rel_slot`` and ``rel_image``.
+
+Unit ports
+----------
+
+Every unit has exactly the ports below, so that gb_top can be wired from this
+list. Widths use the defines of the include file. ``clk`` and ``rst_n`` come
+first in every unit.
+
+A scratchpad read port named ``P`` has ``P_req_valid`` (out), ``P_req_ready``
+(in), ``P_req_slot[GB_SLOT_W-1:0]`` (out), ``P_rsp_valid`` (in) and
+``P_rsp_data[GB_LINE_W-1:0]`` (in). A scratchpad write port named ``P`` has
+``P_req_valid`` (out), ``P_req_ready`` (in), ``P_req_slot`` (out) and
+``P_req_wdata[GB_LINE_W-1:0]`` (out). A command port has ``cmd_valid`` (in),
+``cmd_ready`` (out) and ``cmd_data`` (in) of the unit's ``GB_*_W`` width,
+with ``done_valid`` and ``done_tag[GB_TAG_W-1:0]`` (out). A constant read
+port named ``P`` has ``P_req_valid``, ``P_req_ready``, ``P_req_slot[2:0]``,
+``P_req_image``, ``P_req_kind[GB_PRD_KIND_W-1:0]``,
+``P_req_index_a[GB_BASIS_W-1:0]``, ``P_req_index_b[GB_BASIS_W-1:0]``,
+``P_rsp_valid`` and ``P_rsp_data[GB_PRD_DATA_W-1:0]``, with gb_param as the
+target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - ports after ``clk`` and ``rst_n``
+   * - gb_modmul
+     - ``en``, ``in_valid``, ``in_a``, ``in_b``, ``in_q`` (36 bits each),
+       ``in_mu`` (37 bits), ``out_valid``, ``out_r`` (36 bits). The result
+       appears ``GB_MODMUL_LAT`` enabled cycles later. Inputs must be below
+       ``q``.
+   * - gb_ntt
+     - command port, ``spad_rd``, ``spad_wr``, ``busy`` (out, butterflies did
+       useful work this cycle)
+   * - gb_bconv
+     - command port, ``spad_rd``, ``spad_wr``, constant read port ``prd``
+   * - gb_kmac
+     - command port, ``spad_rd``, ``spad_wr``
+   * - gb_mdown
+     - command port, ``spad_rd``, ``spad_wr``
+   * - gb_kexp
+     - command port, ``spad_wr``
+   * - gb_spad
+     - parameter ``ROWS``; ``req_valid``, ``req_ready``, ``req_write``,
+       ``rsp_valid`` (one bit per requester), ``req_slot``, ``req_wdata``,
+       ``rsp_data`` (requester ``r`` at ``[r*W +: W]``)
+   * - gb_dma
+     - command port plus ``done_resp[1:0]``; ``spad_wr`` (memory to
+       scratchpad), ``spad_rd`` (scratchpad to memory); the client ports
+       ``desc_req_valid``, ``desc_req_ready``, ``desc_req_addr[63:0]``,
+       ``desc_rsp_valid``, ``desc_rsp_data[511:0]``, ``desc_rsp_resp[1:0]``,
+       ``stat_req_valid``, ``stat_req_ready``, ``stat_req_addr[63:0]``,
+       ``stat_req_data[511:0]``, ``stat_done_valid``, ``stat_done_resp[1:0]``,
+       ``img_req_valid``, ``img_req_ready``, ``img_req_addr[63:0]``,
+       ``img_beat_valid``, ``img_beat_data[511:0]``, ``img_beat_last``,
+       ``img_beat_resp[1:0]``; the masters ``m_ct_*``, ``m_key0_*`` and
+       ``m_key1_*`` as at gb_top
+   * - gb_param
+     - ``load_valid``, ``load_ready``, ``load_queue[1:0]``,
+       ``load_slot[2:0]``, ``load_addr[63:0]``; ``load_done_valid``,
+       ``load_done_queue[1:0]``, ``load_done_status[7:0]``,
+       ``load_done_detail[31:0]``, ``load_done_slot[2:0]``,
+       ``load_done_gen[31:0]``; the master side of the image client port;
+       ``acq_valid``, ``acq_slot[2:0]`` (in) and ``acq_ok``, ``acq_image``,
+       ``acq_gen[31:0]`` (out, registered, valid in the next cycle);
+       ``rel_valid``, ``rel_slot[2:0]``, ``rel_image``; constant read ports
+       ``seq_prd`` and ``bconv_prd``; ``slot_state[8*64-1:0]``
+   * - gb_cmd
+     - parameters ``KSR`` and ``SPAD_ROWS``; the AXI4-Lite slave ``s_axil_*``
+       and ``irq``; the master side of the descriptor and status client
+       ports; ``job_valid``, ``job_ready``, ``job_desc[511:0]``,
+       ``job_queue[1:0]``, ``job_index[31:0]``; ``ctx_free``,
+       ``queue_busy[3:0]`` (in); ``cpl_valid``, ``cpl_ready``,
+       ``cpl_queue[1:0]``, ``cpl_irq``, ``cpl_record[511:0]`` (every record
+       field but PHASE); ``abort_valid``, ``abort_queue[1:0]``; the master
+       side of gb_param's load port; ``slot_state`` (in); ``ntt_busy``,
+       ``dp_idle`` (in); ``cycle[63:0]`` (out)
+   * - gb_seq
+     - parameters ``KSR``, ``SPAD_ROWS`` and ``ONE_LIMB_RINGS``; the other
+       side of every gb_cmd job, completion and abort signal; ``cycle``
+       (in); ``dp_idle`` (out); ``acq_*``, ``rel_*`` and the constant read
+       port ``prd``; one command and done port per unit, prefixed
+       ``ntt_``, ``bconv_``, ``kmac_``, ``mdown_``, ``kexp_`` and ``dma_``
+       (with ``dma_done_resp``), and ``auto_`` in the KSR build
+
+gb_param's ``slot_state`` holds, for slot ``s`` at ``[64*s +: 64]``: bit 0
+valid (the slot has an active image), bit 1 the active image, bit 2 a load
+running, bit 3 a load parked, bits 11:8 and 15:12 the references on images 0
+and 1, and bits 63:32 the generation.
+
+Top-level ports
+---------------
+
+gb_top has the parameters ``KSR`` (0 or 1), ``SPAD_ROWS`` (4,864) and
+``ONE_LIMB_RINGS`` (0), and the ports below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - signals
+   * - clock, reset, interrupt
+     - ``clk``, ``rst_n``, ``irq``
+   * - AXI4-Lite slave
+     - ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_awaddr[11:0]``,
+       ``s_axil_awprot[2:0]``, ``s_axil_wvalid``, ``s_axil_wready``,
+       ``s_axil_wdata[31:0]``, ``s_axil_wstrb[3:0]``, ``s_axil_bvalid``,
+       ``s_axil_bready``, ``s_axil_bresp[1:0]``, ``s_axil_arvalid``,
+       ``s_axil_arready``, ``s_axil_araddr[11:0]``, ``s_axil_arprot[2:0]``,
+       ``s_axil_rvalid``, ``s_axil_rready``, ``s_axil_rdata[31:0]``,
+       ``s_axil_rresp[1:0]``
+   * - ciphertext master (AXI4)
+     - ``m_ct_awvalid``, ``m_ct_awready``, ``m_ct_awid[4:0]``,
+       ``m_ct_awaddr[63:0]``, ``m_ct_awlen[7:0]``, ``m_ct_awsize[2:0]``,
+       ``m_ct_awburst[1:0]``, ``m_ct_awcache[3:0]``, ``m_ct_awprot[2:0]``,
+       ``m_ct_wvalid``, ``m_ct_wready``, ``m_ct_wdata[511:0]``,
+       ``m_ct_wstrb[63:0]``, ``m_ct_wlast``, ``m_ct_bvalid``,
+       ``m_ct_bready``, ``m_ct_bid[4:0]``, ``m_ct_bresp[1:0]``,
+       ``m_ct_arvalid``, ``m_ct_arready``, ``m_ct_arid[4:0]``,
+       ``m_ct_araddr[63:0]``, ``m_ct_arlen[7:0]``, ``m_ct_arsize[2:0]``,
+       ``m_ct_arburst[1:0]``, ``m_ct_arcache[3:0]``, ``m_ct_arprot[2:0]``,
+       ``m_ct_rvalid``, ``m_ct_rready``, ``m_ct_rid[4:0]``,
+       ``m_ct_rdata[511:0]``, ``m_ct_rresp[1:0]``, ``m_ct_rlast``
+   * - key masters (AXI4, read only)
+     - ``m_key0_*`` and ``m_key1_*``, each with the ``ar*`` and ``r*``
+       signals of the ciphertext master
