@@ -13,15 +13,18 @@ VL_SIM_FLAGS := $(INC) --x-assign unique --x-initial unique --assert -O2 \
 
 # Unit and top-level tests register themselves here
 UNIT_TESTS :=
+FORMAL_TARGETS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 include $(sort $(wildcard dv/top/test.mk))
 include $(sort $(wildcard dv/model/test.mk))
 
-# Modules linted on their own until every build has a top
-LINT_TOPS := $(shell sed -n 's/^\/\/ lint-top: *//p' rtl/gb_units.f)
+# Units whose share of the mutant table runs in CI
+MUTANT_UNITS :=
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all ci lint test elab mutants formal clean
 all: lint test elab
+
+ci: lint test elab mutants
 
 lint:
 	@$(PYTHON) dv/scripts/lint.py
@@ -33,7 +36,9 @@ elab:
 	@$(PYTHON) dv/scripts/elab.py
 
 mutants:
-	@$(PYTHON) dv/scripts/mutants.py run
+	@$(PYTHON) dv/scripts/mutants.py run $(MUTANT_UNITS)
+
+formal: $(FORMAL_TARGETS)
 
 clean:
 	rm -rf $(BUILD)
