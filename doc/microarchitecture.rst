@@ -238,6 +238,8 @@ target.
      - command port, ``spad_rd``, ``spad_wr``
    * - gb_kexp
      - command port, ``spad_wr``
+   * - gb_auto
+     - command port, ``spad_rd``, ``spad_wr`` (KSR build only)
    * - gb_spad
      - parameter ``ROWS``; ``req_valid``, ``req_ready``, ``req_write``,
        ``rsp_valid`` (one bit per requester), ``req_slot``, ``req_wdata``,

@@ -280,6 +280,14 @@
 `define GB_KXC_DST_SLOT    84:69
 `define GB_KXC_SEED        340:85
 
+// gb_auto: one limb through the automorphism X -> X^k in the NTT domain
+`define GB_AUC_W           66
+`define GB_AUC_TAG         11:0
+`define GB_AUC_LOGN        16:12
+`define GB_AUC_GALOIS      33:17
+`define GB_AUC_SRC_SLOT    49:34
+`define GB_AUC_DST_SLOT    65:50
+
 // gb_dma: one limb between memory and the scratchpad
 `define GB_DMC_W           100
 `define GB_DMC_OP          0
