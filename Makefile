@@ -19,7 +19,7 @@ include $(sort $(wildcard dv/top/test.mk))
 include $(sort $(wildcard dv/model/test.mk))
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS := modmul
+MUTANT_UNITS := modmul dma
 
 .PHONY: all ci lint test elab mutants formal clean
 all: lint test elab

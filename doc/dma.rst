@@ -1,0 +1,202 @@
+DMA
+===
+
+gb_dma moves limbs between host memory and the scratchpad over three AXI4
+masters with 512-bit data. The ciphertext port (``m_ct_*``) reads and writes.
+The two key ports (``m_key0_*``, ``m_key1_*``) only read. The ciphertext port
+also carries the descriptor fetches and status records of gb_cmd and the
+parameter image reads of gb_param.
+
+Organization
+------------
+
+A command from gb_seq passes through a one-entry input stage and goes to one
+of four engines: a read engine for each port and a write engine on the
+ciphertext port. A WRITE command always uses the ciphertext port, whatever
+its PORT field holds. Each engine queues up to four commands, so you can keep
+issuing while earlier limbs are still in flight. An engine holds at most eight
+commands between acceptance and completion, which is the depth of its
+completion queue.
+
+A read engine splits its limb into 1 KiB bursts of 16 beats in address order
+and issues them as fast as the port takes them, up to 32 bursts outstanding
+per port and direction, across command boundaries. Read data is written into
+a line buffer of four lines. Each line is held as 18 slices of 512 bits, and
+beat ``b`` of a line goes to slice ``b``. Because coefficients are packed
+densely and little-endian, a line is simply its 18 beats concatenated (bits
+``512*b +: 512`` of the line are beat ``b``), so the read side needs no
+shifting. Complete lines go to the scratchpad write port through a
+round-robin arbiter over the three read engines and an output register that
+holds the request until it is granted.
+
+The write engine requests the lines of its limb on the scratchpad read port
+whenever its own four-line buffer has room. It reads one slice per beat and
+selects it in two registered steps (six to one within each of three groups,
+then three to one), which splits the 18-to-1 mux of 512 bits over two
+cycles. Beats then wait in a four-entry queue for the W channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - value
+   * - beats per line
+     - 18
+   * - beats per limb of ``N`` coefficients
+     - ``9N/128`` (288 at ``N = 2^12``, 4,608 at ``N = 2^16``)
+   * - bursts per limb
+     - ``9N/2048``
+   * - commands queued per engine
+     - 4
+   * - line buffer per engine
+     - 4 lines
+   * - bursts outstanding per port and direction
+     - 32, counted from the address issue to the last read beat or the write
+       response
+   * - commands open per engine, from acceptance to completion
+     - 8
+
+A limb address must be 1 KiB aligned, so every burst is a whole 16-beat INCR
+burst that stays inside one 4 KiB page. ARSIZE and AWSIZE are 64 bytes, the
+cache attribute is 0011 and the protection attribute is 000. Every write beat
+has all strobes set.
+
+ID use
+------
+
+Each stream of the block has its own ID, and all bursts of one stream use it.
+AXI returns responses of one ID in order, so data comes back in address order
+within each stream and no reorder buffer is needed. The slave may return
+different IDs out of order and interleave their read bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - channel
+     - ID
+     - stream
+   * - ciphertext
+     - read
+     - 0
+     - limb reads
+   * - ciphertext
+     - read
+     - 1
+     - descriptor fetch
+   * - ciphertext
+     - read
+     - 2
+     - parameter image
+   * - ciphertext
+     - write
+     - 0
+     - limb writes
+   * - ciphertext
+     - write
+     - 1
+     - status records
+   * - key 0, key 1
+     - read
+     - 0
+     - limb reads
+
+Ordering
+--------
+
+Commands on one port complete in the order gb_dma accepted them. On the
+ciphertext port this order covers reads and writes together. Commands on
+different ports complete in any order. ``done_valid`` carries at most one
+completion per cycle, taken round robin over the three ports.
+
+A READ completes after the scratchpad has granted the write of its last line,
+so any read granted later sees the new data. A WRITE completes when the write
+responses of all its bursts are back.
+
+The write address of a burst is always accepted before its first data beat,
+and W follows the order of AW. WLAST is set on beat 16 of a limb burst and on
+the single beat of a status record.
+
+Arbitration is round robin everywhere, so no client starves:
+
+* ciphertext read address, per burst, over limb reads, descriptor fetch and
+  image read. Once the outstanding count allows an issue, a waiting client
+  gets one of the next three bursts.
+* ciphertext write address, per burst, over limb writes and status records.
+* scratchpad write port, per line, over the three read engines.
+* completions, over the three ports.
+
+Each client has at most one request in flight, and its ``*_req_ready`` is low
+until that request has finished. A descriptor fetch is one beat and returns
+on ``desc_rsp_*``. A status record is one beat with full strobes and returns
+its write response on ``stat_done_*``. An image read is 33 bursts (32 of 16
+beats and one of 8, because the image base is 4 KiB aligned and the image is
+520 beats) and returns exactly ``GB_IMG_BEATS`` beats in address order, with
+``img_beat_last`` on the last. Responses have no ready. Each is driven from a
+register for one cycle, and you must take it in that cycle. RREADY of each port
+follows the space in its limb line buffer, which drains into the scratchpad,
+and BREADY is high outside reset. Neither waits for another AXI channel or
+for the completion order. A full line buffer delays client beats on the
+ciphertext port but never drops them.
+
+Error handling
+--------------
+
+``done_resp`` is the worst response of the limb, DECERR over SLVERR over
+OKAY, taken over every read beat or every write response. EXOKAY counts as
+OKAY. A failed burst does not stop anything. Every beat of it is taken, and
+the read data is written to the scratchpad as it arrived, so a failed READ
+writes all lines of its limb and then completes. Treat those lines as
+garbage. A failed WRITE still sends all of its data and completes after its
+last write response. The next command on the port is unaffected.
+
+Client responses carry their own response codes: ``desc_rsp_resp`` for the
+descriptor, ``img_beat_resp`` on every image beat and ``stat_done_resp`` for
+the status record.
+
+While ``rst_n`` is low every VALID and READY output of gb_dma is low. Reset
+clears every queue, counter and buffer, so the slave behind each master must
+be reset together with the block and must not answer bursts issued before
+the reset. In the first cycle after reset gb_dma accepts a command and a
+request from each client.
+
+Measured rates
+--------------
+
+``make test-dma`` measures the rates below in its ``read_rate`` and
+``write_rate`` cases. Each port streams four limbs of ``N = 2^16`` at a fixed
+memory latency of 500 cycles. The memory model leaves a random 2 % of cycles
+idle on R and W and 5 % on the address channels, and the scratchpad grants
+60 % of requests. The rate is the number of beats divided by the cycles from
+the first beat to the last. The model's idle cycles alone cap the rate at
+0.98, against a target of 0.95.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - beats per cycle
+   * - ciphertext read
+     - 0.979
+   * - key 0 read
+     - 0.978
+   * - key 1 read
+     - 0.981
+   * - ciphertext write
+     - 0.978
+
+Verification
+------------
+
+The unit test (``make test-dma``) runs gb_dma against a C++ memory model on
+all three masters with random latency up to 500 cycles, random backpressure
+on every channel, out-of-order return across IDs with interleaved bursts, and
+SLVERR or DECERR on chosen bursts. A behavioral scratchpad grants with random
+delay and returns read data ``GB_SPAD_RD_LAT`` cycles after the grant. The
+expected memory image and scratchpad lines come from a bit-by-bit packing
+reference. The test also checks completion order per port, client data and
+responses, and the reset behavior above. The bound checkers (``gb_dma_chk``
+and ``gb_axi_chk`` on each master) check handshakes, burst rules, the
+outstanding limit, per-ID response counts and the internal buffer limits
+during every case. ``make test-dma-seeds`` repeats every case on eight more
+seeds and is not part of CI.

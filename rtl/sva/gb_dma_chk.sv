@@ -1,0 +1,401 @@
+// DMA checker
+`include "gb_defs.vh"
+
+module gb_dma_chk #(
+    parameter integer LINES = 4
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      cmd_valid,
+    input logic                      cmd_ready,
+    input logic [     `GB_DMC_W-1:0] cmd_data,
+    input logic                      done_valid,
+    input logic                      spad_wr_req_valid,
+    input logic                      spad_wr_req_ready,
+    input logic [    `GB_SLOT_W-1:0] spad_wr_req_slot,
+    input logic [    `GB_LINE_W-1:0] spad_wr_req_wdata,
+    input logic                      spad_rd_req_valid,
+    input logic                      spad_rd_req_ready,
+    input logic [    `GB_SLOT_W-1:0] spad_rd_req_slot,
+    input logic                      spad_rd_rsp_valid,
+    input logic                      desc_req_valid,
+    input logic                      desc_req_ready,
+    input logic [`GB_AXI_ADDR_W-1:0] desc_req_addr,
+    input logic                      desc_rsp_valid,
+    input logic                      stat_req_valid,
+    input logic                      stat_req_ready,
+    input logic [`GB_AXI_ADDR_W-1:0] stat_req_addr,
+    input logic [`GB_AXI_DATA_W-1:0] stat_req_data,
+    input logic                      stat_done_valid,
+    input logic                      img_req_valid,
+    input logic                      img_req_ready,
+    input logic [`GB_AXI_ADDR_W-1:0] img_req_addr,
+    input logic                      img_beat_valid,
+    input logic                      img_beat_last,
+    input logic                      m_ct_wvalid,
+    input logic [`GB_AXI_STRB_W-1:0] m_ct_wstrb,
+    input logic [               2:0] rd_beat_valid,
+    input logic [           3*3-1:0] rd_complete,
+    input logic [               2:0] wr_filled,
+    input logic                      ct_order_push,
+    input logic                      ct_order_room,
+    input logic [               2:0] done_push,
+    input logic [               2:0] done_room,
+    input logic                      wr_done_push,
+    input logic                      wr_done_room,
+    input logic                      beat_push,
+    input logic                      beat_room
+);
+
+  localparam integer OPEN_W = 16;
+  localparam integer IMG_BEAT_W = 10;
+  localparam logic [IMG_BEAT_W-1:0] IMG_LAST_BEAT = IMG_BEAT_W'(`GB_IMG_BEATS - 1);
+
+  logic [        OPEN_W-1:0] cmd_open_reg;
+  logic                      desc_open_reg;
+  logic                      stat_open_reg;
+  logic                      img_open_reg;
+  logic [    IMG_BEAT_W-1:0] img_beat_reg;
+  logic [               4:0] cmd_logn;
+  // Only the offset within a 1 KiB block is checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [`GB_AXI_ADDR_W-1:0] cmd_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cmd_logn = cmd_data[`GB_DMC_LOGN];
+  assign cmd_addr = cmd_data[`GB_DMC_ADDR];
+
+  // Track commands and client requests in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_open_reg  <= '0;
+      desc_open_reg <= 1'b0;
+      stat_open_reg <= 1'b0;
+      img_open_reg  <= 1'b0;
+      img_beat_reg  <= '0;
+    end else begin
+      cmd_open_reg <= cmd_open_reg + OPEN_W'(cmd_valid && cmd_ready) - OPEN_W'(done_valid);
+      if (desc_req_valid && desc_req_ready) begin
+        desc_open_reg <= 1'b1;
+      end else if (desc_rsp_valid) begin
+        desc_open_reg <= 1'b0;
+      end
+      if (stat_req_valid && stat_req_ready) begin
+        stat_open_reg <= 1'b1;
+      end else if (stat_done_valid) begin
+        stat_open_reg <= 1'b0;
+      end
+      if (img_req_valid && img_req_ready) begin
+        img_open_reg <= 1'b1;
+      end else if (img_beat_valid && img_beat_last) begin
+        img_open_reg <= 1'b0;
+      end
+      if (img_beat_valid) begin
+        img_beat_reg <= img_beat_last ? '0 : img_beat_reg + 1'b1;
+      end
+    end
+  end
+
+  // Every handshake idles in reset
+  reset_idle :
+  assert property (@(posedge clk)
+    rst_n || (!cmd_ready && !done_valid && !spad_wr_req_valid && !spad_rd_req_valid &&
+              !desc_req_ready && !desc_rsp_valid && !stat_req_ready && !stat_done_valid &&
+              !img_req_ready && !img_beat_valid));
+
+  // Commands held until taken
+  cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+      rst_n
+  ) && $past(
+      cmd_valid && !cmd_ready
+  )) || (cmd_valid && (cmd_data == $past(
+      cmd_data
+  ))));
+
+  // Commands name a whole limb at a 1 KiB boundary on a real port
+  cmd_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !cmd_valid || ((cmd_logn >= 5'(`GB_LOGN_MIN)) && (cmd_logn <= 5'(`GB_LOGN_MAX)) &&
+                   (cmd_addr[9:0] == 10'd0) &&
+                   ((cmd_data[`GB_DMC_OP] == `GB_DMOP_WRITE) || (cmd_data[`GB_DMC_PORT] != 2'd3))));
+
+  // Completion only for a command taken
+  done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) !done_valid || (cmd_open_reg != '0));
+
+  // Scratchpad requests held until granted
+  spad_wr_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+      rst_n
+  ) && $past(
+      spad_wr_req_valid && !spad_wr_req_ready
+  )) || (spad_wr_req_valid && (spad_wr_req_slot == $past(
+      spad_wr_req_slot
+  )) && (spad_wr_req_wdata == $past(
+      spad_wr_req_wdata
+  ))));
+
+  spad_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+      rst_n
+  ) && $past(
+      spad_rd_req_valid && !spad_rd_req_ready
+  )) || (spad_rd_req_valid && (spad_rd_req_slot == $past(
+      spad_rd_req_slot
+  ))));
+
+  // Client requests held until taken
+  desc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+      rst_n
+  ) && $past(
+      desc_req_valid && !desc_req_ready
+  )) || (desc_req_valid && (desc_req_addr == $past(
+      desc_req_addr
+  ))));
+
+  stat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+      rst_n
+  ) && $past(
+      stat_req_valid && !stat_req_ready
+  )) || (stat_req_valid && (stat_req_addr == $past(
+      stat_req_addr
+  )) && (stat_req_data == $past(
+      stat_req_data
+  ))));
+
+  img_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+      rst_n
+  ) && $past(
+      img_req_valid && !img_req_ready
+  )) || (img_req_valid && (img_req_addr == $past(
+      img_req_addr
+  ))));
+
+  // One client request of each kind at a time, each answered once
+  desc_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !desc_rsp_valid || desc_open_reg);
+
+  stat_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !stat_done_valid || stat_open_reg);
+
+  img_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !img_beat_valid || img_open_reg);
+
+  img_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !img_beat_valid || (img_beat_last == (img_beat_reg == IMG_LAST_BEAT)));
+
+  img_taken_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(img_req_valid && img_req_ready) || !img_open_reg);
+
+  // Write data carries full strobes
+  w_full_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !m_ct_wvalid || (m_ct_wstrb == {`GB_AXI_STRB_W{1'b1}}));
+
+  // Line buffers never overrun
+  rd_line_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((rd_beat_valid[0] == 1'b0) || (rd_complete[2:0] < 3'(LINES))) &&
+    ((rd_beat_valid[1] == 1'b0) || (rd_complete[5:3] < 3'(LINES))) &&
+    ((rd_beat_valid[2] == 1'b0) || (rd_complete[8:6] < 3'(LINES))));
+
+  wr_line_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_rsp_valid || (wr_filled < 3'(LINES)));
+
+  // Queues fed without a ready never overflow
+  ct_order_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) !ct_order_push || ct_order_room);
+
+  done_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) (done_push & ~done_room) == 3'b000);
+
+  wr_done_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_done_push || wr_done_room);
+
+  beat_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_push || beat_room);
+
+endmodule
+
+bind gb_dma gb_dma_chk u_gb_dma_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_valid(cmd_valid),
+    .cmd_ready(cmd_ready),
+    .cmd_data(cmd_data),
+    .done_valid(done_valid),
+    .spad_wr_req_valid(spad_wr_req_valid),
+    .spad_wr_req_ready(spad_wr_req_ready),
+    .spad_wr_req_slot(spad_wr_req_slot),
+    .spad_wr_req_wdata(spad_wr_req_wdata),
+    .spad_rd_req_valid(spad_rd_req_valid),
+    .spad_rd_req_ready(spad_rd_req_ready),
+    .spad_rd_req_slot(spad_rd_req_slot),
+    .spad_rd_rsp_valid(spad_rd_rsp_valid),
+    .desc_req_valid(desc_req_valid),
+    .desc_req_ready(desc_req_ready),
+    .desc_req_addr(desc_req_addr),
+    .desc_rsp_valid(desc_rsp_valid),
+    .stat_req_valid(stat_req_valid),
+    .stat_req_ready(stat_req_ready),
+    .stat_req_addr(stat_req_addr),
+    .stat_req_data(stat_req_data),
+    .stat_done_valid(stat_done_valid),
+    .img_req_valid(img_req_valid),
+    .img_req_ready(img_req_ready),
+    .img_req_addr(img_req_addr),
+    .img_beat_valid(img_beat_valid),
+    .img_beat_last(img_beat_last),
+    .m_ct_wvalid(m_ct_wvalid),
+    .m_ct_wstrb(m_ct_wstrb),
+    .rd_beat_valid(rd_beat_valid),
+    .rd_complete({g_rd[2].u_rd.complete_reg, g_rd[1].u_rd.complete_reg, g_rd[0].u_rd.complete_reg}),
+    .wr_filled(u_wr.filled_reg),
+    .ct_order_push(u_ct.u_order_q.push_valid),
+    .ct_order_room(u_ct.u_order_q.push_ready),
+    .done_push(u_spw.done_push),
+    .done_room({
+      u_spw.g_port[2].u_done_q.push_ready,
+      u_spw.g_port[1].u_done_q.push_ready,
+      u_spw.g_port[0].u_done_q.push_ready
+    }),
+    .wr_done_push(u_wr.u_done_q.push_valid),
+    .wr_done_room(u_wr.u_done_q.push_ready),
+    .beat_push(u_wr.u_beat_q.push_valid),
+    .beat_room(u_wr.u_beat_q.push_ready)
+);
+
+bind gb_dma gb_axi_chk #(
+    .READ_ONLY(0),
+    .ID_W     (`GB_AXI_ID_W),
+    .ADDR_W   (`GB_AXI_ADDR_W),
+    .DATA_W   (`GB_AXI_DATA_W)
+) u_ct_axi_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(m_ct_awvalid),
+    .awready(m_ct_awready),
+    .awid   (m_ct_awid),
+    .awaddr (m_ct_awaddr),
+    .awlen  (m_ct_awlen),
+    .awsize (m_ct_awsize),
+    .awburst(m_ct_awburst),
+    .awcache(m_ct_awcache),
+    .awprot (m_ct_awprot),
+    .wvalid (m_ct_wvalid),
+    .wready (m_ct_wready),
+    .wdata  (m_ct_wdata),
+    .wstrb  (m_ct_wstrb),
+    .wlast  (m_ct_wlast),
+    .bvalid (m_ct_bvalid),
+    .bready (m_ct_bready),
+    .bid    (m_ct_bid),
+    .bresp  (m_ct_bresp),
+    .arvalid(m_ct_arvalid),
+    .arready(m_ct_arready),
+    .arid   (m_ct_arid),
+    .araddr (m_ct_araddr),
+    .arlen  (m_ct_arlen),
+    .arsize (m_ct_arsize),
+    .arburst(m_ct_arburst),
+    .arcache(m_ct_arcache),
+    .arprot (m_ct_arprot),
+    .rvalid (m_ct_rvalid),
+    .rready (m_ct_rready),
+    .rid    (m_ct_rid),
+    .rdata  (m_ct_rdata),
+    .rresp  (m_ct_rresp),
+    .rlast  (m_ct_rlast)
+);
+
+bind gb_dma gb_axi_chk #(
+    .READ_ONLY(1),
+    .ID_W     (`GB_AXI_ID_W),
+    .ADDR_W   (`GB_AXI_ADDR_W),
+    .DATA_W   (`GB_AXI_DATA_W)
+) u_key0_axi_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(1'b0),
+    .awready(1'b0),
+    .awid   ('0),
+    .awaddr ('0),
+    .awlen  ('0),
+    .awsize ('0),
+    .awburst('0),
+    .awcache('0),
+    .awprot ('0),
+    .wvalid (1'b0),
+    .wready (1'b0),
+    .wdata  ('0),
+    .wstrb  ('0),
+    .wlast  (1'b0),
+    .bvalid (1'b0),
+    .bready (1'b0),
+    .bid    ('0),
+    .bresp  ('0),
+    .arvalid(m_key0_arvalid),
+    .arready(m_key0_arready),
+    .arid   (m_key0_arid),
+    .araddr (m_key0_araddr),
+    .arlen  (m_key0_arlen),
+    .arsize (m_key0_arsize),
+    .arburst(m_key0_arburst),
+    .arcache(m_key0_arcache),
+    .arprot (m_key0_arprot),
+    .rvalid (m_key0_rvalid),
+    .rready (m_key0_rready),
+    .rid    (m_key0_rid),
+    .rdata  (m_key0_rdata),
+    .rresp  (m_key0_rresp),
+    .rlast  (m_key0_rlast)
+);
+
+bind gb_dma gb_axi_chk #(
+    .READ_ONLY(1),
+    .ID_W     (`GB_AXI_ID_W),
+    .ADDR_W   (`GB_AXI_ADDR_W),
+    .DATA_W   (`GB_AXI_DATA_W)
+) u_key1_axi_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(1'b0),
+    .awready(1'b0),
+    .awid   ('0),
+    .awaddr ('0),
+    .awlen  ('0),
+    .awsize ('0),
+    .awburst('0),
+    .awcache('0),
+    .awprot ('0),
+    .wvalid (1'b0),
+    .wready (1'b0),
+    .wdata  ('0),
+    .wstrb  ('0),
+    .wlast  (1'b0),
+    .bvalid (1'b0),
+    .bready (1'b0),
+    .bid    ('0),
+    .bresp  ('0),
+    .arvalid(m_key1_arvalid),
+    .arready(m_key1_arready),
+    .arid   (m_key1_arid),
+    .araddr (m_key1_araddr),
+    .arlen  (m_key1_arlen),
+    .arsize (m_key1_arsize),
+    .arburst(m_key1_arburst),
+    .arcache(m_key1_arcache),
+    .arprot (m_key1_arprot),
+    .rvalid (m_key1_rvalid),
+    .rready (m_key1_rready),
+    .rid    (m_key1_rid),
+    .rdata  (m_key1_rdata),
+    .rresp  (m_key1_rresp),
+    .rlast  (m_key1_rlast)
+);
