@@ -17,6 +17,7 @@ FORMAL_TARGETS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 include $(sort $(wildcard dv/top/test.mk))
 include $(sort $(wildcard dv/model/test.mk))
+include $(sort $(wildcard dv/formal/*/test.mk))
 
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS := modmul dma

@@ -43,9 +43,11 @@ through one command port and receives one completion per command.
 
 The handshake is the usual valid and ready pair. ``cmd_data`` must be stable
 while ``cmd_valid`` is asserted and ``cmd_ready`` is low. A unit executes its
-own commands in order and reports them in order, except gb_kexp and gb_dma,
-whose lanes and ports run several commands at once and may report them in any
-order. ``done_valid`` has no ready
+own commands in order and reports them in order, except gb_kexp, whose lanes
+run several commands at once and may report them in any order, and gb_dma,
+which keeps order within each port but not across ports. A gb_dma read that
+fails still writes every line of its limb with whatever data returned, so
+gb_seq must treat those lines as garbage. ``done_valid`` has no ready
 signal, so gb_seq must take one completion per unit in every cycle. A unit
 reports completion only after its last scratchpad write of that command has
 been granted, so that any read granted later returns the new data.
@@ -142,7 +144,11 @@ prime of an image before it commits the image.
 The constant read port is a valid and ready request of slot, image, kind
 (``GB_PRD_*``) and two basis indices. The response follows in order, exactly
 ``GB_PRD_LAT`` cycles after the request is accepted, on ``GB_PRD_DATA_W``
-bits, low bits first.
+bits, low bits first. A HEADER read returns the low 64 bits of the image's
+header beat with the fields at their image positions. A KEYDIR read returns
+the 256-bit key directory entry ``index_a``. TABLE returns entry
+(``index_a``, ``index_b``), and PINV and PMOD return the derived constants of
+Q prime ``index_a``.
 
 DMA side ports
 --------------

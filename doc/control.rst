@@ -1,0 +1,274 @@
+Command and parameter units
+===========================
+
+gb_cmd is the block's control port. It holds the registers, fetches job
+descriptors from the four queue rings in host memory, launches them and
+writes one record per descriptor to the status ring. gb_param holds the
+eight parameter slots, loads and checks parameter images, and answers the
+constant reads of gb_seq and gb_bconv. The register map, the descriptor and
+record layouts and the image format are given in the interface specification,
+and the signals between units in the microarchitecture guide.
+
+Command unit
+------------
+
+gb_cmd is split into three modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``gb_cmd``
+     - AXI4-Lite slave, register decode, counters, interrupt, descriptor
+       fetch arbiter, launch arbiter, record arbiter
+   * - ``gb_cmd_queue``
+     - one per queue: ring registers, queue state, the prefetched descriptor,
+       the pending fetch error and the queue's own record
+   * - ``gb_cmd_stat``
+     - status ring registers and the record writer
+
+The slave takes one write and one read at a time. A write is performed in the
+cycle after both its address and its data have been taken, and the response
+follows one cycle later. A read is answered one cycle after its address is
+taken. Every READY, VALID and ``irq`` output is forced low while ``rst_n`` is
+low, so the first access in the cycle after reset completes normally.
+
+Each queue prefetches the descriptor at ``Q_CONS`` when it is RUNNING, or
+DRAINING below its target, and ``Q_PROD`` differs from ``Q_CONS``. One fetch
+is outstanding at a time on the descriptor client, and the fetch arbiter
+serves the queues round robin. The launch arbiter also runs round robin over
+the queues whose descriptor may leave the ring, and it keeps offering the
+same descriptor until it is taken. A queue may launch when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - condition
+     - destination
+   * - KS, ROT
+     - ``ctx_free``, and ``queue_busy`` low if FENCE is set
+     - gb_seq (``job_*``)
+   * - PARAM_LOAD
+     - ``queue_busy`` low
+     - gb_param (``load_*``)
+   * - any other
+     - ``queue_busy`` low
+     - a BAD_OPCODE record from the queue itself
+
+``Q_CONS`` advances in the launch cycle. A PARAM_LOAD, a BAD_OPCODE and a
+DESC_ERROR each occupy the queue's own record register, and the queue
+launches nothing else until that record has been written. This keeps every
+queue's records in descriptor order without a per-queue reorder buffer. A
+PARAM_LOAD record takes STATUS, DETAIL and GEN from ``load_done_*`` and its
+other fields from the descriptor. START is the cycle of the launch and END
+the cycle of ``load_done_valid``. A BAD_OPCODE or DESC_ERROR record has START
+equal to END.
+
+A descriptor fetch that returns SLVERR or DECERR pauses the queue at once,
+sets FETCH_ERROR and the STOPPED cause, and leaves ``Q_CONS`` where it is.
+The DESC_ERROR record is built when the queue has no job in flight, so it
+follows the records of the jobs launched before it.
+
+Records from gb_seq and the four own record registers are served round robin
+into a single record stage. The stage writes its record through the status
+client while ``S_PROD - S_CONS`` is below the ring size, sets PHASE from bit
+``S_SIZE`` of ``S_PROD`` at that moment, and advances ``S_PROD`` when the
+write response arrives. ``cpl_ready`` is low while the stage is occupied, so
+a full ring holds completions back in gb_seq.
+
+Queue control
+~~~~~~~~~~~~~
+
+The queue states and their commands follow the interface specification. The
+points below are specific to this implementation.
+
+* ABORT pulses ``abort_valid`` in the cycle after the register write and
+  drops the prefetched descriptor. A fetch that is still outstanding has its
+  response discarded.
+* ABORTING ends when ``queue_busy`` is low, no fetch is outstanding, the
+  queue has no own record or pending fetch error, and the record stage holds
+  no record of the queue. The check starts one cycle after the abort, so a
+  job taken in the same cycle as the register write is seen as busy.
+* A drain completes under the same conditions once ``Q_CONS`` equals the
+  latched target.
+
+Parameter unit
+--------------
+
+gb_param is split into five modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``gb_param_ctrl``
+     - pending loads, load scheduling, active image, generation and
+       reference counts of every slot, ``acq_*``, ``rel_*`` and
+       ``slot_state``
+   * - ``gb_param_load``
+     - image client, CRC-32, field checks on the arriving beats, image writes
+   * - ``gb_param_check``
+     - Barrett, root and table checks, derived constants, one ``gb_modmul``
+   * - ``gb_param_store``
+     - image RAMs and the two constant read ports
+   * - ``gb_crc32``
+     - CRC-32 of one block of bytes, combinational
+
+Each slot has five 1R1W RAMs that hold both of its images: prime records
+(q, mu, psi and psi^-1, 145 bits), seeds with the header in word 63 (256
+bits), the pairwise table at eight entries per word (288 bits), the key
+directory at two entries per word (512 bits) and the derived constants (36
+bits, ``[P^-1] mod q_i`` at index i and ``[P] mod q_i`` at 64 + i).
+
+Load sequence
+~~~~~~~~~~~~~
+
+gb_param accepts one load per queue. ``gb_param_ctrl`` keeps each accepted
+load pending and starts one at a time, round robin over the queues, choosing
+only loads whose slot has no references on its inactive image. A load that
+cannot start is parked and never holds back the others. The target image is
+fixed at the start as the inverse of the slot's active index.
+
+#. The image is requested as one read of ``GB_IMG_BEATS`` beats from the
+   address with its low 12 bits cleared.
+#. Every beat is registered once, added to the CRC, written to the target
+   image and checked field by field: the header, the range, modulus and
+   upper bits of each used prime record, the upper bits of each used table
+   entry and every key directory entry.
+#. After the trailer the load ends with PARAM_READ if any beat had an error
+   response, otherwise with PARAM_CRC on a mismatch. Otherwise the checker
+   runs.
+#. The checker walks the used primes and the used table entries from its own
+   copy of the prime records and from the table RAM. It issues one modular
+   multiplication per cycle and drains the multiplier where a result is read
+   back.
+#. If no check failed, the checker forms the two derived constants of every
+   Q prime as running products over the P primes and writes them to the
+   target image.
+#. ``gb_param_ctrl`` commits: it writes the target index as the slot's
+   active image, increments the generation and reports ``load_done``.
+
+A failing load reports its cause and changes neither the active image nor the
+generation. The image it wrote is the inactive one, which has no references.
+
+Check order
+~~~~~~~~~~~
+
+The checks run in the order below. A later step never clears a flag raised by
+an earlier one, and the load reports the lowest legality code among all
+raised flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - checks
+     - codes
+   * - arrival of beat 0
+     - magic and version, log N, NQ and NP
+     - MAGIC, LOGN, COUNTS
+   * - arrival of each prime beat
+     - 2^35 < q < 2^36, q = 1 mod 2N, upper bits of mu, psi < q, psi^-1 < q
+     - Q_RANGE, Q_MOD, BARRETT, PSI, PSI_INV
+   * - arrival of each table beat
+     - upper bits of each used entry
+     - TABLE
+   * - arrival of each key directory beat
+     - DNUM, LMAX, ceil((LMAX+1)/DNUM) <= K as LMAX < K*DNUM, GALOIS
+     - KEYDIR
+   * - Barrett pass
+     - ``2^72 - mu*q`` in [0, q), by a pipelined 37x36 multiplier
+     - BARRETT
+   * - log N squaring rounds
+     - psi^N = q - 1
+     - PSI
+   * - inverse pass
+     - psi * psi^-1 = 1
+     - PSI_INV
+   * - table pass
+     - entry (k, t) below q_t, and entry (k, t) * (q_k mod q_t) = 1 mod q_t
+     - TABLE
+
+A header failure skips the arithmetic passes. A multiplication is issued only
+when its modulus passed the range and Barrett checks and its operands are
+below the modulus, so the multiplier never sees inputs outside its contract.
+
+Measured load times, from ``load_valid`` to ``load_done_valid`` with 20 % idle
+beats on the image client (``make test-param``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - image
+     - cycles
+   * - N = 2^12, 3 Q and 2 P primes
+     - 978
+   * - N = 2^16, 48 Q and 12 P primes
+     - 6,997
+
+References
+~~~~~~~~~~
+
+``acq_valid`` takes a reference on the slot's active image and the answer is
+registered from the state before the cycle's commit, so an acquire in the
+commit cycle gets the old image and generation. Its count is updated at the
+same clock edge as the commit, and a load starts only from registered counts,
+so the next load to the slot sees that reference. ``rel_valid`` drops one
+reference. An acquire and a release of the same image in one cycle cancel.
+
+Constant reads
+~~~~~~~~~~~~~~
+
+Each read port request names a slot, an image, a kind and two indices. It
+maps to one RAM of that slot. The RAM is read in the cycle of acceptance and
+the answer is selected and registered in the next, so the response follows
+exactly ``GB_PRD_LAT`` (2) cycles after acceptance. Two requests conflict only
+when they name the same slot and the same RAM. The checker's table reads
+compete as a third requester. Priority rotates among the three every cycle,
+so a request waits at most two cycles. A HEADER read returns the low 64 bits
+of beat 0 with the header fields at their image positions.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it runs
+     - result
+   * - ``make test-cmd``
+     - register access and responses, four-queue traffic with random
+       ``ctx_free`` and completions out of order across queues, full status
+       ring, pause, drain with a doorbell during the drain, abort, fetch
+       error and retry, reset in mid-traffic, with ``gb_axil_chk`` and
+       ``gb_cmd_chk`` bound
+     - 2,124 checks passed, 207 records checked
+   * - ``make test-param``
+     - legal images from a Python generator (sympy primes, zlib CRC), every
+       legality code, CRC mismatch, read error, two loads to one slot from two
+       queues, a load parked behind a reference, an acquire in the commit
+       cycle, contended constant reads, reset in mid-load, with
+       ``gb_param_chk`` bound
+     - 6,459 checks passed, 2,473 constants compared
+   * - ``make formal-param``
+     - ``gb_param_ctrl`` with 2 queues, 2 slots, 2-bit reference counts,
+       4-bit generations and two job contexts, by ``abc pdr``
+     - unbounded proof: no mixed generation, no reference-count underflow,
+       every accepted load done exactly once, a committed load active with
+       the next generation at its done, and a free load started whenever
+       the loader is idle
+   * - ``make formal-cmd``
+     - ``gb_cmd`` with four queues and a sequencer of two contexts that
+       retires in order within a queue, by k-induction at depth 4
+     - unbounded proof: records of a queue are written in descriptor order,
+       and every descriptor that left the ring is held in exactly one place
+       until its record is written
+
+The expected values of both testbenches come from their own reference code,
+written from the interface specification. The proofs use immediate
+assertions over auxiliary state, and ``gb_param_chk`` and ``gb_cmd_chk``
+carry the same properties as clocked assertions for simulation.

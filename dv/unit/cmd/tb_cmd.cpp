@@ -1,0 +1,910 @@
+// Command unit testbench
+#include <verilated.h>
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <vector>
+
+#include "Vgb_cmd.h"
+
+namespace {
+
+// Register map
+constexpr uint32_t kId = 0x000, kConfig = 0x004, kIrqStatus = 0x010, kIrqEnable = 0x014;
+constexpr uint32_t kCycleLo = 0x020, kCycleHi = 0x024, kJobs = 0x038;
+constexpr uint32_t kQBase = 0x100, kQStride = 0x20;
+constexpr uint32_t kQBaseLo = 0x00, kQBaseHi = 0x04, kQSize = 0x08, kQProd = 0x0C, kQCons = 0x10,
+                   kQCtrl = 0x14, kQStatus = 0x18;
+constexpr uint32_t kSBaseLo = 0x200, kSBaseHi = 0x204, kSSize = 0x208, kSProd = 0x20C, kSCons = 0x210;
+constexpr uint32_t kPBase = 0x300;
+
+constexpr uint32_t kRun = 1, kPause = 2, kDrain = 4, kAbort = 8;
+constexpr uint32_t kStRunning = 1, kStPaused = 2, kStDraining = 4, kStAborting = 8, kStFetchError = 16;
+constexpr uint32_t kIrqRecord = 1, kIrqError = 2, kIrqStopped = 4, kIrqRingFull = 8;
+
+constexpr uint8_t kOpKs = 1, kOpRot = 2, kOpLoad = 3;
+constexpr uint8_t kStOk = 0, kStAborted = 1, kStMemError = 2, kStBadOpcode = 4, kStDescError = 0x0B,
+                  kStParamCrc = 0x0C;
+constexpr int kQueues = 4;
+constexpr uint64_t kStatBase = 0x8000'0000ull;
+
+using Line = std::array<uint8_t, 64>;
+
+uint64_t get_bits(const Line& line, int lo, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lo + i;
+    value |= uint64_t((line[bit / 8] >> (bit % 8)) & 1) << i;
+  }
+  return value;
+}
+
+void set_bits(Line& line, int lo, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    int bit = lo + i;
+    if ((value >> i) & 1)
+      line[bit / 8] |= uint8_t(1u << (bit % 8));
+    else
+      line[bit / 8] &= uint8_t(~(1u << (bit % 8)));
+  }
+}
+
+template <std::size_t N>
+Line from_wide(const VlWide<N>& wide) {
+  Line line{};
+  for (int i = 0; i < 64; ++i) line[i] = uint8_t(wide[i / 4] >> (8 * (i % 4)));
+  return line;
+}
+
+template <std::size_t N>
+void to_wide(VlWide<N>& wide, const Line& line) {
+  for (std::size_t w = 0; w < N; ++w) wide[w] = 0;
+  for (int i = 0; i < 64; ++i) wide[i / 4] |= uint32_t(line[i]) << (8 * (i % 4));
+}
+
+// One record as the reference builds it
+struct Record {
+  uint8_t status = 0, queue = 0, slot = 0, opcode = 0;
+  uint32_t tag = 0, gen = 0, detail = 0, index = 0;
+  uint64_t start = 0, end = 0;
+  bool irq = false;
+};
+
+Line pack_record(const Record& r) {
+  Line line{};
+  set_bits(line, 0, 8, r.status);
+  set_bits(line, 8, 2, r.queue);
+  set_bits(line, 10, 3, r.slot);
+  set_bits(line, 16, 8, r.opcode);
+  set_bits(line, 32, 32, r.tag);
+  set_bits(line, 64, 32, r.gen);
+  set_bits(line, 96, 32, r.detail);
+  set_bits(line, 128, 64, r.start);
+  set_bits(line, 192, 64, r.end);
+  set_bits(line, 256, 32, r.index);
+  return line;
+}
+
+struct Job {
+  int queue;
+  uint32_t index;
+  Line desc;
+  uint64_t accept, finish;
+  bool aborted = false;
+  uint8_t status = kStOk;
+};
+
+struct Load {
+  bool valid = false;
+  uint64_t done_time = 0;
+  uint8_t slot = 0;
+  uint64_t addr = 0;
+};
+
+class Bench {
+ public:
+  std::mt19937_64 rng_;
+  std::unique_ptr<Vgb_cmd> m_;
+  explicit Bench(uint64_t seed) : rng_(seed), m_(new Vgb_cmd) {
+    m_->clk = 0;
+    m_->rst_n = 0;
+    m_->s_axil_awvalid = 0;
+    m_->s_axil_wvalid = 0;
+    m_->s_axil_bready = 0;
+    m_->s_axil_arvalid = 0;
+    m_->s_axil_rready = 0;
+    m_->eval();
+  }
+
+  // Checks
+  int passed = 0, failed = 0;
+  void check(bool ok, const char* what, uint64_t got = 0, uint64_t want = 0) {
+    if (ok) {
+      ++passed;
+    } else {
+      ++failed;
+      if (failed < 40)
+        std::printf("  FAIL at cycle %llu: %s (got 0x%llx, want 0x%llx)\n", (unsigned long long)cycle_, what,
+                    (unsigned long long)got, (unsigned long long)want);
+    }
+  }
+
+  uint32_t rand(uint32_t n) { return n ? uint32_t(rng_() % n) : 0; }
+  bool chance(int percent) { return int(rand(100)) < percent; }
+
+  // Behavioural knobs
+  int job_min = 5, job_span = 60;
+  int ctx_free_percent = 85;
+  int ready_percent = 70;
+  int host_consume = 1;
+  bool stat_write_error = false;
+  std::set<uint64_t> error_addrs;
+  std::set<uint64_t> bad_images;
+
+  std::map<uint64_t, Line> mem;
+  uint64_t cycle_ = 0;
+
+  // Reference state of the host side
+  struct QueueRef {
+    uint64_t base = 0;
+    uint32_t size = 0, prod = 0;
+    std::map<uint32_t, Line> descs;
+    uint32_t next_record = 0;
+    std::deque<uint8_t> load_outcomes;
+    std::deque<uint32_t> load_gens;
+  };
+  std::array<QueueRef, kQueues> qref;
+  uint32_t s_size = 0, s_cons = 0;
+  std::map<std::pair<int, uint32_t>, Record> job_records;
+  uint32_t slot_gen[8] = {};
+  uint64_t records_checked = 0;
+  std::array<uint64_t, kQueues> records_per_queue{};
+  uint32_t jobs_ok = 0;
+
+  // Sequencer model
+  std::vector<Job> jobs;
+  bool cpl_offer = false;
+  size_t cpl_job = 0;
+  bool cpl_irq = false;
+  Line cpl_line{};
+  std::vector<std::pair<uint64_t, int>> launches;
+
+  // Parameter unit model
+  std::array<Load, kQueues> loads;
+
+  // DMA models
+  bool desc_busy = false;
+  uint64_t desc_due = 0, desc_addr = 0;
+  bool stat_busy = false;
+  uint64_t stat_due = 0;
+
+  void reset(int cycles) {
+    m_->rst_n = 0;
+    cpl_offer = false;
+    jobs.clear();
+    for (auto& l : loads) l = Load{};
+    desc_busy = stat_busy = false;
+    for (int i = 0; i < cycles; ++i) {
+      tick();
+      check(!m_->s_axil_awready && !m_->s_axil_wready && !m_->s_axil_arready && !m_->s_axil_bvalid &&
+                !m_->s_axil_rvalid && !m_->irq && !m_->desc_req_valid && !m_->stat_req_valid &&
+                !m_->job_valid && !m_->load_valid,
+            "ports quiet in reset");
+    }
+    m_->rst_n = 1;
+    for (auto& q : qref) q = QueueRef{};
+    s_size = s_cons = 0;
+    job_records.clear();
+    for (auto& g : slot_gen) g = 0;
+    jobs_ok = 0;
+  }
+
+  // Advance one clock with every model
+  void tick() {
+    m_->clk = 0;
+    drive_inputs();
+    m_->eval();
+    sample_and_update();
+    m_->clk = 1;
+    m_->eval();
+    ++cycle_;
+  }
+
+  uint32_t queue_busy_mask() const {
+    uint32_t mask = 0;
+    for (auto& j : jobs) mask |= 1u << j.queue;
+    return mask;
+  }
+
+  bool ctx_free_now = true;
+  bool job_ready_now = true;
+  bool load_ready_now = true;
+  bool desc_ready_now = true;
+  bool stat_ready_now = true;
+  bool load_done_now = false;
+  int load_done_queue = 0;
+
+  void drive_inputs() {
+    bool reset_active = !m_->rst_n;
+    ctx_free_now = !reset_active && jobs.size() < 2 && chance(ctx_free_percent);
+    m_->ctx_free = ctx_free_now;
+    job_ready_now = ctx_free_now;
+    m_->job_ready = job_ready_now;
+    m_->queue_busy = queue_busy_mask();
+    load_ready_now = !reset_active && chance(ready_percent);
+    m_->load_ready = load_ready_now;
+    desc_ready_now = !reset_active && chance(ready_percent);
+    m_->desc_req_ready = desc_ready_now;
+    stat_ready_now = !reset_active && chance(ready_percent);
+    m_->stat_req_ready = stat_ready_now;
+    m_->ntt_busy = chance(50);
+    m_->dp_idle = chance(30);
+
+    // Offer a completion, oldest job of a random queue whose head is done
+    if (!cpl_offer && !reset_active) {
+      std::vector<size_t> heads;
+      for (int q = 0; q < kQueues; ++q) {
+        for (size_t i = 0; i < jobs.size(); ++i) {
+          if (jobs[i].queue == q) {
+            if (jobs[i].finish <= cycle_) heads.push_back(i);
+            break;
+          }
+        }
+      }
+      if (!heads.empty() && chance(80)) {
+        cpl_job = heads[rand(heads.size())];
+        Job& j = jobs[cpl_job];
+        Record r;
+        r.status = j.aborted ? kStAborted : j.status;
+        r.queue = uint8_t(j.queue);
+        r.slot = uint8_t(get_bits(j.desc, 8, 3));
+        r.opcode = uint8_t(get_bits(j.desc, 0, 8));
+        r.tag = uint32_t(get_bits(j.desc, 384, 32));
+        r.gen = 0x100 + j.queue;
+        r.detail = r.status == kStMemError ? 0x2 : 0;
+        r.start = j.accept;
+        r.end = cycle_;
+        r.index = j.index;
+        cpl_line = pack_record(r);
+        cpl_irq = get_bits(j.desc, 35, 1);
+        job_records[{j.queue, j.index}] = r;
+        cpl_offer = true;
+      }
+    }
+    m_->cpl_valid = cpl_offer;
+    if (cpl_offer) {
+      m_->cpl_queue = jobs[cpl_job].queue;
+      m_->cpl_irq = cpl_irq;
+      to_wide(m_->cpl_record, cpl_line);
+    }
+
+    // Finish a parameter load
+    load_done_now = false;
+    for (int q = 0; q < kQueues && !load_done_now && !reset_active; ++q) {
+      if (loads[q].valid && loads[q].done_time <= cycle_) {
+        load_done_now = true;
+        load_done_queue = q;
+      }
+    }
+    m_->load_done_valid = load_done_now;
+    if (load_done_now) {
+      Load& l = loads[load_done_queue];
+      bool ok = !bad_images.count(l.addr);
+      if (ok) ++slot_gen[l.slot];
+      m_->load_done_queue = load_done_queue;
+      m_->load_done_status = ok ? kStOk : kStParamCrc;
+      m_->load_done_detail = 0;
+      m_->load_done_slot = l.slot;
+      m_->load_done_gen = slot_gen[l.slot];
+      qref[load_done_queue].load_outcomes.push_back(ok ? kStOk : kStParamCrc);
+      qref[load_done_queue].load_gens.push_back(slot_gen[l.slot]);
+    }
+
+    // Return a descriptor
+    m_->desc_rsp_valid = 0;
+    if (desc_busy && desc_due <= cycle_) {
+      m_->desc_rsp_valid = 1;
+      Line line = mem.count(desc_addr) ? mem[desc_addr] : Line{};
+      to_wide(m_->desc_rsp_data, line);
+      m_->desc_rsp_resp = error_addrs.count(desc_addr) ? 2 : 0;
+    }
+    m_->stat_done_valid = 0;
+    if (stat_busy && stat_due <= cycle_) {
+      m_->stat_done_valid = 1;
+      m_->stat_done_resp = stat_write_error ? 2 : 0;
+    }
+    for (int s = 0; s < 8; ++s) {
+      uint64_t state = (uint64_t(slot_gen[s]) << 32) | (slot_gen[s] ? 1 : 0) | (uint64_t(s & 1) << 1) |
+                       (uint64_t(s) << 8);
+      m_->slot_state[2 * s] = uint32_t(state);
+      m_->slot_state[2 * s + 1] = uint32_t(state >> 32);
+    }
+  }
+
+  void sample_and_update() {
+    if (!m_->rst_n) return;
+    // Sequencer launches
+    if (m_->job_valid && job_ready_now) {
+      int q = m_->job_queue;
+      Job j;
+      j.queue = q;
+      j.index = m_->job_index;
+      j.desc = from_wide(m_->job_desc);
+      j.accept = cycle_;
+      j.finish = cycle_ + job_min + rand(job_span);
+      j.status = chance(8) ? kStMemError : kStOk;
+      check(ctx_free_now, "job offered only with a free context");
+      check(!get_bits(j.desc, 34, 1) || !(queue_busy_mask() >> q & 1), "fenced job waits for its queue");
+      uint8_t op = uint8_t(get_bits(j.desc, 0, 8));
+      check(op == kOpKs || op == kOpRot, "only KS and ROT reach the sequencer", op);
+      auto it = qref[q].descs.find(j.index);
+      check(it != qref[q].descs.end() && it->second == j.desc, "launched descriptor matches the ring",
+            j.index);
+      jobs.push_back(j);
+      launches.push_back({cycle_, q});
+    }
+    if (m_->abort_valid) {
+      for (auto& j : jobs) {
+        if (j.queue == m_->abort_queue && !(cpl_offer && &j == &jobs[cpl_job])) {
+          j.aborted = true;
+          j.finish = std::min<uint64_t>(j.finish, cycle_ + 1 + rand(5));
+        }
+      }
+    }
+    if (cpl_offer && m_->cpl_ready) {
+      jobs.erase(jobs.begin() + long(cpl_job));
+      cpl_offer = false;
+    }
+    // Parameter loads
+    if (m_->load_valid && load_ready_now) {
+      int q = m_->load_queue;
+      check(!loads[q].valid, "one load per queue");
+      check(!(queue_busy_mask() >> q & 1), "load waits for its queue");
+      loads[q].valid = true;
+      loads[q].slot = m_->load_slot;
+      loads[q].addr = m_->load_addr;
+      loads[q].done_time = cycle_ + 3 + rand(40);
+    }
+    if (load_done_now) loads[load_done_queue].valid = false;
+    // Descriptor and status clients
+    if (desc_busy && m_->desc_rsp_valid) desc_busy = false;
+    if (m_->desc_req_valid && desc_ready_now) {
+      check(!desc_busy, "one descriptor fetch outstanding");
+      desc_busy = true;
+      desc_addr = m_->desc_req_addr;
+      desc_due = cycle_ + 2 + rand(20);
+    }
+    if (stat_busy && m_->stat_done_valid) stat_busy = false;
+    if (m_->stat_req_valid && stat_ready_now) {
+      check(!stat_busy, "one record write outstanding");
+      mem[m_->stat_req_addr] = from_wide(m_->stat_req_data);
+      stat_busy = true;
+      stat_due = cycle_ + 2 + rand(20);
+    }
+  }
+
+  // AXI4-Lite master, one access at a time
+  uint32_t last_resp = 0;
+  void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+    bool aw_done = false, w_done = false;
+    int aw_delay = rand(3), w_delay = rand(3);
+    while (!aw_done || !w_done) {
+      m_->s_axil_awvalid = !aw_done && aw_delay <= 0;
+      m_->s_axil_awaddr = addr;
+      m_->s_axil_awprot = 0;
+      m_->s_axil_wvalid = !w_done && w_delay <= 0;
+      m_->s_axil_wdata = data;
+      m_->s_axil_wstrb = strb;
+      m_->s_axil_bready = 0;
+      m_->clk = 0;
+      drive_inputs();
+      m_->eval();
+      bool aw_fire = m_->s_axil_awvalid && m_->s_axil_awready;
+      bool w_fire = m_->s_axil_wvalid && m_->s_axil_wready;
+      sample_and_update();
+      m_->clk = 1;
+      m_->eval();
+      ++cycle_;
+      aw_done |= aw_fire;
+      w_done |= w_fire;
+      --aw_delay;
+      --w_delay;
+    }
+    m_->s_axil_awvalid = 0;
+    m_->s_axil_wvalid = 0;
+    for (;;) {
+      m_->s_axil_bready = chance(70);
+      m_->clk = 0;
+      drive_inputs();
+      m_->eval();
+      bool fire = m_->s_axil_bvalid && m_->s_axil_bready;
+      last_resp = m_->s_axil_bresp;
+      sample_and_update();
+      m_->clk = 1;
+      m_->eval();
+      ++cycle_;
+      if (fire) break;
+    }
+    m_->s_axil_bready = 0;
+  }
+
+  uint32_t read(uint32_t addr, int delay = -1) {
+    if (delay < 0) delay = int(rand(3));
+    for (;;) {
+      m_->s_axil_arvalid = delay <= 0;
+      m_->s_axil_araddr = addr;
+      m_->s_axil_arprot = 0;
+      m_->clk = 0;
+      drive_inputs();
+      m_->eval();
+      bool fire = m_->s_axil_arvalid && m_->s_axil_arready;
+      sample_and_update();
+      m_->clk = 1;
+      m_->eval();
+      ++cycle_;
+      --delay;
+      if (fire) break;
+    }
+    m_->s_axil_arvalid = 0;
+    uint32_t data = 0;
+    for (;;) {
+      m_->s_axil_rready = chance(70);
+      m_->clk = 0;
+      drive_inputs();
+      m_->eval();
+      bool fire = m_->s_axil_rvalid && m_->s_axil_rready;
+      data = m_->s_axil_rdata;
+      last_resp = m_->s_axil_rresp;
+      sample_and_update();
+      m_->clk = 1;
+      m_->eval();
+      ++cycle_;
+      if (fire) break;
+    }
+    m_->s_axil_rready = 0;
+    return data;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; ++i) tick();
+  }
+
+  // Host helpers
+  uint32_t qreg(int q, uint32_t off) { return kQBase + kQStride * uint32_t(q) + off; }
+
+  void setup_queue(int q, uint64_t base, uint32_t size) {
+    qref[q].base = base;
+    qref[q].size = size;
+    write(qreg(q, kQBaseLo), uint32_t(base));
+    write(qreg(q, kQBaseHi), uint32_t(base >> 32));
+    write(qreg(q, kQSize), size);
+  }
+
+  void setup_ring(uint32_t size) {
+    s_size = size;
+    write(kSBaseLo, uint32_t(kStatBase));
+    write(kSBaseHi, uint32_t(kStatBase >> 32));
+    write(kSSize, size);
+  }
+
+  Line make_desc(uint8_t opcode, int q, uint32_t index) {
+    Line d{};
+    set_bits(d, 0, 8, opcode);
+    set_bits(d, 8, 3, rand(8));
+    set_bits(d, 34, 1, chance(20));
+    set_bits(d, 35, 1, chance(25));
+    set_bits(d, 64, 64, opcode == kOpLoad ? (chance(30) ? 0x5000'0000ull : 0x4000'0000ull) : 0x1000ull * rand(64));
+    set_bits(d, 384, 32, (uint32_t(q) << 24) | index);
+    return d;
+  }
+
+  uint8_t random_opcode() {
+    uint32_t r = rand(100);
+    if (r < 65) return kOpKs;
+    if (r < 80) return kOpRot;
+    if (r < 92) return kOpLoad;
+    return uint8_t(4 + rand(200));
+  }
+
+  // Submit descriptors and ring the doorbell
+  void submit(int q, int count, bool ring = true) {
+    QueueRef& r = qref[q];
+    uint32_t entries = 1u << r.size;
+    for (int i = 0; i < count; ++i) {
+      uint32_t index = r.prod + uint32_t(i);
+      Line d = make_desc(random_opcode(), q, index);
+      r.descs[index] = d;
+      mem[r.base + uint64_t(index % entries) * 64] = d;
+    }
+    r.prod += uint32_t(count);
+    if (ring) write(qreg(q, kQProd), r.prod);
+  }
+
+  // Read and check every new record
+  void consume_records(int max = 1 << 30) {
+    uint32_t prod = read(kSProd);
+    uint32_t entries = 1u << s_size;
+    int taken = 0;
+    while (s_cons != prod && taken < max) {
+      Line line = mem[kStatBase + uint64_t(s_cons % entries) * 64];
+      check_record(line, s_cons);
+      ++s_cons;
+      ++taken;
+    }
+    write(kSCons, s_cons);
+  }
+
+  void check_record(const Line& line, uint32_t ring_index) {
+    ++records_checked;
+    uint32_t phase = uint32_t(get_bits(line, 31, 1));
+    check(phase == (((ring_index >> s_size) & 1) ^ 1), "record PHASE", phase, ring_index);
+    int q = int(get_bits(line, 8, 2));
+    ++records_per_queue[q];
+    QueueRef& r = qref[q];
+    uint32_t index = uint32_t(get_bits(line, 256, 32));
+    uint8_t status = uint8_t(get_bits(line, 0, 8));
+    check(index == r.next_record, "records of a queue in descriptor order", index, r.next_record);
+    Line body = line;
+    set_bits(body, 31, 1, 0);
+    if (status == kStDescError) {
+      Record want;
+      want.status = kStDescError;
+      want.queue = uint8_t(q);
+      want.detail = 2;
+      want.index = index;
+      want.start = want.end = get_bits(line, 128, 64);
+      check(body == pack_record(want), "DESC_ERROR record fields", q, index);
+      return;
+    }
+    ++r.next_record;
+    auto it = r.descs.find(index);
+    if (it == r.descs.end()) {
+      check(false, "record for an unknown descriptor", index);
+      return;
+    }
+    const Line& d = it->second;
+    uint8_t op = uint8_t(get_bits(d, 0, 8));
+    if (op == kOpKs || op == kOpRot) {
+      auto jr = job_records.find({q, index});
+      check(jr != job_records.end() && body == pack_record(jr->second), "job record as completed", q, index);
+      if (jr != job_records.end() && jr->second.status == kStOk) ++jobs_ok;
+    } else if (op == kOpLoad) {
+      Record want;
+      check(!r.load_outcomes.empty(), "load record after a load");
+      if (r.load_outcomes.empty()) return;
+      want.status = r.load_outcomes.front();
+      want.gen = r.load_gens.front();
+      r.load_outcomes.pop_front();
+      r.load_gens.pop_front();
+      want.queue = uint8_t(q);
+      want.slot = uint8_t(get_bits(d, 8, 3));
+      want.opcode = op;
+      want.tag = uint32_t(get_bits(d, 384, 32));
+      want.index = index;
+      want.start = get_bits(line, 128, 64);
+      want.end = get_bits(line, 192, 64);
+      check(want.end > want.start, "load record END after START", want.end, want.start);
+      check(body == pack_record(want), "PARAM_LOAD record fields", q, index);
+    } else {
+      Record want;
+      want.status = kStBadOpcode;
+      want.queue = uint8_t(q);
+      want.slot = uint8_t(get_bits(d, 8, 3));
+      want.opcode = op;
+      want.tag = uint32_t(get_bits(d, 384, 32));
+      want.index = index;
+      want.start = want.end = get_bits(line, 128, 64);
+      check(body == pack_record(want), "BAD_OPCODE record fields", q, index);
+    }
+  }
+
+  // Run until every queue has retired what it holds
+  bool settle(int budget = 200000) {
+    for (int i = 0; i < budget; i += 50) {
+      idle(40);
+      consume_records();
+      bool done = true;
+      for (int q = 0; q < kQueues; ++q) {
+        uint32_t status = read(qreg(q, kQStatus));
+        if (status & kStRunning) done &= (read(qreg(q, kQCons)) == qref[q].prod);
+        if (status & (kStDraining | kStAborting)) done = false;
+      }
+      done &= jobs.empty() && !cpl_offer;
+      for (auto& l : loads) done &= !l.valid;
+      if (done) {
+        idle(100);
+        consume_records();
+        return true;
+      }
+    }
+    return false;
+  }
+
+  bool all_recorded() {
+    for (int q = 0; q < kQueues; ++q)
+      if (qref[q].next_record != qref[q].prod) return false;
+    return true;
+  }
+};
+
+// ---------------------------------------------------------------------------
+
+void test_registers(Bench& b) {
+  std::printf("registers: reset values, access types and responses\n");
+  b.reset(20);
+  // First access in the cycle after reset
+  uint32_t id = b.read(kId, 0);
+  b.check(id == 0x534B4247 && b.last_resp == 0, "ID right after reset", id, 0x534B4247);
+  b.check(b.read(kConfig) == ((4864u << 16) | 0u), "CONFIG value");
+  b.check(b.read(kIrqStatus) == 0 && b.read(kIrqEnable) == 0, "IRQ registers reset to zero");
+  for (int q = 0; q < kQueues; ++q) {
+    b.check(b.read(b.qreg(q, kQStatus)) == kStPaused, "queue paused after reset", q);
+    for (uint32_t off : {kQBaseLo, kQBaseHi, kQSize, kQProd, kQCons, kQCtrl})
+      b.check(b.read(b.qreg(q, off)) == 0 && b.last_resp == 0, "queue register zero after reset", off);
+  }
+  for (uint32_t a : {kSBaseLo, kSBaseHi, kSSize, kSProd, kSCons})
+    b.check(b.read(a) == 0, "ring register zero after reset", a);
+  for (int s = 0; s < 8; ++s) {
+    b.read(kPBase + 0x10 * s);
+    b.check(b.last_resp == 0, "slot state mapped");
+    b.read(kPBase + 0x10 * s + 8);
+    b.check(b.last_resp == 3, "slot +8 unmapped", b.last_resp, 3);
+  }
+  // Read-write registers and masks
+  b.write(b.qreg(1, kQBaseLo), 0xFFFF'FFFF);
+  b.check(b.last_resp == 0, "write OKAY");
+  b.check(b.read(b.qreg(1, kQBaseLo)) == 0xFFFF'FFC0, "base low bits read zero");
+  b.write(b.qreg(1, kQBaseHi), 0x1234'5678);
+  b.check(b.read(b.qreg(1, kQBaseHi)) == 0x1234'5678, "base high");
+  b.write(b.qreg(1, kQSize), 17);
+  b.check(b.read(b.qreg(1, kQSize)) == 0, "size 17 ignored");
+  b.write(b.qreg(1, kQSize), 16);
+  b.check(b.read(b.qreg(1, kQSize)) == 16, "size 16 kept");
+  b.write(b.qreg(1, kQSize), 0);
+  b.check(b.read(b.qreg(1, kQSize)) == 16, "size 0 ignored");
+  b.write(b.qreg(1, kQCons), 5);
+  b.check(b.read(b.qreg(1, kQCons)) == 0, "CONS read only");
+  b.write(kIrqEnable, 0xFF);
+  b.check(b.read(kIrqEnable) == 0xF, "IRQ_ENABLE bits 3:0");
+  b.write(kId, 0);
+  b.check(b.last_resp == 0 && b.read(kId) == 0x534B4247, "ID write ignored with OKAY");
+  // Responses
+  b.read(0x001);
+  b.check(b.last_resp == 2, "misaligned read SLVERR", b.last_resp, 2);
+  b.check(b.read(0x002) == 0, "misaligned read data zero");
+  b.read(0x008);
+  b.check(b.last_resp == 3, "unmapped read DECERR", b.last_resp, 3);
+  b.read(0x11C);
+  b.check(b.last_resp == 3, "queue +0x1C unmapped", b.last_resp, 3);
+  b.read(0xFFC);
+  b.check(b.last_resp == 3, "top address unmapped", b.last_resp, 3);
+  b.write(b.qreg(2, kQBaseHi), 0xAAAA'5555, 0x3);
+  b.check(b.last_resp == 2, "partial strobes SLVERR", b.last_resp, 2);
+  b.check(b.read(b.qreg(2, kQBaseHi)) == 0, "partial strobes have no effect");
+  b.write(0x0FE, 1, 0x3);
+  b.check(b.last_resp == 2, "misaligned partial write SLVERR");
+  b.write(0x800, 1, 0x3);
+  b.check(b.last_resp == 3, "unmapped partial write DECERR");
+  // Counters run
+  uint32_t c0 = b.read(kCycleLo);
+  uint32_t c1 = b.read(kCycleLo);
+  b.check(c1 > c0, "cycle counter runs", c1, c0);
+  b.check(b.read(kCycleHi) == 0, "cycle high word");
+  // RUN ignored without ring sizes
+  b.write(b.qreg(0, kQCtrl), kRun);
+  b.check(b.read(b.qreg(0, kQStatus)) == kStPaused, "RUN ignored while sizes are zero");
+  b.write(kIrqEnable, 0);
+}
+
+void test_traffic(Bench& b, int per_queue) {
+  std::printf("traffic: four queues, %d descriptors each, ring of 8 records\n", per_queue);
+  b.reset(20);
+  b.setup_ring(3);
+  for (int q = 0; q < kQueues; ++q) {
+    b.setup_queue(q, 0x1000'0000ull * (q + 1), q == 3 ? 1 : 3);
+    b.write(b.qreg(q, kQCtrl), kRun);
+    b.check(b.read(b.qreg(q, kQStatus)) == kStRunning, "queue running", q);
+  }
+  b.write(kIrqEnable, 0xF);
+  int remaining[kQueues];
+  for (int q = 0; q < kQueues; ++q) remaining[q] = per_queue;
+  bool any = true;
+  while (any) {
+    any = false;
+    for (int q = 0; q < kQueues; ++q) {
+      if (!remaining[q]) continue;
+      any = true;
+      uint32_t cons = b.read(b.qreg(q, kQCons));
+      uint32_t space = (1u << b.qref[q].size) - (b.qref[q].prod - cons);
+      int n = std::min<int>(remaining[q], int(std::min<uint32_t>(space, 1 + b.rand(4))));
+      if (n > 0) {
+        b.submit(q, n);
+        remaining[q] -= n;
+      }
+    }
+    b.idle(int(b.rand(60)));
+    if (b.chance(50)) b.consume_records(int(b.rand(4)));
+  }
+  b.check(b.settle(), "traffic settles");
+  b.check(b.all_recorded(), "every descriptor has one record");
+  uint32_t jobs = b.read(kJobs);
+  b.check(jobs == b.jobs_ok, "JOBS counts KS and ROT records with OK", jobs, b.jobs_ok);
+  uint32_t irq_status = b.read(kIrqStatus);
+  b.check((irq_status & (kIrqRecord | kIrqError)) == (kIrqRecord | kIrqError), "RECORD and ERROR causes",
+          irq_status);
+  b.check(b.m_->irq == 1, "irq level with enabled causes");
+  b.write(kIrqStatus, 0xF);
+  b.check(b.read(kIrqStatus) == 0, "IRQ_STATUS write 1 to clear");
+  b.check(b.m_->irq == 0, "irq low after clear");
+}
+
+void test_full_ring(Bench& b) {
+  std::printf("full status ring: records held back, RING_FULL raised\n");
+  b.reset(20);
+  b.setup_ring(1);
+  b.setup_queue(0, 0x1000'0000ull, 4);
+  b.write(b.qreg(0, kQCtrl), kRun);
+  b.submit(0, 6);
+  b.idle(3000);
+  uint32_t prod = b.read(kSProd);
+  b.check(prod == 2, "ring of two holds two records", prod, 2);
+  b.check(b.read(kIrqStatus) & kIrqRingFull, "RING_FULL cause");
+  b.check(b.read(b.qreg(0, kQCons)) <= 6, "consumer index sane");
+  b.check(b.settle(), "ring drains");
+  b.check(b.all_recorded(), "every descriptor recorded after a full ring");
+}
+
+void test_pause_drain(Bench& b) {
+  std::printf("pause, then drain with a doorbell during the drain\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(1, 0x2000'0000ull, 5);
+  b.setup_queue(2, 0x3000'0000ull, 5);
+  b.write(b.qreg(1, kQCtrl), kRun);
+  b.write(b.qreg(2, kQCtrl), kRun);
+  b.submit(2, 10);
+  b.submit(1, 6);
+  b.idle(50);
+  b.write(b.qreg(1, kQCtrl), kPause);
+  b.check(b.read(b.qreg(1, kQStatus)) == kStPaused, "PAUSE takes effect");
+  uint32_t cons = b.read(b.qreg(1, kQCons));
+  b.submit(1, 4);
+  b.idle(800);
+  b.consume_records();
+  b.check(b.read(b.qreg(1, kQCons)) == cons, "paused queue launches nothing", b.read(b.qreg(1, kQCons)), cons);
+  // Drain to the doorbell value seen now
+  b.write(kIrqStatus, 0xF);
+  uint32_t target = b.qref[1].prod;
+  b.write(b.qreg(1, kQCtrl), kDrain);
+  b.submit(1, 3);
+  bool paused = false;
+  for (int i = 0; i < 400 && !paused; ++i) {
+    b.idle(20);
+    b.consume_records();
+    paused = b.read(b.qreg(1, kQStatus)) == kStPaused;
+  }
+  b.check(paused, "drain ends paused");
+  uint32_t cons_after = b.read(b.qreg(1, kQCons));
+  b.check(cons_after == target, "drain stops at its target", cons_after, target);
+  b.check(b.qref[1].next_record == target, "drained descriptors all recorded", b.qref[1].next_record, target);
+  b.check(b.read(kIrqStatus) & kIrqStopped, "STOPPED after drain");
+  b.write(b.qreg(1, kQCtrl), kRun);
+  b.check(b.settle(), "doorbell kept for RUN");
+  b.check(b.all_recorded(), "every descriptor recorded after drain");
+}
+
+void test_abort(Bench& b) {
+  std::printf("abort of one queue with long jobs in flight\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(0, 0x1000'0000ull, 4);
+  b.setup_queue(3, 0x4000'0000ull, 4);
+  b.write(b.qreg(0, kQCtrl), kRun);
+  b.write(b.qreg(3, kQCtrl), kRun);
+  b.job_min = 2000;
+  b.job_span = 10;
+  b.submit(0, 6);
+  b.submit(3, 3);
+  b.idle(200);
+  b.write(kIrqStatus, 0xF);
+  b.write(b.qreg(0, kQCtrl), kAbort);
+  b.job_min = 5;
+  b.job_span = 60;
+  bool paused = false;
+  for (int i = 0; i < 400 && !paused; ++i) {
+    b.idle(20);
+    b.consume_records();
+    paused = b.read(b.qreg(0, kQStatus)) == kStPaused;
+  }
+  b.check(paused, "abort ends paused");
+  b.check(b.read(kIrqStatus) & kIrqStopped, "STOPPED after abort");
+  uint32_t cons = b.read(b.qreg(0, kQCons));
+  b.check(b.qref[0].next_record == cons, "every launched descriptor of the aborted queue recorded",
+          b.qref[0].next_record, cons);
+  int aborted = 0;
+  for (auto& [key, rec] : b.job_records)
+    if (key.first == 0 && rec.status == kStAborted) ++aborted;
+  b.check(aborted > 0, "ABORTED records written", aborted);
+  b.write(b.qreg(0, kQCtrl), kRun);
+  b.check(b.settle(), "aborted queue runs again");
+  b.check(b.all_recorded(), "every descriptor recorded after abort");
+}
+
+void test_fetch_error(Bench& b) {
+  std::printf("descriptor fetch error, then retry\n");
+  b.reset(20);
+  b.setup_ring(3);
+  b.setup_queue(2, 0x3000'0000ull, 3);
+  b.write(b.qreg(2, kQCtrl), kRun);
+  b.submit(2, 3, false);
+  uint64_t bad = 0x3000'0000ull + 2 * 64;
+  b.error_addrs.insert(bad);
+  b.write(b.qreg(2, kQProd), b.qref[2].prod);
+  bool stopped = false;
+  for (int i = 0; i < 200 && !stopped; ++i) {
+    b.idle(20);
+    stopped = b.read(b.qreg(2, kQStatus)) == (kStPaused | kStFetchError);
+  }
+  b.check(stopped, "fetch error pauses with FETCH_ERROR");
+  b.idle(300);
+  b.consume_records();
+  b.check(b.read(b.qreg(2, kQCons)) == 2, "CONS stays at the failed index");
+  b.check(b.read(kIrqStatus) & kIrqStopped, "STOPPED after a fetch error");
+  b.error_addrs.clear();
+  b.write(b.qreg(2, kQCtrl), kRun);
+  b.check(b.read(b.qreg(2, kQStatus)) == kStRunning, "RUN clears FETCH_ERROR");
+  b.check(b.settle(), "queue resumes after the error");
+  b.check(b.all_recorded(), "every descriptor recorded after a fetch error");
+}
+
+void test_reset_midtraffic(Bench& b) {
+  std::printf("reset in mid-traffic, access in the first cycle after\n");
+  b.reset(20);
+  b.setup_ring(3);
+  for (int q = 0; q < kQueues; ++q) {
+    b.setup_queue(q, 0x1000'0000ull * (q + 1), 3);
+    b.write(b.qreg(q, kQCtrl), kRun);
+    b.submit(q, 5);
+  }
+  b.idle(150);
+  b.reset(16);
+  // First read right after reset
+  b.check(b.read(b.qreg(0, kQStatus), 0) == kStPaused, "paused after reset");
+  b.check(b.read(kSProd) == 0 && b.read(b.qreg(3, kQProd)) == 0, "indices zero after reset");
+  // Run again from scratch
+  b.setup_ring(3);
+  b.setup_queue(0, 0x1000'0000ull, 3);
+  b.write(b.qreg(0, kQCtrl), kRun);
+  b.submit(0, 5);
+  b.check(b.settle(), "traffic after reset settles");
+  b.check(b.all_recorded(), "every descriptor recorded after reset");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench bench(0x5eed'0001);
+  test_registers(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_traffic(bench, 40);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_full_ring(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_pause_drain(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_abort(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_fetch_error(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_reset_midtraffic(bench);
+  std::printf("records checked: %llu\n", (unsigned long long)bench.records_checked);
+  std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
+  return bench.failed ? 1 : 0;
+}

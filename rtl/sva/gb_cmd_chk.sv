@@ -1,0 +1,175 @@
+// Command unit checker
+`include "gb_defs.vh"
+
+module gb_cmd_chk (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         irq,
+    input logic [                  3:0] irq_status_reg,
+    input logic [                  3:0] irq_enable_reg,
+    input logic                         desc_req_valid,
+    input logic                         desc_req_ready,
+    input logic [                 63:0] desc_req_addr,
+    input logic                         desc_rsp_valid,
+    input logic                         fetch_active_reg,
+    input logic                         stat_req_valid,
+    input logic                         stat_req_ready,
+    input logic [                 63:0] stat_req_addr,
+    input logic [       `GB_DESC_W-1:0] stat_req_data,
+    input logic [                 31:0] s_prod,
+    input logic [                 31:0] s_cons,
+    input logic [                  4:0] s_size,
+    input logic                         job_valid,
+    input logic                         job_fence,
+    input logic [                  1:0] job_queue,
+    input logic                         ctx_free,
+    input logic [   `GB_NUM_QUEUES-1:0] queue_busy,
+    input logic                         load_valid,
+    input logic [                  1:0] load_queue,
+    input logic [   `GB_NUM_QUEUES-1:0] launch_fire,
+    input logic [`GB_NUM_QUEUES*32-1:0] q_cons
+);
+
+  localparam integer Queues = `GB_NUM_QUEUES;
+
+  logic [Queues*32-1:0] next_index_reg;
+  logic [Queues*32-1:0] past_cons_reg;
+  logic                 past_rst_n_reg;
+
+  wire  [          1:0] rec_queue = stat_req_data[`GB_REC_QUEUE];
+  wire  [         31:0] rec_index = stat_req_data[`GB_REC_DESC_INDEX];
+  wire  [          7:0] rec_status = stat_req_data[`GB_REC_STATUS];
+  wire                  rec_fire = stat_req_valid && stat_req_ready;
+
+  // Follow the next record index of every queue
+  always_ff @(posedge clk) begin
+    past_rst_n_reg <= rst_n;
+    past_cons_reg  <= q_cons;
+    if (!rst_n) begin
+      next_index_reg <= '0;
+    end else if (rec_fire && (rec_status != `GB_ST_DESC_ERROR)) begin
+      next_index_reg[32*rec_queue+:32] <= rec_index + 1'b1;
+    end
+  end
+
+  // Write the records of a queue in descriptor order
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rec_fire || (rec_index == next_index_reg[32*rec_queue+:32]));
+
+  // Never record a descriptor that has not left the ring
+  a_record_consumed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rec_fire || (rec_status == `GB_ST_DESC_ERROR)
+      || ((q_cons[32*rec_queue+:32] - rec_index - 1'b1) < 32'h8000_0000));
+
+  // Never overfill the status ring
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stat_req_valid || ({1'b0, s_prod - s_cons} < (33'd1 << s_size)));
+
+  // Hold client requests until taken
+  a_desc_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+      rst_n
+  ) && $past(
+      desc_req_valid && !desc_req_ready
+  )) || (desc_req_valid && (desc_req_addr == $past(
+      desc_req_addr
+  ))));
+
+  a_stat_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+      rst_n
+  ) && $past(
+      stat_req_valid && !stat_req_ready
+  )) || (stat_req_valid && (stat_req_addr == $past(
+      stat_req_addr
+  )) && (stat_req_data == $past(
+      stat_req_data
+  ))));
+
+  a_desc_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) !desc_rsp_valid || fetch_active_reg);
+
+  // Offer work only when the sequencer and the queue allow it
+  a_job_ctx_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_valid || ctx_free);
+
+  a_job_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(job_valid && job_fence) || !queue_busy[job_queue]);
+
+  a_load_queue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_valid || !queue_busy[load_queue]);
+
+  // Move the consumer index only at a launch, by one
+  for (genvar gq = 0; gq < Queues; gq++) begin : g_cons
+    a_cons_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !past_rst_n_reg || (q_cons[32*gq+:32] == past_cons_reg[32*gq+:32] + {31'd0, $past(
+        launch_fire[gq]
+    )}));
+  end
+
+  // Drive the interrupt from the enabled causes
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
+
+endmodule
+
+bind gb_cmd gb_axil_chk #(
+    .ADDR_W(`GB_LITE_ADDR_W),
+    .DATA_W(`GB_LITE_DATA_W)
+) u_gb_axil_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .awaddr(s_axil_awaddr),
+    .awprot(s_axil_awprot),
+    .wvalid(s_axil_wvalid),
+    .wready(s_axil_wready),
+    .wdata(s_axil_wdata),
+    .wstrb(s_axil_wstrb),
+    .bvalid(s_axil_bvalid),
+    .bready(s_axil_bready),
+    .bresp(s_axil_bresp),
+    .arvalid(s_axil_arvalid),
+    .arready(s_axil_arready),
+    .araddr(s_axil_araddr),
+    .arprot(s_axil_arprot),
+    .rvalid(s_axil_rvalid),
+    .rready(s_axil_rready),
+    .rdata(s_axil_rdata),
+    .rresp(s_axil_rresp)
+);
+
+bind gb_cmd gb_cmd_chk u_gb_cmd_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .irq(irq),
+    .irq_status_reg(irq_status_reg),
+    .irq_enable_reg(irq_enable_reg),
+    .desc_req_valid(desc_req_valid),
+    .desc_req_ready(desc_req_ready),
+    .desc_req_addr(desc_req_addr),
+    .desc_rsp_valid(desc_rsp_valid),
+    .fetch_active_reg(fetch_active_reg),
+    .stat_req_valid(stat_req_valid),
+    .stat_req_ready(stat_req_ready),
+    .stat_req_addr(stat_req_addr),
+    .stat_req_data(stat_req_data),
+    .s_prod(s_prod),
+    .s_cons(s_cons),
+    .s_size(s_size),
+    .job_valid(job_valid),
+    .job_fence(job_desc[`GB_DESC_FENCE]),
+    .job_queue(job_queue),
+    .ctx_free(ctx_free),
+    .queue_busy(queue_busy),
+    .load_valid(load_valid),
+    .load_queue(load_queue),
+    .launch_fire(launch_fire),
+    .q_cons(q_cons)
+);

@@ -1,0 +1,149 @@
+// Parameter slot control checker
+`include "gb_defs.vh"
+
+module gb_param_chk #(
+    parameter integer QUEUES  = `GB_NUM_QUEUES,
+    parameter integer QUEUE_W = 2,
+    parameter integer SLOTS   = `GB_NUM_SLOTS,
+    parameter integer SLOT_W  = 3,
+    parameter integer REF_W   = `GB_REF_W,
+    parameter integer GEN_W   = `GB_GEN_W
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                load_valid,
+    input logic                load_ready,
+    input logic [ QUEUE_W-1:0] load_queue,
+    input logic                start_valid,
+    input logic                busy_reg,
+    input logic                fin_valid,
+    input logic [ QUEUE_W-1:0] run_queue_reg,
+    input logic [  SLOT_W-1:0] run_slot_reg,
+    input logic                run_image_reg,
+    input logic [  QUEUES-1:0] pend_valid_reg,
+    input logic [   SLOTS-1:0] valid_reg,
+    input logic [   SLOTS-1:0] active_reg,
+    input logic                acq_valid,
+    input logic [  SLOT_W-1:0] acq_slot,
+    input logic                rel_valid,
+    input logic [  SLOT_W-1:0] rel_slot,
+    input logic                rel_image,
+    input logic                load_done_valid,
+    input logic [  SLOT_W-1:0] load_done_slot,
+    input logic [`GB_ST_W-1:0] load_done_status,
+    input logic [   GEN_W-1:0] load_done_gen,
+    input logic [SLOTS*64-1:0] slot_state
+);
+
+  function automatic logic [REF_W-1:0] refs(input logic [SLOT_W-1:0] slot, input logic image);
+    refs = slot_state[64*slot+(image?12 : 8)+:REF_W];
+  endfunction
+
+  function automatic logic [GEN_W-1:0] gen(input logic [SLOT_W-1:0] slot);
+    gen = slot_state[64*slot+32+:GEN_W];
+  endfunction
+
+  // Check the loader handshake
+  a_fin_only_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !fin_valid || busy_reg);
+
+  a_start_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_valid || !busy_reg);
+
+  a_running_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy_reg || pend_valid_reg[run_queue_reg]);
+
+  a_one_load_per_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_valid && load_ready) || !pend_valid_reg[load_queue]);
+
+  // Never write an image that has references or is active
+  a_target_unreferenced :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy_reg || (refs(
+      run_slot_reg, run_image_reg
+  ) == '0));
+
+  a_target_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy_reg || !valid_reg[run_slot_reg] || (active_reg[run_slot_reg] != run_image_reg));
+
+  // Never release a reference that is not counted
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !rel_valid || (refs(
+      rel_slot, rel_image
+  ) != '0));
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acq_valid && valid_reg[acq_slot]) || (refs(
+      acq_slot, active_reg[acq_slot]
+  ) != '1));
+
+  // Finish every running load exactly once
+  a_done_follows_fin :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || (load_done_valid == $past(
+      busy_reg && fin_valid
+  )));
+
+  // Make a committed load the active image with the next generation
+  a_commit_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_done_valid && (load_done_status == `GB_ST_OK))
+      || (valid_reg[load_done_slot] && (active_reg[load_done_slot] == $past(
+      run_image_reg
+  ))));
+
+  a_commit_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_done_valid && (load_done_status == `GB_ST_OK))
+      || ((gen(
+      load_done_slot
+  ) == load_done_gen) && (load_done_gen == $past(
+      gen(run_slot_reg)
+  ) + 1'b1)));
+
+  a_failed_keeps_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_done_valid && (load_done_status != `GB_ST_OK))
+      || (gen(
+      load_done_slot
+  ) == $past(
+      gen(load_done_slot)
+  )));
+
+endmodule
+
+bind gb_param_ctrl gb_param_chk #(
+    .QUEUES (QUEUES),
+    .QUEUE_W(QUEUE_W),
+    .SLOTS  (SLOTS),
+    .SLOT_W (SLOT_W),
+    .REF_W  (REF_W),
+    .GEN_W  (GEN_W)
+) u_gb_param_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load_valid(load_valid),
+    .load_ready(load_ready),
+    .load_queue(load_queue),
+    .start_valid(start_valid),
+    .busy_reg(busy_reg),
+    .fin_valid(fin_valid),
+    .run_queue_reg(run_queue_reg),
+    .run_slot_reg(run_slot_reg),
+    .run_image_reg(run_image_reg),
+    .pend_valid_reg(pend_valid_reg),
+    .valid_reg(valid_reg),
+    .active_reg(active_reg),
+    .acq_valid(acq_valid),
+    .acq_slot(acq_slot),
+    .rel_valid(rel_valid),
+    .rel_slot(rel_slot),
+    .rel_image(rel_image),
+    .load_done_valid(load_done_valid),
+    .load_done_slot(load_done_slot),
+    .load_done_status(load_done_status),
+    .load_done_gen(load_done_gen),
+    .slot_state(slot_state)
+);
