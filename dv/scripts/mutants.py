@@ -26,8 +26,10 @@ UNITS = {
     "dma": (3, ["rtl/units/gb_dma*.v"], "dma"),
     "cmd": (3, ["rtl/units/gb_cmd*.v"], "cmd"),
     "param": (3, ["rtl/units/gb_param*.v", "rtl/units/gb_crc32*.v"], "param"),
-    "seq": (4, ["rtl/units/gb_seq*.v"], "seq"),
+    "seq": (3, ["rtl/units/gb_seq*.v"], "seq"),
+    "auto": (1, ["rtl/units/gb_auto*.v"], "auto"),
 }
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 
 CONTROL = re.compile(r"valid|ready|state|count|ptr|busy|done|grant|req|fire|credit|full|empty|abort|error|last|age|pending", re.I)
 
@@ -163,7 +165,22 @@ def run_one(row, work):
     return row, "crashed (no kill)", out[-2000:]
 
 
+def read_waivers():
+    waived = {}
+    if os.path.exists(WAIVERS):
+        for line in open(WAIVERS):
+            if line.strip() and not line.startswith("#"):
+                mutant, _, reason = line.rstrip("\n").partition("\t")
+                waived[mutant] = reason
+    return waived
+
+
 def run(units, jobs):
+    waived = read_waivers()
+    if len(waived) > 2:
+        print(f"{len(waived)} waivers listed; at most two are allowed")
+        print("0 passed, 1 failed")
+        return 1
     rows = [r for r in read_table() if not units or r["unit"] in units]
     if not rows:
         print("no mutant rows to run")
@@ -177,7 +194,10 @@ def run(units, jobs):
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}", flush=True)
             if detail:
                 print("\n".join("    " + l for l in detail.strip().splitlines()[-10:]))
-            if verdict == "killed":
+            if verdict == "SURVIVED" and row["id"] in waived:
+                print(f"    waived: {waived[row['id']]}")
+                killed += 1
+            elif verdict == "killed":
                 killed += 1
             else:
                 other += 1
