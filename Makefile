@@ -9,7 +9,7 @@ PYTHON ?= python3
 
 INC := -Irtl/include
 VL_SIM_FLAGS := $(INC) --x-assign unique --x-initial unique --assert -O2 \
-	-CFLAGS "-O2 -std=c++17" -Wno-fatal -j $(JOBS)
+	-CFLAGS "-O2 -std=c++17" -Wno-fatal -j $(JOBS) --output-split 20000 --output-split-cfuncs 1000
 
 # Unit and top-level tests register themselves here
 UNIT_TESTS :=

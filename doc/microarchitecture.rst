@@ -145,7 +145,8 @@ The constant read port is a valid and ready request of slot, image, kind
 (``GB_PRD_*``) and two basis indices. The response follows in order, exactly
 ``GB_PRD_LAT`` cycles after the request is accepted, on ``GB_PRD_DATA_W``
 bits, low bits first. A HEADER read returns the low 64 bits of the image's
-header beat with the fields at their image positions. A KEYDIR read returns
+header beat with the fields at their image positions. Q, MU, PSI, PSI_INV and SEED reads take the basis index in ``index_a`` and
+return the value in the low bits. A KEYDIR read returns
 the 256-bit key directory entry ``index_a``. TABLE returns entry
 (``index_a``, ``index_b``), and PINV and PMOD return the derived constants of
 Q prime ``index_a``.

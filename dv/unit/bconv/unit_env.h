@@ -1,0 +1,288 @@
+// Shared testbench pieces for the scratchpad-streaming units
+#pragma once
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "verilated.h"
+
+namespace unit_env {
+
+typedef unsigned __int128 u128;
+static const int kCoefs = 256;
+static const int kCoefW = 36;
+static const int kRdLat = 4;
+static const int kPrdLat = 2;
+static const uint64_t kMask36 = (1ull << 36) - 1;
+
+inline uint64_t mulmod(uint64_t a, uint64_t b, uint64_t m) { return (uint64_t)((u128)a * b % m); }
+
+inline uint64_t powmod(uint64_t a, uint64_t e, uint64_t m) {
+  uint64_t r = 1 % m;
+  a %= m;
+  while (e) {
+    if (e & 1) r = mulmod(r, a, m);
+    a = mulmod(a, a, m);
+    e >>= 1;
+  }
+  return r;
+}
+
+inline bool is_prime(uint64_t n) {
+  if (n < 2) return false;
+  static const uint64_t small[] = {2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37};
+  for (uint64_t p : small) {
+    if (n % p == 0) return n == p;
+  }
+  uint64_t d = n - 1;
+  int s = 0;
+  while ((d & 1) == 0) {
+    d >>= 1;
+    s++;
+  }
+  for (uint64_t a : small) {
+    uint64_t x = powmod(a, d, n);
+    if (x == 1 || x == n - 1) continue;
+    bool composite = true;
+    for (int i = 1; i < s; i++) {
+      x = mulmod(x, x, n);
+      if (x == n - 1) {
+        composite = false;
+        break;
+      }
+    }
+    if (composite) return false;
+  }
+  return true;
+}
+
+// Inverse by the extended Euclidean algorithm, independent of any table
+inline uint64_t inverse(uint64_t a, uint64_t m) {
+  __int128 t = 0, new_t = 1, r = m, new_r = a % m;
+  while (new_r != 0) {
+    __int128 quot = r / new_r;
+    __int128 tmp = t - quot * new_t;
+    t = new_t;
+    new_t = tmp;
+    tmp = r - quot * new_r;
+    r = new_r;
+    new_r = tmp;
+  }
+  if (t < 0) t += m;
+  return (uint64_t)t;
+}
+
+inline uint64_t barrett_mu(uint64_t q) { return (uint64_t)(((u128)1 << 72) / q); }
+
+// Primes q = 1 mod 2^17 in (2^35, 2^36), walking down from the top or drawn at random
+inline std::vector<uint64_t> make_primes(int count, bool top, std::mt19937_64& rng) {
+  std::vector<uint64_t> out;
+  const uint64_t step = 1ull << 17;
+  if (top) {
+    for (uint64_t q = (1ull << 36) - step + 1; out.size() < (size_t)count; q -= step) {
+      if (is_prime(q)) out.push_back(q);
+    }
+  } else {
+    while (out.size() < (size_t)count) {
+      uint64_t k = (rng() % ((1ull << 19) - 2)) + (1ull << 18) + 1;
+      uint64_t q = k * step + 1;
+      if (q <= (1ull << 35) || q >= (1ull << 36) || !is_prime(q)) continue;
+      bool dup = false;
+      for (uint64_t p : out) dup |= (p == q);
+      if (!dup) out.push_back(q);
+    }
+  }
+  return out;
+}
+
+typedef std::vector<uint64_t> Line;
+
+template <std::size_t N>
+inline void fill_words(VlWide<N>& w, uint32_t value) {
+  for (std::size_t i = 0; i < N; i++) w[i] = value;
+}
+
+template <std::size_t N>
+inline void fill_random(VlWide<N>& w, std::mt19937_64& rng) {
+  for (std::size_t i = 0; i < N; i++) w[i] = (uint32_t)rng();
+}
+
+// Bit fields of wide Verilator ports
+template <class W>
+inline void set_bits(W& w, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    uint32_t mask = 1u << (bit & 31);
+    if ((value >> b) & 1) {
+      w[bit >> 5] |= mask;
+    } else {
+      w[bit >> 5] &= ~mask;
+    }
+  }
+}
+
+template <class W>
+inline uint64_t get_bits(const W& w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    v |= (uint64_t)((w[bit >> 5] >> (bit & 31)) & 1) << b;
+  }
+  return v;
+}
+
+template <class W>
+inline void pack_line(W& w, const Line& line) {
+  for (int c = 0; c < kCoefs; c++) set_bits(w, c * kCoefW, kCoefW, line[c]);
+}
+
+template <class W>
+inline Line unpack_line(const W& w) {
+  Line line(kCoefs);
+  for (int c = 0; c < kCoefs; c++) line[c] = get_bits(w, c * kCoefW, kCoefW);
+  return line;
+}
+
+// Scratchpad behind one read and one write requester
+struct Spad {
+  std::unordered_map<uint32_t, Line> mem;
+  std::mt19937_64 rng;
+  double rd_grant_p = 1.0;
+  double wr_grant_p = 1.0;
+  struct Rsp {
+    uint64_t due;
+    Line data;
+  };
+  std::deque<Rsp> rsp;
+  uint64_t reads = 0;
+  uint64_t writes = 0;
+  int errors = 0;
+
+  bool draw(double p) { return p >= 1.0 || std::uniform_real_distribution<double>(0, 1)(rng) < p; }
+
+  Line read(uint32_t slot) {
+    auto it = mem.find(slot);
+    if (it == mem.end()) {
+      if (errors++ < 10) printf("ERROR: read of unwritten slot %u\n", slot);
+      return Line(kCoefs, 0);
+    }
+    return it->second;
+  }
+
+  // Drive ready and response inputs for this cycle
+  template <class T>
+  void drive(T* top, uint64_t cycle) {
+    top->spad_rd_req_ready = top->spad_rd_req_valid && draw(rd_grant_p);
+    top->spad_wr_req_ready = top->spad_wr_req_valid && draw(wr_grant_p);
+    if (!rsp.empty() && rsp.front().due == cycle) {
+      top->spad_rd_rsp_valid = 1;
+      pack_line(top->spad_rd_rsp_data, rsp.front().data);
+      rsp.pop_front();
+    } else {
+      top->spad_rd_rsp_valid = 0;
+      fill_random(top->spad_rd_rsp_data, rng);
+    }
+  }
+
+  // Sample the handshakes after the inputs have settled
+  template <class T>
+  void sample(T* top, uint64_t cycle) {
+    if (top->spad_rd_req_valid && top->spad_rd_req_ready) {
+      rsp.push_back({cycle + kRdLat, read(top->spad_rd_req_slot)});
+      reads++;
+    }
+    if (top->spad_wr_req_valid && top->spad_wr_req_ready) {
+      mem[top->spad_wr_req_slot] = unpack_line(top->spad_wr_req_wdata);
+      writes++;
+    }
+  }
+};
+
+// In-order command driver with barriers and completion checks
+template <int WORDS>
+struct CmdDriver {
+  struct Cmd {
+    VlWide<WORDS> data;
+    uint32_t tag;
+    bool barrier;
+  };
+  std::deque<Cmd> queue;
+  std::deque<uint32_t> expected;
+  std::mt19937_64 rng;
+  double issue_p = 1.0;
+  uint64_t done_count = 0;
+  std::vector<uint64_t> done_cycles;
+  int errors = 0;
+  bool taken = false;
+
+  void push(const VlWide<WORDS>& data, uint32_t tag, bool barrier) { queue.push_back({data, tag, barrier}); }
+  bool idle() const { return queue.empty() && expected.empty(); }
+
+  template <class T>
+  void drive(T* top) {
+    if (taken) top->cmd_valid = 0;
+    taken = false;
+    bool can = !queue.empty() && (!queue.front().barrier || expected.empty());
+    if (top->cmd_valid) return;  // hold until taken
+    if (can && (issue_p >= 1.0 || std::uniform_real_distribution<double>(0, 1)(rng) < issue_p)) {
+      top->cmd_valid = 1;
+      top->cmd_data = queue.front().data;
+    }
+  }
+
+  template <class T>
+  void sample(T* top, uint64_t cycle) {
+    if (top->cmd_valid && top->cmd_ready) {
+      expected.push_back(queue.front().tag);
+      queue.pop_front();
+      taken = true;
+    }
+    if (top->done_valid) {
+      if (expected.empty()) {
+        if (errors++ < 10) printf("ERROR: completion with tag %u and no command\n", (unsigned)top->done_tag);
+      } else {
+        if (top->done_tag != expected.front() && errors++ < 10) {
+          printf("ERROR: completion tag %u, expected %u\n", (unsigned)top->done_tag, expected.front());
+        }
+        expected.pop_front();
+      }
+      done_count++;
+      done_cycles.push_back(cycle);
+    }
+  }
+};
+
+// Every port refuses transfers while reset is asserted
+template <class T>
+inline bool ports_quiet(T* top) {
+  return !top->cmd_ready && !top->spad_rd_req_valid && !top->spad_wr_req_valid && !top->done_valid;
+}
+
+inline uint64_t plusarg_u64(const char* name, uint64_t dflt) {
+  std::string key = std::string("+") + name + "=";
+  const char* v = Verilated::commandArgsPlusMatch(key.c_str() + 1);
+  if (v && *v) {
+    std::string s(v);
+    auto pos = s.find('=');
+    if (pos != std::string::npos) return std::stoull(s.substr(pos + 1));
+  }
+  return dflt;
+}
+
+inline std::string plusarg_str(const char* name, const std::string& dflt) {
+  std::string key = std::string("+") + name + "=";
+  const char* v = Verilated::commandArgsPlusMatch(key.c_str() + 1);
+  if (v && *v) {
+    std::string s(v);
+    auto pos = s.find('=');
+    if (pos != std::string::npos) return s.substr(pos + 1);
+  }
+  return dflt;
+}
+
+}  // namespace unit_env

@@ -1,0 +1,266 @@
+// Basis conversion checkers
+`include "gb_defs.vh"
+
+module gb_bconv_chk (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      cmd_valid,
+    input logic                      cmd_ready,
+    input logic [     `GB_BCC_W-1:0] cmd_data,
+    input logic                      done_valid,
+    input logic [     `GB_TAG_W-1:0] done_tag,
+    input logic                      spad_rd_req_valid,
+    input logic                      spad_rd_req_ready,
+    input logic [    `GB_SLOT_W-1:0] spad_rd_req_slot,
+    input logic                      spad_rd_rsp_valid,
+    input logic                      spad_wr_req_valid,
+    input logic                      spad_wr_req_ready,
+    input logic [    `GB_SLOT_W-1:0] spad_wr_req_slot,
+    input logic [    `GB_LINE_W-1:0] spad_wr_req_wdata,
+    input logic                      prd_req_valid,
+    input logic                      prd_req_ready,
+    input logic [               2:0] prd_req_slot,
+    input logic                      prd_req_image,
+    input logic [`GB_PRD_KIND_W-1:0] prd_req_kind,
+    input logic [   `GB_BASIS_W-1:0] prd_req_index_a,
+    input logic [   `GB_BASIS_W-1:0] prd_req_index_b,
+    input logic                      read_ctl_valid,
+    input logic [               3:0] credit_used_reg
+);
+
+  localparam int Entries = 16;
+  localparam int OutDepth = 8;
+
+  // Commands accepted and not yet reported
+  logic [Entries-1:0][`GB_TAG_W-1:0] tag_q;
+  logic [Entries-1:0][`GB_SLOT_W-1:0] base_q;
+  logic [Entries-1:0][`GB_SLOT_W:0] span_q;
+  logic [3:0] head_reg;
+  logic [3:0] tail_reg;
+  logic [4:0] count_reg;
+  logic [1:0][3:0] bank_count_reg;
+
+  wire cmd_fire = cmd_valid && cmd_ready;
+  wire [1:0] cmd_op = cmd_data[`GB_BCC_OP];
+  wire [8:0] cmd_lines = 9'd1 << (cmd_data[`GB_BCC_LOGN] - 5'd8);
+  wire [3:0] cmd_sources = cmd_data[`GB_BCC_SRC_COUNT] + {3'd0, cmd_data[`GB_BCC_EXTRA_EN]};
+  wire [3:0] target_sources = bank_count_reg[cmd_data[`GB_BCC_BANK]];
+
+  logic [`GB_SLOT_W:0] cmd_span;
+  always_comb begin
+    case (cmd_op)
+      `GB_BCOP_YSTEP: cmd_span = {8'd0, cmd_lines};
+      `GB_BCOP_TARGET: cmd_span = cmd_lines * target_sources;
+      default: cmd_span = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg  <= '0;
+      tail_reg  <= '0;
+      count_reg <= '0;
+    end else begin
+      if (cmd_fire) begin
+        tag_q[tail_reg] <= cmd_data[`GB_BCC_TAG];
+        base_q[tail_reg] <= cmd_data[`GB_BCC_SRC_SLOT];
+        span_q[tail_reg] <= cmd_span;
+        tail_reg <= tail_reg + 4'd1;
+      end
+      if (done_valid) begin
+        head_reg <= head_reg + 4'd1;
+      end
+      count_reg <= count_reg + {4'd0, cmd_fire} - {4'd0, done_valid};
+      if (cmd_fire && (cmd_op == `GB_BCOP_SETUP)) begin
+        bank_count_reg[cmd_data[`GB_BCC_BANK]] <= cmd_sources;
+      end
+    end
+  end
+
+  // Find the read slot among the sources of unreported commands
+  function automatic logic read_allowed(input logic [`GB_SLOT_W-1:0] slot);
+    logic found;
+    logic [3:0] index;
+    found = 1'b0;
+    for (int k = 0; k < Entries; k++) begin
+      index = head_reg + k[3:0];
+      if ((k < count_reg) && ({1'b0, slot} >= {1'b0, base_q[index]})
+          && ({1'b0, slot} < {1'b0, base_q[index]} + span_q[index])) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Handshakes hold until taken
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n && cmd_valid && !cmd_ready
+  ) || (cmd_valid && (cmd_data == $past(
+      cmd_data
+  ))));
+
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n && spad_rd_req_valid && !spad_rd_req_ready
+  ) || (spad_rd_req_valid && (spad_rd_req_slot == $past(
+      spad_rd_req_slot
+  ))));
+
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n && spad_wr_req_valid && !spad_wr_req_ready
+  ) || (spad_wr_req_valid && (spad_wr_req_slot == $past(
+      spad_wr_req_slot
+  )) && (spad_wr_req_wdata == $past(
+      spad_wr_req_wdata
+  ))));
+
+  a_prd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n && prd_req_valid && !prd_req_ready
+  ) || (prd_req_valid &&
+        ({prd_req_slot, prd_req_image, prd_req_kind, prd_req_index_a, prd_req_index_b} == $past(
+      {prd_req_slot, prd_req_image, prd_req_kind, prd_req_index_a, prd_req_index_b}
+  ))));
+
+  // One completion per command, in order
+  a_done_has_command :
+  assert property (@(posedge clk) disable iff (!rst_n) !done_valid || (count_reg != 0));
+
+  a_done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !done_valid || (done_tag == tag_q[head_reg]));
+
+  a_command_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg < 5'(Entries));
+
+  // Reads only touch the sources of commands already taken
+  a_read_in_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_req_valid || read_allowed(
+      spad_rd_req_slot
+  ));
+
+  // Every response has its read control waiting
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_rsp_valid || read_ctl_valid);
+
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_used_reg <= 4'(OutDepth));
+
+  // Source sets stay within the converter
+  a_setup_sources :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cmd_fire && (cmd_op == `GB_BCOP_SETUP))
+      || ((cmd_sources >= 4'd1) && (cmd_sources <= 4'(`GB_BCONV_SRC_MAX))));
+
+endmodule
+
+// The unit's checkers share its checker file
+/* verilator lint_off DECLFILENAME */
+module gb_bconv_mac_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s2_valid_reg,
+    input logic       s2_first_reg,
+    input logic       s2_final_reg,
+    input logic       hold_valid_reg,
+    input logic [1:0] drain_reg
+);
+
+  logic [4:0] products_reg;
+
+  // Count the products summed into the current line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      products_reg <= '0;
+    end else if (s2_valid_reg) begin
+      products_reg <= s2_final_reg ? 5'd0 : (s2_first_reg ? 5'd1 : products_reg + 5'd1);
+    end
+  end
+
+  // At most 13 products below 2^72 keep every sum below 2^76
+  a_sum_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s2_valid_reg && !s2_first_reg)
+      || ((products_reg >= 5'd1) && (products_reg < 5'(`GB_BCONV_SRC_MAX))));
+
+  // A finished line finds the hold line free
+  a_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s2_valid_reg && s2_final_reg) || !hold_valid_reg || (drain_reg == 2'd3));
+
+endmodule
+
+module gb_bconv_reduce_chk #(
+    parameter integer LANES  = 64,
+    parameter integer STAGES = 6
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [          STAGES-1:0] valid_reg,
+    input logic [      `GB_COEF_W-1:0] q_last,
+    input logic [LANES*`GB_COEF_W-1:0] out_r
+);
+
+  logic [`GB_COEF_W-1:0] q_out_reg;
+
+  always_ff @(posedge clk) q_out_reg <= q_last;
+
+  // Every reduced coefficient lies in [0, q)
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_reduced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !valid_reg[STAGES-1] || (out_r[lane*`GB_COEF_W+:`GB_COEF_W] < q_out_reg));
+  end
+
+endmodule
+
+/* verilator lint_on DECLFILENAME */
+
+bind gb_bconv gb_bconv_chk u_gb_bconv_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cmd_valid        (cmd_valid),
+    .cmd_ready        (cmd_ready),
+    .cmd_data         (cmd_data),
+    .done_valid       (done_valid),
+    .done_tag         (done_tag),
+    .spad_rd_req_valid(spad_rd_req_valid),
+    .spad_rd_req_ready(spad_rd_req_ready),
+    .spad_rd_req_slot (spad_rd_req_slot),
+    .spad_rd_rsp_valid(spad_rd_rsp_valid),
+    .spad_wr_req_valid(spad_wr_req_valid),
+    .spad_wr_req_ready(spad_wr_req_ready),
+    .spad_wr_req_slot (spad_wr_req_slot),
+    .spad_wr_req_wdata(spad_wr_req_wdata),
+    .prd_req_valid    (prd_req_valid),
+    .prd_req_ready    (prd_req_ready),
+    .prd_req_slot     (prd_req_slot),
+    .prd_req_image    (prd_req_image),
+    .prd_req_kind     (prd_req_kind),
+    .prd_req_index_a  (prd_req_index_a),
+    .prd_req_index_b  (prd_req_index_b),
+    .read_ctl_valid   (read_ctl_valid),
+    .credit_used_reg  (credit_used_reg)
+);
+
+bind gb_bconv_mac gb_bconv_mac_chk u_gb_bconv_mac_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s2_valid_reg  (s2_valid_reg),
+    .s2_first_reg  (s2_first_reg),
+    .s2_final_reg  (s2_final_reg),
+    .hold_valid_reg(hold_valid_reg),
+    .drain_reg     (drain_reg)
+);
+
+bind gb_bconv_reduce gb_bconv_reduce_chk #(
+    .LANES (LANES),
+    .STAGES(STAGES)
+) u_gb_bconv_reduce_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid_reg(valid_reg),
+    .q_last   (q_reg[STAGES-2]),
+    .out_r    (out_r)
+);
