@@ -403,7 +403,13 @@ struct Bench {
     long start = cycle;
     while ((!to_issue.empty() || !in_flight.empty()) && cycle - start < limit) step();
     bool ok = to_issue.empty() && in_flight.empty();
-    if (!ok) printf("  timeout with %zu commands waiting, %zu in flight\n", to_issue.size(), in_flight.size());
+    if (!ok) {
+      // Stop the whole run at the first hang: later chunks would only wait out their own limits
+      printf("  watchdog: no completion within %ld cycles, %zu commands waiting, %zu in flight\n", limit,
+             to_issue.size(), in_flight.size());
+      printf("%d passed, %d failed\n", passed, failed + 1);
+      exit(1);
+    }
     return ok;
   }
 
