@@ -1,0 +1,427 @@
+Sequencer
+=========
+
+gb_seq decides everything that runs in the datapath. It holds two job
+contexts, checks each job at launch, takes a reference on the job's parameter
+slot, places the job's buffers in a region of the scratchpad, and then drives
+gb_ntt, gb_bconv, gb_kmac, gb_mdown, gb_kexp and gb_dma with limb commands.
+Each command is issued only when the lines it reads are complete and the lines
+it writes are free, so a unit never waits for data once it has taken a
+command. The ports and command layouts are those of the Microarchitecture
+guide.
+
+The sequencer is built from these modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``gb_seq``
+     - the two contexts, one older-first arbiter per unit port, the region
+       allocator, reference, record and constant-port sharing, bconv bank
+       assignment
+   * - ``gb_seq_ctx``
+     - one job from launch to record: job registers, ring depths, the
+       life-cycle state machine and the record
+   * - ``gb_seq_launch``
+     - launch checks 4, 6, 7 and 9 of the interface specification, the digit
+       partition and the buffer plan
+   * - ``gb_seq_const``
+     - the header and key directory reads and the job's constant table
+   * - ``gb_seq_board``
+     - the scoreboard: completion counters, ring state, reads and errors
+   * - ``gb_seq_ntt_gen``, ``gb_seq_bconv_gen``, ``gb_seq_kmac_gen``,
+       ``gb_seq_mdown_gen``, ``gb_seq_kexp_gen``, ``gb_seq_dma_gen``
+     - one command generator per unit
+   * - ``gb_seq_walk``
+     - the extended-digit order shared by the generators
+   * - ``gb_seq_pick``
+     - a two-context arbiter that holds an offer until it is taken
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - parameter
+     - meaning
+   * - ``KSR``
+     - names the build. Both builds answer ROT with UNSUPPORTED.
+   * - ``SPAD_ROWS``
+     - scratchpad rows per bank. The scratchpad holds ``12*SPAD_ROWS`` lines.
+   * - ``ONE_LIMB_RINGS``
+     - 1 makes the target, key b, key a and c rings one limb deep.
+
+Job flow
+--------
+
+gb_seq takes a job from gb_cmd whenever a context is free (``ctx_free``). The
+job moves through the steps below. A job that fails a check at launch is
+answered with a record and does no work.
+
+#. The opcode is checked. ROT gets UNSUPPORTED, and any opcode other than KS
+   gets BAD_OPCODE.
+#. A reference on the slot is requested with ``acq_valid``. If ``acq_ok`` is
+   low in the next cycle the job gets BAD_SLOT and holds no reference.
+#. The image header and the key directory entry of KEYSET are read through
+   the constant port. Then dnum = 0 gives BAD_KEYSET, and l > L, l > l_max or
+   l = 0 with RESCALE gives BAD_LEVEL.
+#. alpha = ceil((l+1)/dnum) and alpha_max = ceil((l_max+1)/dnum) are found by
+   adding dnum until the sum reaches l+1 and l_max+1, one step per cycle, and
+   beta by adding alpha in the same way. alpha != alpha_max gives
+   BAD_PARTITION.
+#. A footprint above ``12*SPAD_ROWS`` lines gives TOO_LARGE.
+#. The job waits until its region fits, older job first, and is then placed.
+#. The constant table is loaded while the first input limbs are fetched, and
+   the generators issue commands until every output limb is written.
+#. The region and the reference are given back, and the record is posted in
+   launch order within the queue.
+
+A rejected job that holds a reference releases it before its record. A
+rejection record has START equal to END and DETAIL zero.
+
+The constant table holds one row per basis position of the job (the l+1 Q
+limbs, then the K special limbs): q, mu, psi, psi^-1 and the seed, and for Q
+limbs also [P^-1] mod q_i, [P] mod q_i and table entry (l, i). It is a
+``gb_ram_1r1w`` of 509-bit rows per context, loaded with one constant read per
+cycle. The generators read it through one port per context, granted to one
+generator per cycle.
+
+Buffer plan
+-----------
+
+A region is a contiguous run of line slots that starts on a
+``GB_REGION_GRAIN`` boundary and never wraps. Inside it the buffers below
+follow each other, in limbs of N/256 lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - limbs
+     - contents
+   * - input
+     - l+1
+     - the NTT-form input, kept until its own digit's key inner product
+   * - ping-pong
+     - 2*alpha
+     - the coefficient-form digit, half j mod 2 for digit j
+   * - acc0, acc1
+     - l+1+K each
+     - accumulators by basis position with the Q limbs first. out_i
+       replaces acc_i.
+   * - ModDown source
+     - K+1
+     - the K special limbs after INTT, then the q_l limb of the fused path
+   * - target ring
+     - D
+     - conversion outputs, transformed in place and read by gb_kmac or gb_mdown
+   * - key b ring
+     - D
+     - key b limbs from the key ports
+   * - key a ring
+     - D_a
+     - key a limbs from gb_kexp
+   * - c ring
+     - D
+     - c0 and c1 limbs for gb_mdown
+
+With D = D_a = 1 this is the footprint of the Microarchitecture guide,
+3(l+1) + 2*alpha + 3K + 5 limbs. The ring depths are chosen when the region
+is placed, from the first of these choices of (D, D_a) that fits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - D
+     - D_a
+     - limbs above the footprint
+   * - 8
+     - 32
+     - 52
+   * - 4
+     - 16
+     - 24
+   * - 2
+     - 16
+     - 18
+   * - 1
+     - 16
+     - 15
+   * - 2
+     - 8
+     - 10
+   * - 1
+     - 8
+     - 7
+   * - 1
+     - 1
+     - 0
+
+A deeper choice must fit the free space and, unless the footprint alone is
+more than half of the scratchpad, take at most half of it, so that a second
+job can still be placed. The key a ring gets most of the room because gb_kexp
+starts one lane per free limb and has 24 lanes. ``ONE_LIMB_RINGS = 1`` always
+takes (1, 1).
+
+Regions are placed either right after the other context's region or at slot
+0, and free space is compared in lines, so a partial grain at the end of the
+scratchpad is used. Because regions never wrap, a unit that reads several
+consecutive limbs (the conversion sources) never crosses the end of the
+scratchpad.
+
+Command order
+-------------
+
+Each generator walks its unit's commands for the job in a fixed order. The
+key inner product visits every extended digit j in this order: the digit's
+own limbs, then its targets. The targets of a digit are the other Q limbs in
+basis order followed by the K special limbs, except in the last digit, whose
+special limbs come before its Q targets. Every ring is filled in exactly the
+order its consumer reads it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - order within one job
+   * - gb_ntt
+     - INTT of digit 0, INTT of digit 1, NTT of the targets of digit 0, INTT
+       of digit 2, NTT of the targets of digit 1, and so on. Then for acc0
+       and then acc1: INTT of the K special limbs into the ModDown source
+       buffer, INTT of the q_l limb in place (fused), NTT of each
+       conversion output.
+   * - gb_bconv
+     - per digit: SETUP, one YSTEP per source in place, one TARGET per
+       target. Then for acc0 and acc1: SETUP over the special limbs (plus q_l
+       when fused), K or K+1 YSTEPs, one TARGET per output limb i (i < l
+       fused, i <= l plain).
+   * - gb_kmac
+     - every limb of every extended digit in the key order, FIRST in digit 0
+   * - gb_mdown
+     - for acc0 with c0 and then acc1 with c1: PRE on the q_l limb (fused),
+       then COMBINE for each output limb in place. Without ADD_C1 the acc1
+       commands have USE_C clear.
+   * - gb_kexp
+     - key a limb (j, m) in the key order, seed m, key set and digit bytes
+   * - gb_dma
+     - the input limbs first, then key b limbs in the key order (alternating
+       key port 0 and 1), then the c0 limbs and, with ADD_C1, the c1 limbs
+       (q_l first when fused), then the write-back. Each stream advances
+       independently, in that priority.
+
+The commands carry the constants of the table row of their basis position.
+The PRE command carries SCALE_A = [P] mod q_l. A COMBINE carries SCALE_A =
+[P^-1] mod q_i and, when fused, SCALE_B = [q_l^-1] mod q_i.
+
+gb_bconv has two constant banks. gb_seq assigns the bank at issue of each
+SETUP: the bank the other context is not using, alternating when neither
+holds one. A context holds its bank until it issues the last TARGET of that
+conversion. The bank field the context puts in the command is replaced with
+the assigned bank.
+
+Scoreboard
+----------
+
+Every command carries a tag whose top bit names the context. The rest of the
+tag tells the scoreboard which count or ring limb the completion updates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - tag bits 10:0
+   * - gb_ntt
+     - 10:7 kind (0 ModUp INTT, 1 target NTT, 2 ModDown INTT), 5:0 basis
+       position
+   * - gb_bconv
+     - 10:7 kind (0 SETUP, 1 ModUp YSTEP, 2 TARGET, 3 last TARGET of a digit,
+       4 ModDown YSTEP, 5 last TARGET of an accumulator), 5:0 basis position
+   * - gb_kmac
+     - 8 reads the target ring, 7:5 key b ring limb, 4:0 key a ring limb
+   * - gb_mdown
+     - 9 PRE, 8 reads the target ring, 7 reads the c ring, 2:0 c ring limb
+   * - gb_kexp
+     - 4:0 key a ring limb
+   * - gb_dma
+     - 10:7 kind (0 input, 1 key b, 2 c, 3 write-back). An input read
+       carries its limb in 5:0, a key b read the key port 1 flag in 3 and
+       its ring limb in 2:0, a c read its ring limb in 2:0, and a write-back
+       its output limb in 6:0.
+
+The scoreboard keeps a completion bit per input limb, a full bit per ring
+limb of the out-of-order producers (gb_dma and gb_kexp), and completion
+counts for everything produced in order. A generator's next command is ready
+when the counts reach thresholds computed with the command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - issued when
+   * - ModUp INTT of limb i, digit j
+     - input limb i is complete, and for j >= 2 every conversion command of
+       digit j-2 has completed
+   * - YSTEP of source p
+     - the INTT into that limb has completed
+   * - TARGET
+     - every YSTEP of the conversion has completed, and the target ring has a
+       free limb
+   * - NTT of a target
+     - the TARGET into that ring limb has completed
+   * - key inner product
+     - its x limb is complete (input limb or transformed target), its key b
+       and key a ring limbs are full, and every key inner product of the
+       previous digit has completed
+   * - key a expansion, key b fetch
+     - the ring has a free limb
+   * - ModDown INTT of the special limbs
+     - the last digit's special limbs are through the key inner product, and
+       for acc1 the acc0 conversion has completed
+   * - PRE
+     - the last digit's own limbs are through the key inner product, the c
+       limb is full, and for acc1 the acc0 conversion has completed
+   * - INTT of the q_l limb
+     - the PRE has completed
+   * - COMBINE
+     - every key inner product has completed, its conversion limb is
+       transformed and its c limb is full
+   * - c fetch
+     - the c ring has a free limb
+   * - write-back
+     - every read of the job has completed OKAY, every COMBINE has completed,
+       and no older job of the same queue is still in a context
+
+No command relies on the order in which a unit executes its own commands.
+Every consumer waits for its producer's completion, and a key inner product
+of digit j also waits until every key inner product of digit j-1 has
+completed, because both read and write the same accumulator limbs.
+
+Per unit, the arbiter offers the older job's ready command first and the
+younger job's otherwise, and it holds an offer until the unit takes it.
+Records and write-back follow launch order within a queue, so a rejected or
+short job waits for the older job of its queue. ``queue_busy[q]`` is high
+while queue q has a job in a context, and ``ctx_free`` while a context is
+idle. ``dp_idle`` is high when gb_ntt has no command offered and none in
+flight.
+
+Abort and error teardown
+------------------------
+
+An abort for queue q marks every job of that queue whose status is not yet
+decided. A read that completes with SLVERR or DECERR decides MEM_ERROR, with
+the port and response of the first such read in DETAIL, and a write-back
+error decides WRITE_ERROR. A job that has written its last output limb is
+decided OK. Once a job is aborted or has failed, its generators offer no new
+command, but an offer already made is still issued, because its sources are
+complete. The context then waits until every unit has reported every command
+of the job and the constant port has answered every read, frees the region,
+releases the reference and posts the record. Because no write-back starts
+before every read of the job completed OKAY, a read error leaves the
+destination untouched. A job aborted while it waits for space ends without
+touching the scratchpad.
+
+Verification
+------------
+
+``make test-seq`` builds gb_seq with ``SPAD_ROWS`` = 304 in two
+configurations and runs the testbench in ``dv/unit/seq``. Its unit models
+execute each command on a C++ scratchpad with the arithmetic entry points of
+the reference model, after random delays, and gb_kexp and gb_dma complete out
+of order. The testbench checks at every issue that no command reads a line
+that any unit, its own included, is still writing or that was never written,
+and that no command writes a line that an earlier command still reads or
+writes. Each job's record and
+destination are compared with the reference model's ``run_job``. The bound
+checker ``gb_seq_chk`` checks the command, record and constant handshakes,
+one reference released per reference taken, per-queue record order and that
+no write-back is issued while a read of its context is outstanding or after
+a failed read.
+
+.. list-table:: Cases of ``make test-seq``
+   :header-rows: 1
+
+   * - case
+     - what it covers
+   * - ks_dnum1, ks_dnum1_rescale
+     - dnum = 1 at l = 3, plain and fused
+   * - ks_dnum2
+     - dnum = 2 at l = 7 without ADD_C1, descriptor addresses with low bits
+       set
+   * - ks_dnum3_short_rescale
+     - dnum = 3 at l = 7, digits of 3, 3 and 2 limbs, fused
+   * - rescale_level1
+     - fused at l = 1, key set base address with low bits set
+   * - two_queues_overlap
+     - two jobs on two queues in both contexts
+   * - one_queue_order
+     - a long job followed by a short one on one queue, record order
+   * - one_queue_fence
+     - a fenced job that reads the previous job's destination
+   * - key_read_error, c0_read_error
+     - SLVERR on a key b limb of digit 1, DECERR on a c0 limb, then a correct
+       job
+   * - write_error
+     - SLVERR on one write-back limb, then a correct job
+   * - abort_mid_job
+     - abort of one queue mid-job while another queue runs, then a job on
+       the aborted queue
+   * - abort_at_launch
+     - abort during the launch checks, with the IRQ flag checked on
+       ``cpl_irq``
+   * - abort_two_jobs
+     - abort of a queue with a job in each context, then a fenced job on it
+   * - wait_for_space, abort_while_waiting
+     - N = 2^13 jobs that fit only one at a time, including one that fills
+       the partial last grain, and an abort of the waiting job
+   * - reset_mid_job
+     - reset during a job, then a job offered in the first cycle after reset
+   * - launch_rejections
+     - UNSUPPORTED, BAD_SLOT, BAD_KEYSET, three BAD_LEVEL causes,
+       BAD_PARTITION and TOO_LARGE, then a correct job
+
+Both builds run every case. The build with deeper rings runs them twice,
+with testbench seeds 12345 and 2718.
+
+Measured figures
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+     - measured by
+   * - cases passed
+     - 18 of 18 in each of the three runs
+     - ``make test-seq``
+   * - launch to first fetch of an accepted job
+     - 16 to 26 cycles
+     - ``make test-seq``
+   * - launch to first transform
+     - 71 to 169 cycles at N = 2^12, 301 to 326 at N = 2^13, bound by the
+       constant load and the first input limb
+     - ``make test-seq``
+   * - use case 2 job alone (N = 2^13, l+1 = 24, K = 8, dnum = 3, fused)
+     - 97,640 cycles
+     - ``make test-seq-perf``
+   * - use case 2 back to back, steady state
+     - 72,337 cycles per job, NTT busy 92.0 %
+     - ``make test-seq-perf``
+   * - largest KS job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), alone
+     - 2,037,229 cycles, rings (1, 16), bit-exact
+     - ``make test-seq-perf``
+
+``make test-seq-perf`` runs the sequencer alone with unit models whose
+occupancy follows the rates of the architecture: 416 cycles per transform,
+one source line per cycle in gb_bconv, five line accesses per line in gb_kmac,
+four cycles per line in gb_mdown, 24 expansion lanes of 5,851 cycles per
+limb, and one beat per cycle on each AXI channel after 300 cycles of latency.
+Its figures show the sequencing policy, not the datapath, and the top-level
+tests measure the targets of use case 2. The run also checks every job's
+record and destination against the model. It takes about 80 seconds.
+
+Limitations
+-----------
+
+ROT jobs are answered with UNSUPPORTED in both builds, so the BAD_ROTS and
+OVERLAP checks and the ``auto_`` command port are not present.

@@ -1,0 +1,326 @@
+// Sequencer checker
+`include "gb_defs.vh"
+
+module gb_seq_chk (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      job_valid,
+    input logic                      job_ready,
+    input logic [               1:0] job_queue,
+    input logic [              31:0] job_index,
+    input logic                      cpl_valid,
+    input logic                      cpl_ready,
+    input logic [               1:0] cpl_queue,
+    input logic [    `GB_DESC_W-1:0] cpl_record,
+    input logic                      acq_valid,
+    input logic [               2:0] acq_slot,
+    input logic                      acq_ok,
+    input logic                      rel_valid,
+    input logic [               2:0] rel_slot,
+    input logic                      prd_req_valid,
+    input logic                      prd_req_ready,
+    input logic [               2:0] prd_req_slot,
+    input logic [`GB_PRD_KIND_W-1:0] prd_req_kind,
+    input logic [   `GB_BASIS_W-1:0] prd_req_index_a,
+    input logic [   `GB_BASIS_W-1:0] prd_req_index_b,
+    input logic                      ntt_cmd_valid,
+    input logic                      ntt_cmd_ready,
+    input logic [    `GB_NTTC_W-1:0] ntt_cmd_data,
+    input logic                      bconv_cmd_valid,
+    input logic                      bconv_cmd_ready,
+    input logic [     `GB_BCC_W-1:0] bconv_cmd_data,
+    input logic                      kmac_cmd_valid,
+    input logic                      kmac_cmd_ready,
+    input logic [     `GB_KMC_W-1:0] kmac_cmd_data,
+    input logic                      mdown_cmd_valid,
+    input logic                      mdown_cmd_ready,
+    input logic [     `GB_MDC_W-1:0] mdown_cmd_data,
+    input logic                      kexp_cmd_valid,
+    input logic                      kexp_cmd_ready,
+    input logic [     `GB_KXC_W-1:0] kexp_cmd_data,
+    input logic                      dma_cmd_valid,
+    input logic                      dma_cmd_ready,
+    input logic [     `GB_DMC_W-1:0] dma_cmd_data,
+    input logic                      dma_done_valid,
+    input logic [     `GB_TAG_W-1:0] dma_done_tag,
+    input logic [               1:0] dma_done_resp,
+    input logic [               1:0] accept
+);
+
+  localparam int TagCtx = `GB_TAG_W - 1;
+
+  // Previous-cycle copies for the handshake rules
+  logic                  ntt_wait_reg;
+  logic [`GB_NTTC_W-1:0] ntt_data_reg;
+  logic                  bconv_wait_reg;
+  logic [ `GB_BCC_W-1:0] bconv_data_reg;
+  logic                  kmac_wait_reg;
+  logic [ `GB_KMC_W-1:0] kmac_data_reg;
+  logic                  mdown_wait_reg;
+  logic [ `GB_MDC_W-1:0] mdown_data_reg;
+  logic                  kexp_wait_reg;
+  logic [ `GB_KXC_W-1:0] kexp_data_reg;
+  logic                  dma_wait_reg;
+  logic [ `GB_DMC_W-1:0] dma_data_reg;
+  logic                  cpl_wait_reg;
+  logic [`GB_DESC_W-1:0] cpl_data_reg;
+  logic                  prd_wait_reg;
+  logic [          18:0] prd_data_reg;
+
+  always_ff @(posedge clk) begin
+    ntt_wait_reg   <= rst_n && ntt_cmd_valid && !ntt_cmd_ready;
+    ntt_data_reg   <= ntt_cmd_data;
+    bconv_wait_reg <= rst_n && bconv_cmd_valid && !bconv_cmd_ready;
+    bconv_data_reg <= bconv_cmd_data;
+    kmac_wait_reg  <= rst_n && kmac_cmd_valid && !kmac_cmd_ready;
+    kmac_data_reg  <= kmac_cmd_data;
+    mdown_wait_reg <= rst_n && mdown_cmd_valid && !mdown_cmd_ready;
+    mdown_data_reg <= mdown_cmd_data;
+    kexp_wait_reg  <= rst_n && kexp_cmd_valid && !kexp_cmd_ready;
+    kexp_data_reg  <= kexp_cmd_data;
+    dma_wait_reg   <= rst_n && dma_cmd_valid && !dma_cmd_ready;
+    dma_data_reg   <= dma_cmd_data;
+    cpl_wait_reg   <= rst_n && cpl_valid && !cpl_ready;
+    cpl_data_reg   <= cpl_record;
+    prd_wait_reg   <= rst_n && prd_req_valid && !prd_req_ready;
+    prd_data_reg   <= {prd_req_slot, prd_req_kind, prd_req_index_a, prd_req_index_b};
+  end
+
+  // Hold every offered command until it is taken
+  a_ntt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ntt_wait_reg || (ntt_cmd_valid && (ntt_cmd_data == ntt_data_reg)));
+
+  a_bconv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !bconv_wait_reg || (bconv_cmd_valid && (bconv_cmd_data == bconv_data_reg)));
+
+  a_kmac_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !kmac_wait_reg || (kmac_cmd_valid && (kmac_cmd_data == kmac_data_reg)));
+
+  a_mdown_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mdown_wait_reg || (mdown_cmd_valid && (mdown_cmd_data == mdown_data_reg)));
+
+  a_kexp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !kexp_wait_reg || (kexp_cmd_valid && (kexp_cmd_data == kexp_data_reg)));
+
+  a_dma_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dma_wait_reg || (dma_cmd_valid && (dma_cmd_data == dma_data_reg)));
+
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cpl_wait_reg || (cpl_valid && (cpl_record == cpl_data_reg)));
+
+  a_prd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !prd_wait_reg || (prd_req_valid &&
+                        ({prd_req_slot, prd_req_kind, prd_req_index_a, prd_req_index_b} ==
+                         prd_data_reg)));
+
+  // Accept no job in reset and take references only at launch
+  a_launch_in_reset :
+  assert property (@(posedge clk) rst_n || !job_ready);
+
+  a_acq_at_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) !acq_valid || (job_valid && job_ready));
+
+  // Count references per slot
+  logic       acq_wait_reg;
+  logic [2:0] acq_slot_reg;
+  logic [3:0] refs_reg     [`GB_NUM_SLOTS];
+  logic [3:0] refs_total;
+
+  always_comb begin
+    refs_total = 4'd0;
+    for (int s = 0; s < `GB_NUM_SLOTS; s++) refs_total += refs_reg[s];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acq_wait_reg <= 1'b0;
+      for (int s = 0; s < `GB_NUM_SLOTS; s++) refs_reg[s] <= 4'd0;
+    end else begin
+      acq_wait_reg <= acq_valid;
+      acq_slot_reg <= acq_slot;
+      for (int s = 0; s < `GB_NUM_SLOTS; s++) begin
+        refs_reg[s] <= refs_reg[s] + 4'((acq_wait_reg && acq_ok && (acq_slot_reg == 3'(s))) ? 1 : 0)
+            - 4'((rel_valid && (rel_slot == 3'(s))) ? 1 : 0);
+      end
+    end
+  end
+
+  // Records of a queue come in launch order
+  logic [1:0] order_count_reg[`GB_NUM_QUEUES];
+  logic [31:0] order_head_reg[`GB_NUM_QUEUES];
+  logic [31:0] order_next_reg[`GB_NUM_QUEUES];
+  wire job_fire = job_valid && job_ready;
+  wire cpl_fire = cpl_valid && cpl_ready;
+  wire [31:0] cpl_index = cpl_record[`GB_REC_DESC_INDEX];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < `GB_NUM_QUEUES; q++) order_count_reg[q] <= 2'd0;
+    end else begin
+      for (int q = 0; q < `GB_NUM_QUEUES; q++) begin
+        logic push;
+        logic pop;
+        push = job_fire && (job_queue == 2'(q));
+        pop  = cpl_fire && (cpl_queue == 2'(q));
+        if (pop && push) begin
+          if (order_count_reg[q] == 2'd1) begin
+            order_head_reg[q] <= job_index;
+          end else begin
+            order_head_reg[q] <= order_next_reg[q];
+            order_next_reg[q] <= job_index;
+          end
+        end else if (pop) begin
+          order_head_reg[q]  <= order_next_reg[q];
+          order_count_reg[q] <= order_count_reg[q] - 2'd1;
+        end else if (push) begin
+          if (order_count_reg[q] == 2'd0) begin
+            order_head_reg[q] <= job_index;
+          end else begin
+            order_next_reg[q] <= job_index;
+          end
+          order_count_reg[q] <= order_count_reg[q] + 2'd1;
+        end
+      end
+    end
+  end
+
+  // Select the counters the properties look at
+  logic [ 3:0] refs_at_rel;
+  logic [ 1:0] count_at_cpl;
+  logic [ 1:0] count_at_job;
+  logic [31:0] head_at_cpl;
+
+  always_comb begin
+    refs_at_rel  = 4'd0;
+    count_at_cpl = 2'd0;
+    count_at_job = 2'd0;
+    head_at_cpl  = 32'd0;
+    for (int s = 0; s < `GB_NUM_SLOTS; s++) begin
+      if (rel_slot == 3'(s)) refs_at_rel = refs_reg[s];
+    end
+    for (int q = 0; q < `GB_NUM_QUEUES; q++) begin
+      if (cpl_queue == 2'(q)) begin
+        count_at_cpl = order_count_reg[q];
+        head_at_cpl  = order_head_reg[q];
+      end
+      if (job_queue == 2'(q)) count_at_job = order_count_reg[q];
+    end
+  end
+
+  a_release_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !rel_valid || (refs_at_rel != 4'd0));
+
+  a_refs_per_context :
+  assert property (@(posedge clk) disable iff (!rst_n) refs_total <= 4'd2);
+
+  a_record_launched :
+  assert property (@(posedge clk) disable iff (!rst_n) !cpl_fire || (count_at_cpl != 2'd0));
+
+  a_record_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !cpl_fire || (cpl_index == head_at_cpl));
+
+  a_record_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cpl_valid || (cpl_record[`GB_REC_QUEUE] == cpl_queue));
+
+  a_two_jobs_per_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_fire || (count_at_job != 2'd2) || cpl_fire);
+
+  // Write back only after every read of the job completed OKAY
+  logic [9:0] reads_reg[2];
+  logic [1:0] bad_read_reg;
+  wire dma_fire = dma_cmd_valid && dma_cmd_ready;
+  wire dma_write = dma_cmd_data[`GB_DMC_OP] == `GB_DMOP_WRITE;
+  wire [`GB_TAG_W-1:0] dma_issue_tag = dma_cmd_data[`GB_DMC_TAG];
+  wire dma_done_read = dma_done_valid && (dma_done_tag[10:7] != 4'd3);
+  wire dma_done_bad = (dma_done_resp == `GB_RESP_SLVERR) || (dma_done_resp == `GB_RESP_DECERR);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_reg[0] <= 10'd0;
+      reads_reg[1] <= 10'd0;
+      bad_read_reg <= 2'b00;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        reads_reg[c] <= reads_reg[c] +
+            10'((dma_fire && !dma_write && (dma_issue_tag[TagCtx] == 1'(c))) ? 1 : 0) -
+            10'((dma_done_read && (dma_done_tag[TagCtx] == 1'(c))) ? 1 : 0);
+        if (accept[c]) begin
+          bad_read_reg[c] <= 1'b0;
+        end else if (dma_done_read && dma_done_bad && (dma_done_tag[TagCtx] == 1'(c))) begin
+          bad_read_reg[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  wire [9:0] reads_at_write = dma_issue_tag[TagCtx] ? reads_reg[1] : reads_reg[0];
+
+  a_write_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dma_fire && dma_write) || (reads_at_write == 10'd0));
+
+  a_write_after_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dma_fire && dma_write) || !bad_read_reg[dma_issue_tag[TagCtx]]);
+
+  a_write_on_ct_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dma_fire && dma_write) || (dma_cmd_data[`GB_DMC_PORT] == `GB_PORT_CT));
+
+endmodule
+
+bind gb_seq gb_seq_chk u_gb_seq_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_valid      (job_valid),
+    .job_ready      (job_ready),
+    .job_queue      (job_queue),
+    .job_index      (job_index),
+    .cpl_valid      (cpl_valid),
+    .cpl_ready      (cpl_ready),
+    .cpl_queue      (cpl_queue),
+    .cpl_record     (cpl_record),
+    .acq_valid      (acq_valid),
+    .acq_slot       (acq_slot),
+    .acq_ok         (acq_ok),
+    .rel_valid      (rel_valid),
+    .rel_slot       (rel_slot),
+    .prd_req_valid  (prd_req_valid),
+    .prd_req_ready  (prd_req_ready),
+    .prd_req_slot   (prd_req_slot),
+    .prd_req_kind   (prd_req_kind),
+    .prd_req_index_a(prd_req_index_a),
+    .prd_req_index_b(prd_req_index_b),
+    .ntt_cmd_valid  (ntt_cmd_valid),
+    .ntt_cmd_ready  (ntt_cmd_ready),
+    .ntt_cmd_data   (ntt_cmd_data),
+    .bconv_cmd_valid(bconv_cmd_valid),
+    .bconv_cmd_ready(bconv_cmd_ready),
+    .bconv_cmd_data (bconv_cmd_data),
+    .kmac_cmd_valid (kmac_cmd_valid),
+    .kmac_cmd_ready (kmac_cmd_ready),
+    .kmac_cmd_data  (kmac_cmd_data),
+    .mdown_cmd_valid(mdown_cmd_valid),
+    .mdown_cmd_ready(mdown_cmd_ready),
+    .mdown_cmd_data (mdown_cmd_data),
+    .kexp_cmd_valid (kexp_cmd_valid),
+    .kexp_cmd_ready (kexp_cmd_ready),
+    .kexp_cmd_data  (kexp_cmd_data),
+    .dma_cmd_valid  (dma_cmd_valid),
+    .dma_cmd_ready  (dma_cmd_ready),
+    .dma_cmd_data   (dma_cmd_data),
+    .dma_done_valid (dma_done_valid),
+    .dma_done_tag   (dma_done_tag),
+    .dma_done_resp  (dma_done_resp),
+    .accept         (accept)
+);

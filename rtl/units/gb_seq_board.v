@@ -1,0 +1,213 @@
+// Sequencer buffer scoreboard
+`include "gb_defs.vh"
+
+module gb_seq_board (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 start,
+    input  wire                 ntt_issue,
+    input  wire                 bconv_issue,
+    // Every unit gets the whole tag; each counter decodes only its own fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                 kmac_issue,
+    input  wire [`GB_TAG_W-1:0] kmac_issue_tag,
+    input  wire                 mdown_issue,
+    input  wire [`GB_TAG_W-1:0] mdown_issue_tag,
+    input  wire                 kexp_issue,
+    input  wire                 dma_issue,
+    input  wire                 dma_issue_write,
+    input  wire                 ntt_done,
+    input  wire [`GB_TAG_W-1:0] ntt_tag,
+    input  wire                 bconv_done,
+    input  wire [`GB_TAG_W-1:0] bconv_tag,
+    input  wire                 kmac_done_valid,
+    input  wire [`GB_TAG_W-1:0] kmac_tag,
+    input  wire                 mdown_done,
+    input  wire [`GB_TAG_W-1:0] mdown_tag,
+    input  wire                 kexp_done,
+    input  wire [`GB_TAG_W-1:0] kexp_tag,
+    input  wire                 dma_done,
+    input  wire [`GB_TAG_W-1:0] dma_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [          1:0] dma_resp,
+    output reg  [`GB_Q_MAX-1:0] in_ok,
+    output reg  [          9:0] intt_up_done,
+    output reg  [          9:0] ystep_up_done,
+    output reg  [          2:0] bc_digit_done,
+    output reg  [          9:0] tr_bc_done,
+    output reg  [          9:0] tr_ntt_done,
+    output reg  [          9:0] tr_use_done,
+    output reg  [          9:0] kmac_done,
+    output reg  [          9:0] md_intt_done,
+    output reg  [          9:0] md_ystep_done,
+    output reg  [          1:0] md_pass_done,
+    output reg  [          1:0] md_pre_done,
+    output reg  [          9:0] comb_done,
+    output reg  [          9:0] c_use_done,
+    output reg  [          7:0] kb_full,
+    output reg  [         31:0] ka_full,
+    output reg  [          7:0] c_full,
+    output reg  [          9:0] rd_issued,
+    output reg  [          9:0] rd_done,
+    output reg  [          6:0] wr_done,
+    output reg                  rd_error,
+    output reg                  wr_error,
+    output reg  [         31:0] error_detail,
+    output wire                 units_idle
+);
+
+  localparam [3:0] DMA_IN = 4'd0;
+  localparam [3:0] DMA_KB = 4'd1;
+  localparam [3:0] DMA_C = 4'd2;
+  localparam [3:0] DMA_WR = 4'd3;
+
+  reg [9:0] ntt_flight_reg;
+  reg [9:0] bconv_flight_reg;
+  reg [9:0] kmac_flight_reg;
+  reg [9:0] mdown_flight_reg;
+  reg [9:0] kexp_flight_reg;
+  reg [9:0] dma_flight_reg;
+
+  wire [3:0] ntt_kind = ntt_tag[10:7];
+  wire [3:0] bconv_kind = bconv_tag[10:7];
+  wire [3:0] dma_kind = dma_tag[10:7];
+  wire dma_read_done = dma_done && (dma_kind != DMA_WR);
+  wire dma_bad = (dma_resp == `GB_RESP_SLVERR) || (dma_resp == `GB_RESP_DECERR);
+  wire [1:0] dma_port = (dma_kind != DMA_KB) ? `GB_PORT_CT :
+                        dma_tag[3] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
+  wire kmac_tr = kmac_done_valid && kmac_tag[8];
+  wire mdown_pre = mdown_done && mdown_tag[9];
+  wire mdown_tr = mdown_done && mdown_tag[8];
+  wire mdown_c = mdown_done && mdown_tag[7];
+
+  // Count the commands in flight
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      ntt_flight_reg   <= 10'd0;
+      bconv_flight_reg <= 10'd0;
+      kmac_flight_reg  <= 10'd0;
+      mdown_flight_reg <= 10'd0;
+      kexp_flight_reg  <= 10'd0;
+      dma_flight_reg   <= 10'd0;
+    end else begin
+      ntt_flight_reg   <= ntt_flight_reg + {9'd0, ntt_issue} - {9'd0, ntt_done};
+      bconv_flight_reg <= bconv_flight_reg + {9'd0, bconv_issue} - {9'd0, bconv_done};
+      kmac_flight_reg  <= kmac_flight_reg + {9'd0, kmac_issue} - {9'd0, kmac_done_valid};
+      mdown_flight_reg <= mdown_flight_reg + {9'd0, mdown_issue} - {9'd0, mdown_done};
+      kexp_flight_reg  <= kexp_flight_reg + {9'd0, kexp_issue} - {9'd0, kexp_done};
+      dma_flight_reg   <= dma_flight_reg + {9'd0, dma_issue} - {9'd0, dma_done};
+    end
+  end
+
+  assign units_idle = (ntt_flight_reg == 10'd0) && (bconv_flight_reg == 10'd0) &&
+                      (kmac_flight_reg == 10'd0) && (mdown_flight_reg == 10'd0) &&
+                      (kexp_flight_reg == 10'd0) && (dma_flight_reg == 10'd0);
+
+  // Mark buffers complete
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      in_ok         <= {`GB_Q_MAX{1'b0}};
+      intt_up_done  <= 10'd0;
+      ystep_up_done <= 10'd0;
+      bc_digit_done <= 3'd0;
+      tr_bc_done    <= 10'd0;
+      tr_ntt_done   <= 10'd0;
+      tr_use_done   <= 10'd0;
+      kmac_done     <= 10'd0;
+      md_intt_done  <= 10'd0;
+      md_ystep_done <= 10'd0;
+      md_pass_done  <= 2'd0;
+      md_pre_done   <= 2'd0;
+      comb_done     <= 10'd0;
+      c_use_done    <= 10'd0;
+      kb_full       <= 8'd0;
+      ka_full       <= 32'd0;
+      c_full        <= 8'd0;
+      rd_issued     <= 10'd0;
+      rd_done       <= 10'd0;
+      wr_done       <= 7'd0;
+    end else begin
+      if (ntt_done) begin
+        case (ntt_kind)
+          4'd0: intt_up_done <= intt_up_done + 10'd1;
+          4'd1: tr_ntt_done <= tr_ntt_done + 10'd1;
+          default: md_intt_done <= md_intt_done + 10'd1;
+        endcase
+      end
+      if (bconv_done) begin
+        if (bconv_kind == 4'd1) begin
+          ystep_up_done <= ystep_up_done + 10'd1;
+        end
+        if (bconv_kind == 4'd4) begin
+          md_ystep_done <= md_ystep_done + 10'd1;
+        end
+        if ((bconv_kind == 4'd2) || (bconv_kind == 4'd3) || (bconv_kind == 4'd5)) begin
+          tr_bc_done <= tr_bc_done + 10'd1;
+        end
+        if (bconv_kind == 4'd3) begin
+          bc_digit_done <= bc_digit_done + 3'd1;
+        end
+        if (bconv_kind == 4'd5) begin
+          md_pass_done <= md_pass_done + 2'd1;
+        end
+      end
+      if (kmac_done_valid) begin
+        kmac_done <= kmac_done + 10'd1;
+      end
+      tr_use_done <= tr_use_done + {9'd0, kmac_tr} + {9'd0, mdown_tr};
+      if (mdown_pre) begin
+        md_pre_done <= md_pre_done + 2'd1;
+      end
+      if (mdown_tr) begin
+        comb_done <= comb_done + 10'd1;
+      end
+      if (mdown_c) begin
+        c_use_done <= c_use_done + 10'd1;
+      end
+      if (dma_issue && !dma_issue_write) begin
+        rd_issued <= rd_issued + 10'd1;
+      end
+      if (dma_read_done) begin
+        rd_done <= rd_done + 10'd1;
+      end
+      if (dma_done && (dma_kind == DMA_WR)) begin
+        wr_done <= wr_done + 7'd1;
+      end
+      if (dma_done && (dma_kind == DMA_IN)) begin
+        in_ok[dma_tag[5:0]] <= 1'b1;
+      end
+
+      // Consumers empty ring limbs at issue, producers fill them at completion
+      if (kmac_issue) begin
+        kb_full[kmac_issue_tag[7:5]] <= 1'b0;
+        ka_full[kmac_issue_tag[4:0]] <= 1'b0;
+      end
+      if (mdown_issue && mdown_issue_tag[7]) begin
+        c_full[mdown_issue_tag[2:0]] <= 1'b0;
+      end
+      if (dma_done && (dma_kind == DMA_KB)) begin
+        kb_full[dma_tag[2:0]] <= 1'b1;
+      end
+      if (dma_done && (dma_kind == DMA_C)) begin
+        c_full[dma_tag[2:0]] <= 1'b1;
+      end
+      if (kexp_done) begin
+        ka_full[kexp_tag[4:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Keep the first error response
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      rd_error     <= 1'b0;
+      wr_error     <= 1'b0;
+      error_detail <= 32'd0;
+    end else if (dma_done && dma_bad && !rd_error && !wr_error) begin
+      rd_error     <= (dma_kind != DMA_WR);
+      wr_error     <= (dma_kind == DMA_WR);
+      error_detail <= {28'd0, dma_port, dma_resp};
+    end
+  end
+
+endmodule

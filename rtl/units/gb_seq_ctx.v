@@ -1,0 +1,820 @@
+// Sequencer job context
+`include "gb_defs.vh"
+
+module gb_seq_ctx #(
+    parameter integer SPAD_ROWS = `GB_SPAD_ROWS_FULL,
+    parameter integer ONE_LIMB_RINGS = 0,
+    parameter [0:0] CTX = 1'b0
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      accept,
+    // Reserved fields and fields of other opcodes are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `GB_DESC_W-1:0] job_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [               1:0] job_queue,
+    input  wire [              31:0] job_index,
+    input  wire [              63:0] cycle,
+    input  wire                      acq_ok,
+    input  wire                      acq_image,
+    input  wire [     `GB_GEN_W-1:0] acq_gen,
+    input  wire                      abort_valid,
+    input  wire [               1:0] abort_queue,
+    output wire                      busy,
+    output wire [               1:0] queue_id,
+    input  wire                      order_block,
+    input  wire [              18:0] free_lines,
+    output wire [              18:0] alloc_lines,
+    input  wire [    `GB_SLOT_W-1:0] alloc_base,
+    output wire                      alloc_wait,
+    output wire                      alloc_req,
+    output wire [               7:0] alloc_grains,
+    input  wire                      alloc_grant,
+    output wire                      region_free,
+    output wire                      rel_req,
+    output wire [               2:0] rel_slot,
+    output wire                      rel_image,
+    input  wire                      rel_grant,
+    output wire                      cpl_req,
+    input  wire                      cpl_grant,
+    output wire [    `GB_DESC_W-1:0] cpl_record,
+    output wire                      cpl_irq,
+    output wire                      prd_req_valid,
+    input  wire                      prd_req_ready,
+    output wire [               2:0] prd_req_slot,
+    output wire                      prd_req_image,
+    output wire [`GB_PRD_KIND_W-1:0] prd_req_kind,
+    output wire [   `GB_BASIS_W-1:0] prd_req_index_a,
+    output wire [   `GB_BASIS_W-1:0] prd_req_index_b,
+    input  wire                      prd_rsp_valid,
+    input  wire [`GB_PRD_DATA_W-1:0] prd_rsp_data,
+    output wire                      ntt_cmd_valid,
+    output wire [    `GB_NTTC_W-1:0] ntt_cmd_data,
+    input  wire                      ntt_issue,
+    input  wire                      ntt_done_valid,
+    input  wire [     `GB_TAG_W-1:0] ntt_done_tag,
+    output wire                      bconv_cmd_valid,
+    output wire [     `GB_BCC_W-1:0] bconv_cmd_data,
+    input  wire                      bconv_issue,
+    input  wire                      bconv_done_valid,
+    input  wire [     `GB_TAG_W-1:0] bconv_done_tag,
+    output wire                      kmac_cmd_valid,
+    output wire [     `GB_KMC_W-1:0] kmac_cmd_data,
+    input  wire                      kmac_issue,
+    input  wire                      kmac_done_valid,
+    input  wire [     `GB_TAG_W-1:0] kmac_done_tag,
+    output wire                      mdown_cmd_valid,
+    output wire [     `GB_MDC_W-1:0] mdown_cmd_data,
+    input  wire                      mdown_issue,
+    input  wire                      mdown_done_valid,
+    input  wire [     `GB_TAG_W-1:0] mdown_done_tag,
+    output wire                      kexp_cmd_valid,
+    output wire [     `GB_KXC_W-1:0] kexp_cmd_data,
+    input  wire                      kexp_issue,
+    input  wire                      kexp_done_valid,
+    input  wire [     `GB_TAG_W-1:0] kexp_done_tag,
+    output wire                      dma_cmd_valid,
+    output wire [     `GB_DMC_W-1:0] dma_cmd_data,
+    input  wire                      dma_issue,
+    input  wire                      dma_done_valid,
+    input  wire [     `GB_TAG_W-1:0] dma_done_tag,
+    input  wire [               1:0] dma_done_resp
+);
+
+  localparam integer SPAD_LINES = 12 * SPAD_ROWS;
+
+  // Base addresses are 4 KiB aligned and their low bits are ignored
+  localparam [`GB_AXI_ADDR_W-1:0] PAGE_MASK = {{(`GB_AXI_ADDR_W - 12) {1'b1}}, 12'h000};
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_ACQ = 4'd1;
+  localparam [3:0] ST_HDR = 4'd2;
+  localparam [3:0] ST_CHECK = 4'd3;
+  localparam [3:0] ST_ALLOC = 4'd4;
+  localparam [3:0] ST_RUN = 4'd5;
+  localparam [3:0] ST_DRAIN = 4'd6;
+  localparam [3:0] ST_RELEASE = 4'd7;
+  localparam [3:0] ST_CPL = 4'd8;
+
+  // Job registers
+  reg [3:0] state_reg;
+  reg [7:0] opcode_reg;
+  reg [2:0] pslot_reg;
+  reg [3:0] keyset_reg;
+  reg [`GB_BASIS_W-1:0] level_reg;
+  reg rescale_reg;
+  reg add_c1_reg;
+  reg irq_reg;
+  reg [`GB_AXI_ADDR_W-1:0] input_reg;
+  reg [`GB_AXI_ADDR_W-1:0] c0_reg;
+  reg [`GB_AXI_ADDR_W-1:0] c1_reg;
+  reg [`GB_AXI_ADDR_W-1:0] dest_reg;
+  reg [31:0] host_tag_reg;
+  reg [1:0] queue_reg;
+  reg [31:0] index_reg;
+  reg [63:0] start_reg;
+  reg [63:0] end_reg;
+  reg ref_reg;
+  reg image_reg;
+  reg [`GB_GEN_W-1:0] gen_reg;
+  reg [`GB_ST_W-1:0] status_reg;
+  reg decided_reg;
+  reg abort_reg;
+  reg region_reg;
+  reg rejected_reg;
+
+  // Launch results
+  wire launch_done;
+  wire [`GB_ST_W-1:0] launch_status;
+  wire [`GB_LOGN_W-1:0] logn;
+  wire [3:0] shift;
+  wire [`GB_BASIS_W-1:0] nq;
+  wire [3:0] specials;
+  wire [`GB_AXI_ADDR_W-1:0] bbase;
+  wire [`GB_BASIS_W-1:0] alpha;
+  wire [2:0] digits;
+  wire [`GB_BASIS_W-1:0] alpha_last;
+  wire [8:0] foot;
+  wire [8:0] off_acc0;
+  wire [8:0] off_acc1;
+  wire [8:0] off_md;
+  wire [8:0] off_tr;
+  wire [9:0] kmac_total;
+  wire [9:0] kmac_p_final;
+  wire [9:0] kmac_l_final;
+  wire [9:0] tr_md_start;
+  wire [9:0] rd_total;
+
+  // Buffer plan
+  reg [2:0] ring_mask_reg;
+  reg [3:0] ring_depth_reg;
+  reg [4:0] ka_mask_reg;
+  reg [5:0] ka_depth_reg;
+  reg [`GB_SLOT_W-1:0] base_reg;
+  reg [8:0] off_kb_reg;
+  reg [8:0] off_ka_reg;
+  reg [8:0] off_c_reg;
+  reg start_pulse_reg;
+
+  wire [`GB_BASIS_W-1:0] limbs = level_reg + 1'b1;
+  wire [`GB_BASIS_W-1:0] out_limbs = rescale_reg ? level_reg : limbs;
+  wire [`GB_BASIS_W-1:0] md_targets = rescale_reg ? level_reg : limbs;
+  wire fused = rescale_reg;
+
+  wire hdr_done;
+  wire [`GB_PRD_DATA_W-1:0] hdr_data;
+  wire [`GB_PRD_DATA_W-1:0] keydir_data;
+  wire const_ready;
+  wire const_quiet;
+  wire [4:0] lookup_req;
+  wire [5*`GB_BASIS_W-1:0] lookup_pos;
+  wire [4:0] lookup_grant;
+  wire [508:0] lookup_data;
+
+  wire [`GB_Q_MAX-1:0] in_ok;
+  wire [9:0] intt_up_done;
+  wire [9:0] ystep_up_done;
+  wire [2:0] bc_digit_done;
+  wire [9:0] tr_bc_done;
+  wire [9:0] tr_ntt_done;
+  wire [9:0] tr_use_done;
+  wire [9:0] kmac_done;
+  wire [9:0] md_intt_done;
+  wire [9:0] md_ystep_done;
+  wire [1:0] md_pass_done;
+  wire [1:0] md_pre_done;
+  wire [9:0] comb_done;
+  wire [9:0] c_use_done;
+  wire [7:0] kb_full;
+  wire [31:0] ka_full;
+  wire [7:0] c_full;
+  wire [9:0] rd_issued;
+  wire [9:0] rd_done;
+  wire [6:0] wr_done;
+  wire rd_error;
+  wire wr_error;
+  wire [31:0] error_detail;
+  wire units_idle;
+
+  wire running = (state_reg == ST_RUN);
+  wire stop = !running || start_pulse_reg || abort_reg || rd_error || wr_error;
+  wire                       any_cmd = ntt_cmd_valid || bconv_cmd_valid || kmac_cmd_valid ||
+                                       mdown_cmd_valid || kexp_cmd_valid || dma_cmd_valid;
+  wire                       write_ok = (rd_issued == rd_total) && (rd_done == rd_total) &&
+                                        (comb_done == {3'd0, md_targets, 1'b0}) && !rd_error &&
+                                        !wr_error && !order_block;
+  wire writes_done = (wr_done == {out_limbs, 1'b0});
+
+  // Choose the deepest rings that fit, leaving room for a second job
+  // unless the job alone takes more than half of the scratchpad
+  wire [18:0] half_lines = SPAD_LINES[19:1];
+  wire [18:0] lines_min = {10'd0, foot} << shift;
+  wire [18:0] lines_o0 = {10'd0, foot + 9'd52} << shift;
+  wire [18:0] lines_o1 = {10'd0, foot + 9'd24} << shift;
+  wire [18:0] lines_o2 = {10'd0, foot + 9'd18} << shift;
+  wire [18:0] lines_o3 = {10'd0, foot + 9'd15} << shift;
+  wire [18:0] lines_o4 = {10'd0, foot + 9'd10} << shift;
+  wire [18:0] lines_o5 = {10'd0, foot + 9'd7} << shift;
+  wire big_job = (lines_min > half_lines);
+  wire deep_ok = (ONE_LIMB_RINGS == 0);
+  wire fit_o0 = deep_ok && (lines_o0 <= free_lines) && ((lines_o0 <= half_lines) || big_job);
+  wire fit_o1 = deep_ok && (lines_o1 <= free_lines) && ((lines_o1 <= half_lines) || big_job);
+  wire fit_o2 = deep_ok && (lines_o2 <= free_lines) && ((lines_o2 <= half_lines) || big_job);
+  wire fit_o3 = deep_ok && (lines_o3 <= free_lines) && ((lines_o3 <= half_lines) || big_job);
+  wire fit_o4 = deep_ok && (lines_o4 <= free_lines) && ((lines_o4 <= half_lines) || big_job);
+  wire fit_o5 = deep_ok && (lines_o5 <= free_lines) && ((lines_o5 <= half_lines) || big_job);
+  wire fit_min = (lines_min <= free_lines);
+  reg [3:0] depth;
+  reg [5:0] ka_depth;
+  reg [18:0] lines_pick;
+
+  // Ring depths (target, key b and c; key a) in order of preference
+  always @(*) begin
+    if (fit_o0) begin
+      depth = 4'd8;
+      ka_depth = 6'd32;
+      lines_pick = lines_o0;
+    end else if (fit_o1) begin
+      depth = 4'd4;
+      ka_depth = 6'd16;
+      lines_pick = lines_o1;
+    end else if (fit_o2) begin
+      depth = 4'd2;
+      ka_depth = 6'd16;
+      lines_pick = lines_o2;
+    end else if (fit_o3) begin
+      depth = 4'd1;
+      ka_depth = 6'd16;
+      lines_pick = lines_o3;
+    end else if (fit_o4) begin
+      depth = 4'd2;
+      ka_depth = 6'd8;
+      lines_pick = lines_o4;
+    end else if (fit_o5) begin
+      depth = 4'd1;
+      ka_depth = 6'd8;
+      lines_pick = lines_o5;
+    end else begin
+      depth = 4'd1;
+      ka_depth = 6'd1;
+      lines_pick = lines_min;
+    end
+  end
+
+  // A region that fits holds at most 228 grains
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10:0] grains_pick = lines_pick[18:8] + {10'd0, |lines_pick[7:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Step the job through launch, run and retirement
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg       <= ST_IDLE;
+      ref_reg         <= 1'b0;
+      region_reg      <= 1'b0;
+      decided_reg     <= 1'b0;
+      abort_reg       <= 1'b0;
+      rejected_reg    <= 1'b0;
+      start_pulse_reg <= 1'b0;
+      status_reg      <= `GB_ST_OK;
+      queue_reg       <= 2'd0;
+      opcode_reg      <= 8'd0;
+      level_reg       <= {`GB_BASIS_W{1'b0}};
+      rescale_reg     <= 1'b0;
+      add_c1_reg      <= 1'b0;
+      ring_mask_reg   <= 3'd0;
+      ring_depth_reg  <= 4'd1;
+      ka_mask_reg     <= 5'd0;
+      ka_depth_reg    <= 6'd1;
+      base_reg        <= {`GB_SLOT_W{1'b0}};
+    end else begin
+      start_pulse_reg <= 1'b0;
+      if (abort_valid && (abort_queue == queue_reg) && !decided_reg && (state_reg != ST_IDLE)) begin
+        abort_reg <= 1'b1;
+      end
+      case (state_reg)
+        ST_IDLE: begin
+          if (accept) begin
+            state_reg    <= ST_ACQ;
+            opcode_reg   <= job_desc[`GB_DESC_OPCODE];
+            pslot_reg    <= job_desc[`GB_DESC_SLOT];
+            keyset_reg   <= job_desc[`GB_DESC_KEYSET];
+            level_reg    <= job_desc[`GB_DESC_LEVEL];
+            rescale_reg  <= job_desc[`GB_DESC_RESCALE];
+            add_c1_reg   <= job_desc[`GB_DESC_ADD_C1];
+            irq_reg      <= job_desc[`GB_DESC_IRQ];
+            input_reg    <= job_desc[`GB_DESC_INPUT] & PAGE_MASK;
+            c0_reg       <= job_desc[`GB_DESC_C0] & PAGE_MASK;
+            c1_reg       <= job_desc[`GB_DESC_C1] & PAGE_MASK;
+            dest_reg     <= job_desc[`GB_DESC_DEST] & PAGE_MASK;
+            host_tag_reg <= job_desc[`GB_DESC_HOST_TAG];
+            queue_reg    <= job_queue;
+            index_reg    <= job_index;
+            start_reg    <= cycle;
+            ref_reg      <= 1'b0;
+            region_reg   <= 1'b0;
+            decided_reg  <= 1'b0;
+            abort_reg    <= 1'b0;
+            rejected_reg <= 1'b0;
+            gen_reg      <= {`GB_GEN_W{1'b0}};
+            status_reg   <= `GB_ST_OK;
+          end
+        end
+
+        // Opcode and slot checks
+        ST_ACQ: begin
+          if (opcode_reg != `GB_OP_KS) begin
+            status_reg   <= (opcode_reg == `GB_OP_ROT) ? `GB_ST_UNSUPPORTED : `GB_ST_BAD_OPCODE;
+            decided_reg  <= 1'b1;
+            rejected_reg <= 1'b1;
+            end_reg      <= start_reg;
+            state_reg    <= ST_CPL;
+          end else if (!acq_ok) begin
+            status_reg   <= `GB_ST_BAD_SLOT;
+            decided_reg  <= 1'b1;
+            rejected_reg <= 1'b1;
+            end_reg      <= start_reg;
+            state_reg    <= ST_CPL;
+          end else begin
+            ref_reg   <= 1'b1;
+            image_reg <= acq_image;
+            gen_reg   <= acq_gen;
+            state_reg <= ST_HDR;
+          end
+        end
+
+        // Wait for the header and key directory entry
+        ST_HDR: begin
+          if (hdr_done) begin
+            state_reg <= ST_CHECK;
+          end
+        end
+
+        // Key set, level, partition and size checks
+        ST_CHECK: begin
+          if (launch_done) begin
+            if (launch_status != `GB_ST_OK) begin
+              status_reg   <= launch_status;
+              decided_reg  <= 1'b1;
+              rejected_reg <= 1'b1;
+              end_reg      <= start_reg;
+              state_reg    <= ST_RELEASE;
+            end else begin
+              state_reg <= ST_ALLOC;
+            end
+          end
+        end
+
+        // Wait for a region
+        ST_ALLOC: begin
+          if (abort_reg) begin
+            status_reg  <= `GB_ST_ABORTED;
+            decided_reg <= 1'b1;
+            state_reg   <= ST_RELEASE;
+          end else if (alloc_grant) begin
+            region_reg      <= 1'b1;
+            base_reg        <= alloc_base;
+            ring_depth_reg  <= depth;
+            ring_mask_reg   <= depth[2:0] - 3'd1;
+            ka_depth_reg    <= ka_depth;
+            ka_mask_reg     <= ka_depth[4:0] - 5'd1;
+            off_kb_reg      <= off_tr + {5'd0, depth};
+            off_ka_reg      <= off_tr + {4'd0, depth, 1'b0};
+            off_c_reg       <= off_tr + {4'd0, depth, 1'b0} + {3'd0, ka_depth};
+            start_pulse_reg <= 1'b1;
+            state_reg       <= ST_RUN;
+          end
+        end
+
+        // Run until written, failed or aborted
+        ST_RUN: begin
+          if (!start_pulse_reg) begin
+            if (rd_error || wr_error) begin
+              status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
+              decided_reg <= 1'b1;
+              state_reg   <= ST_DRAIN;
+            end else if (abort_reg) begin
+              status_reg  <= `GB_ST_ABORTED;
+              decided_reg <= 1'b1;
+              state_reg   <= ST_DRAIN;
+            end else if (writes_done) begin
+              decided_reg <= 1'b1;
+              state_reg   <= ST_DRAIN;
+            end
+          end
+        end
+
+        // Wait for every issued command
+        ST_DRAIN: begin
+          if (units_idle && !any_cmd && const_quiet) begin
+            state_reg <= ST_RELEASE;
+          end
+        end
+
+        // Give back the region and the reference
+        ST_RELEASE: begin
+          region_reg <= 1'b0;
+          if (rel_grant || !ref_reg) begin
+            ref_reg   <= 1'b0;
+            state_reg <= ST_CPL;
+            if (!rejected_reg) begin
+              end_reg <= cycle;
+            end
+          end
+        end
+
+        // Post the record in queue order
+        ST_CPL: begin
+          if (cpl_grant) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign busy = (state_reg != ST_IDLE);
+  assign queue_id = queue_reg;
+  assign alloc_wait = (state_reg == ST_ALLOC);
+  assign alloc_req = (state_reg == ST_ALLOC) && !abort_reg && fit_min;
+  assign alloc_grains = grains_pick[7:0];
+  assign alloc_lines = lines_pick;
+  assign region_free = (state_reg == ST_RELEASE) && region_reg;
+  assign rel_req = (state_reg == ST_RELEASE) && ref_reg;
+  assign rel_slot = pslot_reg;
+  assign rel_image = image_reg;
+  assign cpl_req = (state_reg == ST_CPL) && !order_block;
+  assign cpl_irq = irq_reg;
+
+  // Status record
+  reg [`GB_DESC_W-1:0] record;
+
+  always @(*) begin
+    record = {`GB_DESC_W{1'b0}};
+    record[`GB_REC_STATUS] = status_reg;
+    record[`GB_REC_QUEUE] = queue_reg;
+    record[`GB_REC_SLOT] = pslot_reg;
+    record[`GB_REC_OPCODE] = opcode_reg;
+    record[`GB_REC_HOST_TAG] = host_tag_reg;
+    record[`GB_REC_GEN] = gen_reg;
+    record[`GB_REC_DETAIL]     = ((status_reg == `GB_ST_MEM_ERROR) ||
+                                  (status_reg == `GB_ST_WRITE_ERROR)) ? error_detail : 32'd0;
+    record[`GB_REC_START] = start_reg;
+    record[`GB_REC_END] = end_reg;
+    record[`GB_REC_DESC_INDEX] = index_reg;
+  end
+
+  assign cpl_record = record;
+
+  gb_seq_const u_const (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hdr_start      ((state_reg == ST_ACQ) && (opcode_reg == `GB_OP_KS) && acq_ok),
+      .load_start     (start_pulse_reg),
+      .stop           (stop),
+      .pslot          (pslot_reg),
+      .pimage         ((state_reg == ST_ACQ) ? acq_image : image_reg),
+      .keyset         (keyset_reg),
+      .limbs          (limbs),
+      .level          (level_reg),
+      .nq             (nq),
+      .specials       (specials),
+      .prd_req_valid  (prd_req_valid),
+      .prd_req_ready  (prd_req_ready),
+      .prd_req_slot   (prd_req_slot),
+      .prd_req_image  (prd_req_image),
+      .prd_req_kind   (prd_req_kind),
+      .prd_req_index_a(prd_req_index_a),
+      .prd_req_index_b(prd_req_index_b),
+      .prd_rsp_valid  (prd_rsp_valid),
+      .prd_rsp_data   (prd_rsp_data),
+      .hdr_done       (hdr_done),
+      .hdr_data       (hdr_data),
+      .keydir_data    (keydir_data),
+      .const_ready    (const_ready),
+      .quiet          (const_quiet),
+      .lookup_req     (lookup_req),
+      .lookup_pos     (lookup_pos),
+      .lookup_grant   (lookup_grant),
+      .lookup_data    (lookup_data)
+  );
+
+  gb_seq_launch #(
+      .SPAD_ROWS(SPAD_ROWS)
+  ) u_launch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (hdr_done),
+      .level       (level_reg),
+      .rescale     (rescale_reg),
+      .add_c1      (add_c1_reg),
+      .hdr_data    (hdr_data),
+      .keydir_data (keydir_data),
+      .done        (launch_done),
+      .status      (launch_status),
+      .logn        (logn),
+      .shift       (shift),
+      .nq          (nq),
+      .specials    (specials),
+      .bbase       (bbase),
+      .alpha       (alpha),
+      .digits      (digits),
+      .alpha_last  (alpha_last),
+      .foot        (foot),
+      .off_acc0    (off_acc0),
+      .off_acc1    (off_acc1),
+      .off_md      (off_md),
+      .off_tr      (off_tr),
+      .kmac_total  (kmac_total),
+      .kmac_p_final(kmac_p_final),
+      .kmac_l_final(kmac_l_final),
+      .tr_md_start (tr_md_start),
+      .rd_total    (rd_total)
+  );
+
+  gb_seq_board u_board (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start_pulse_reg),
+      .ntt_issue      (ntt_issue),
+      .bconv_issue    (bconv_issue),
+      .kmac_issue     (kmac_issue),
+      .kmac_issue_tag (kmac_cmd_data[`GB_KMC_TAG]),
+      .mdown_issue    (mdown_issue),
+      .mdown_issue_tag(mdown_cmd_data[`GB_MDC_TAG]),
+      .kexp_issue     (kexp_issue),
+      .dma_issue      (dma_issue),
+      .dma_issue_write(dma_cmd_data[`GB_DMC_OP] == `GB_DMOP_WRITE),
+      .ntt_done       (ntt_done_valid),
+      .ntt_tag        (ntt_done_tag),
+      .bconv_done     (bconv_done_valid),
+      .bconv_tag      (bconv_done_tag),
+      .kmac_done_valid(kmac_done_valid),
+      .kmac_tag       (kmac_done_tag),
+      .mdown_done     (mdown_done_valid),
+      .mdown_tag      (mdown_done_tag),
+      .kexp_done      (kexp_done_valid),
+      .kexp_tag       (kexp_done_tag),
+      .dma_done       (dma_done_valid),
+      .dma_tag        (dma_done_tag),
+      .dma_resp       (dma_done_resp),
+      .in_ok          (in_ok),
+      .intt_up_done   (intt_up_done),
+      .ystep_up_done  (ystep_up_done),
+      .bc_digit_done  (bc_digit_done),
+      .tr_bc_done     (tr_bc_done),
+      .tr_ntt_done    (tr_ntt_done),
+      .tr_use_done    (tr_use_done),
+      .kmac_done      (kmac_done),
+      .md_intt_done   (md_intt_done),
+      .md_ystep_done  (md_ystep_done),
+      .md_pass_done   (md_pass_done),
+      .md_pre_done    (md_pre_done),
+      .comb_done      (comb_done),
+      .c_use_done     (c_use_done),
+      .kb_full        (kb_full),
+      .ka_full        (ka_full),
+      .c_full         (c_full),
+      .rd_issued      (rd_issued),
+      .rd_done        (rd_done),
+      .wr_done        (wr_done),
+      .rd_error       (rd_error),
+      .wr_error       (wr_error),
+      .error_detail   (error_detail),
+      .units_idle     (units_idle)
+  );
+
+  gb_seq_ntt_gen #(
+      .CTX(CTX)
+  ) u_ntt_gen (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start_pulse_reg),
+      .stop         (stop),
+      .logn         (logn),
+      .shift        (shift),
+      .base         (base_reg),
+      .limbs        (limbs),
+      .level        (level_reg),
+      .specials     (specials),
+      .alpha        (alpha),
+      .digits       (digits),
+      .alpha_last   (alpha_last),
+      .fused        (fused),
+      .ring_mask    (ring_mask_reg),
+      .off_pp       ({3'd0, limbs}),
+      .off_acc0     (off_acc0),
+      .off_acc1     (off_acc1),
+      .off_md       (off_md),
+      .off_tr       (off_tr),
+      .md_targets   (md_targets),
+      .kmac_p_final (kmac_p_final),
+      .const_ready  (const_ready),
+      .lookup_req   (lookup_req[0]),
+      .lookup_pos   (lookup_pos[0*`GB_BASIS_W+:`GB_BASIS_W]),
+      .lookup_grant (lookup_grant[0]),
+      .lookup_data  (lookup_data[144:0]),
+      .in_ok        (in_ok),
+      .bc_digit_done(bc_digit_done),
+      .tr_bc_done   (tr_bc_done),
+      .kmac_done    (kmac_done),
+      .md_pass_done (md_pass_done),
+      .md_pre_done  (md_pre_done),
+      .cmd_valid    (ntt_cmd_valid),
+      .cmd_data     (ntt_cmd_data),
+      .cmd_issue    (ntt_issue)
+  );
+
+  gb_seq_bconv_gen #(
+      .CTX(CTX)
+  ) u_bconv_gen (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start_pulse_reg),
+      .stop         (stop),
+      .logn         (logn),
+      .shift        (shift),
+      .base         (base_reg),
+      .pslot        (pslot_reg),
+      .pimage       (image_reg),
+      .limbs        (limbs),
+      .level        (level_reg),
+      .nq           (nq),
+      .specials     (specials),
+      .alpha        (alpha),
+      .digits       (digits),
+      .alpha_last   (alpha_last),
+      .fused        (fused),
+      .ring_mask    (ring_mask_reg),
+      .ring_depth   (ring_depth_reg),
+      .off_pp       ({3'd0, limbs}),
+      .off_md       (off_md),
+      .off_tr       (off_tr),
+      .md_targets   (md_targets),
+      .const_ready  (const_ready),
+      .lookup_req   (lookup_req[1]),
+      .lookup_pos   (lookup_pos[1*`GB_BASIS_W+:`GB_BASIS_W]),
+      .lookup_grant (lookup_grant[1]),
+      .lookup_data  (lookup_data[72:0]),
+      .intt_up_done (intt_up_done),
+      .ystep_up_done(ystep_up_done),
+      .md_intt_done (md_intt_done),
+      .md_ystep_done(md_ystep_done),
+      .tr_use_done  (tr_use_done),
+      .cmd_valid    (bconv_cmd_valid),
+      .cmd_data     (bconv_cmd_data),
+      .cmd_issue    (bconv_issue)
+  );
+
+  gb_seq_mdown_gen #(
+      .CTX(CTX)
+  ) u_mdown_gen (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start_pulse_reg),
+      .stop        (stop),
+      .logn        (logn),
+      .shift       (shift),
+      .base        (base_reg),
+      .level       (level_reg),
+      .specials    (specials),
+      .fused       (fused),
+      .add_c1      (add_c1_reg),
+      .ring_mask   (ring_mask_reg),
+      .off_acc0    (off_acc0),
+      .off_acc1    (off_acc1),
+      .off_md      (off_md),
+      .off_tr      (off_tr),
+      .off_c       (off_c_reg),
+      .md_targets  (md_targets),
+      .tr_md_start (tr_md_start),
+      .kmac_total  (kmac_total),
+      .kmac_l_final(kmac_l_final),
+      .const_ready (const_ready),
+      .lookup_req  (lookup_req[2]),
+      .lookup_pos  (lookup_pos[2*`GB_BASIS_W+:`GB_BASIS_W]),
+      .lookup_grant(lookup_grant[2]),
+      .lookup_data (lookup_data[72:0]),
+      .lookup_scale(lookup_data[252:145]),
+      .kmac_done   (kmac_done),
+      .tr_ntt_done (tr_ntt_done),
+      .md_pass_done(md_pass_done),
+      .c_full      (c_full),
+      .cmd_valid   (mdown_cmd_valid),
+      .cmd_data    (mdown_cmd_data),
+      .cmd_issue   (mdown_issue)
+  );
+
+  gb_seq_kmac_gen #(
+      .CTX(CTX)
+  ) u_kmac_gen (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start_pulse_reg),
+      .stop        (stop),
+      .logn        (logn),
+      .shift       (shift),
+      .base        (base_reg),
+      .limbs       (limbs),
+      .specials    (specials),
+      .alpha       (alpha),
+      .digits      (digits),
+      .alpha_last  (alpha_last),
+      .ring_mask   (ring_mask_reg),
+      .ka_mask     (ka_mask_reg),
+      .off_acc0    (off_acc0),
+      .off_acc1    (off_acc1),
+      .off_tr      (off_tr),
+      .off_kb      (off_kb_reg),
+      .off_ka      (off_ka_reg),
+      .const_ready (const_ready),
+      .lookup_req  (lookup_req[3]),
+      .lookup_pos  (lookup_pos[3*`GB_BASIS_W+:`GB_BASIS_W]),
+      .lookup_grant(lookup_grant[3]),
+      .lookup_data (lookup_data[72:0]),
+      .in_ok       (in_ok),
+      .tr_ntt_done (tr_ntt_done),
+      .kmac_done   (kmac_done),
+      .kb_full     (kb_full),
+      .ka_full     (ka_full),
+      .cmd_valid   (kmac_cmd_valid),
+      .cmd_data    (kmac_cmd_data),
+      .cmd_issue   (kmac_issue)
+  );
+
+  gb_seq_kexp_gen #(
+      .CTX(CTX)
+  ) u_kexp_gen (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start_pulse_reg),
+      .stop        (stop),
+      .logn        (logn),
+      .shift       (shift),
+      .base        (base_reg),
+      .keyset      (keyset_reg),
+      .limbs       (limbs),
+      .specials    (specials),
+      .alpha       (alpha),
+      .digits      (digits),
+      .alpha_last  (alpha_last),
+      .ka_mask     (ka_mask_reg),
+      .ka_depth    (ka_depth_reg),
+      .off_ka      (off_ka_reg),
+      .const_ready (const_ready),
+      .lookup_req  (lookup_req[4]),
+      .lookup_pos  (lookup_pos[4*`GB_BASIS_W+:`GB_BASIS_W]),
+      .lookup_grant(lookup_grant[4]),
+      .lookup_q    (lookup_data[35:0]),
+      .lookup_seed (lookup_data[508:253]),
+      .kmac_done   (kmac_done),
+      .cmd_valid   (kexp_cmd_valid),
+      .cmd_data    (kexp_cmd_data),
+      .cmd_issue   (kexp_issue)
+  );
+
+  gb_seq_dma_gen #(
+      .CTX(CTX)
+  ) u_dma_gen (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start_pulse_reg),
+      .stop      (stop),
+      .logn      (logn),
+      .shift     (shift),
+      .base      (base_reg),
+      .limbs     (limbs),
+      .level     (level_reg),
+      .nq        (nq),
+      .specials  (specials),
+      .alpha     (alpha),
+      .digits    (digits),
+      .alpha_last(alpha_last),
+      .fused     (fused),
+      .add_c1    (add_c1_reg),
+      .out_limbs (out_limbs),
+      .ring_mask (ring_mask_reg),
+      .ring_depth(ring_depth_reg),
+      .off_acc0  (off_acc0),
+      .off_acc1  (off_acc1),
+      .off_kb    (off_kb_reg),
+      .off_c     (off_c_reg),
+      .addr_input(input_reg),
+      .addr_c0   (c0_reg),
+      .addr_c1   (c1_reg),
+      .addr_dest (dest_reg),
+      .addr_bbase(bbase),
+      .kmac_done (kmac_done),
+      .c_use_done(c_use_done),
+      .write_ok  (write_ok),
+      .cmd_valid (dma_cmd_valid),
+      .cmd_data  (dma_cmd_data),
+      .cmd_issue (dma_issue)
+  );
+
+endmodule

@@ -1,0 +1,199 @@
+// Sequencer DMA command generator
+`include "gb_defs.vh"
+
+module gb_seq_dma_gen #(
+    parameter [0:0] CTX = 1'b0
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      start,
+    input  wire                      stop,
+    input  wire [    `GB_LOGN_W-1:0] logn,
+    input  wire [               3:0] shift,
+    input  wire [    `GB_SLOT_W-1:0] base,
+    input  wire [   `GB_BASIS_W-1:0] limbs,
+    input  wire [   `GB_BASIS_W-1:0] level,
+    input  wire [   `GB_BASIS_W-1:0] nq,
+    input  wire [               3:0] specials,
+    input  wire [   `GB_BASIS_W-1:0] alpha,
+    input  wire [               2:0] digits,
+    input  wire [   `GB_BASIS_W-1:0] alpha_last,
+    input  wire                      fused,
+    input  wire                      add_c1,
+    input  wire [   `GB_BASIS_W-1:0] out_limbs,
+    input  wire [               2:0] ring_mask,
+    input  wire [               3:0] ring_depth,
+    input  wire [               8:0] off_acc0,
+    input  wire [               8:0] off_acc1,
+    input  wire [               8:0] off_kb,
+    input  wire [               8:0] off_c,
+    input  wire [`GB_AXI_ADDR_W-1:0] addr_input,
+    input  wire [`GB_AXI_ADDR_W-1:0] addr_c0,
+    input  wire [`GB_AXI_ADDR_W-1:0] addr_c1,
+    input  wire [`GB_AXI_ADDR_W-1:0] addr_dest,
+    input  wire [`GB_AXI_ADDR_W-1:0] addr_bbase,
+    input  wire [               9:0] kmac_done,
+    input  wire [               9:0] c_use_done,
+    input  wire                      write_ok,
+    output wire                      cmd_valid,
+    output wire [     `GB_DMC_W-1:0] cmd_data,
+    input  wire                      cmd_issue
+);
+
+  localparam [3:0] KIND_IN = 4'd0;
+  localparam [3:0] KIND_KB = 4'd1;
+  localparam [3:0] KIND_C = 4'd2;
+  localparam [3:0] KIND_WR = 4'd3;
+
+  // Map a limb offset of the region to a line slot
+  function [`GB_SLOT_W-1:0] slot_of;
+    input [8:0] off;
+    input [3:0] sh;
+    input [`GB_SLOT_W-1:0] region;
+    reg [`GB_SLOT_W-1:0] lines;
+    begin
+      lines   = {{(`GB_SLOT_W - 9) {1'b0}}, off} << sh;
+      slot_of = region + lines;
+    end
+  endfunction
+
+  // Byte offset of limb index in memory, index * 4.5N
+  function [`GB_AXI_ADDR_W-1:0] limb_bytes;
+    input [9:0] index;
+    input [`GB_LOGN_W-1:0] log_n;
+    reg [13:0] nines;
+    begin
+      nines = {index, 3'b000} + {4'd0, index};
+      limb_bytes = {{(`GB_AXI_ADDR_W - 14) {1'b0}}, nines} << (log_n - 5'd1);
+    end
+  endfunction
+
+  reg [`GB_BASIS_W-1:0] in_reg;
+  reg in_done_reg;
+  reg [9:0] kb_reg;
+  reg [9:0] row_reg;
+  reg [`GB_BASIS_W-1:0] c_index_reg;
+  reg c_pass_reg;
+  reg c_done_reg;
+  reg [9:0] c_reg;
+  reg [6:0] wr_reg;
+  reg wr_done_reg;
+
+  reg have_reg;
+  reg held_reg;
+  reg [`GB_DMC_W-1:0] cmd_reg;
+
+  wire [`GB_BASIS_W-1:0] walk_pos;
+  // Walker outputs this generator does not need
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] walk_digit;
+  wire walk_own;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire walk_end;
+  wire walk_done;
+
+  wire [2:0] kb_slot = kb_reg[2:0] & ring_mask;
+  wire [2:0] c_slot = c_reg[2:0] & ring_mask;
+  wire [`GB_BASIS_W-1:0] kb_basis = (walk_pos < limbs) ? walk_pos : (nq + (walk_pos - limbs));
+  wire [  `GB_BASIS_W-1:0] c_limb = !fused ? c_index_reg :
+                                    (c_index_reg == 6'd0) ? level : (c_index_reg - 6'd1);
+  wire c_last = (c_index_reg == limbs - 1'b1);
+  wire [6:0] wr_total = {out_limbs, 1'b0};
+  wire wr_acc1 = (wr_reg >= {1'b0, out_limbs});
+  wire [`GB_BASIS_W-1:0] wr_limb = wr_acc1 ? (wr_reg[5:0] - out_limbs) : wr_reg[5:0];
+
+  wire want_in = !in_done_reg;
+  wire want_kb = !walk_done && ((kmac_done + {6'd0, ring_depth}) > kb_reg);
+  wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg);
+  wire want_wr = !wr_done_reg && write_ok;
+  wire build = !have_reg && !stop && (want_in || want_kb || want_c || want_wr);
+
+  gb_seq_walk u_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .step      (build && !want_in && want_kb),
+      .with_own  (1'b1),
+      .limbs     (limbs),
+      .specials  (specials),
+      .alpha     (alpha),
+      .digits    (digits),
+      .alpha_last(alpha_last),
+      .pos       (walk_pos),
+      .digit     (walk_digit),
+      .own       (walk_own),
+      .digit_end (walk_end),
+      .done      (walk_done)
+  );
+
+  // Pick the next transfer and build it
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      in_reg      <= {`GB_BASIS_W{1'b0}};
+      in_done_reg <= 1'b0;
+      kb_reg      <= 10'd0;
+      row_reg     <= 10'd0;
+      c_index_reg <= {`GB_BASIS_W{1'b0}};
+      c_pass_reg  <= 1'b0;
+      c_done_reg  <= 1'b0;
+      c_reg       <= 10'd0;
+      wr_reg      <= 7'd0;
+      wr_done_reg <= 1'b0;
+      have_reg    <= 1'b0;
+      held_reg    <= 1'b0;
+    end else begin
+      held_reg <= cmd_valid && !cmd_issue;
+      if (cmd_issue) begin
+        have_reg <= 1'b0;
+      end
+      if (build) begin
+        have_reg              <= 1'b1;
+        cmd_reg               <= {`GB_DMC_W{1'b0}};
+        cmd_reg[`GB_DMC_LOGN] <= logn;
+        cmd_reg[`GB_DMC_OP]   <= `GB_DMOP_READ;
+        cmd_reg[`GB_DMC_PORT] <= `GB_PORT_CT;
+        if (want_in) begin
+          cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_IN, 1'b0, in_reg};
+          cmd_reg[`GB_DMC_SLOT] <= slot_of({3'd0, in_reg}, shift, base);
+          cmd_reg[`GB_DMC_ADDR] <= addr_input + limb_bytes({4'd0, in_reg}, logn);
+          in_reg                <= in_reg + 1'b1;
+          in_done_reg           <= (in_reg == limbs - 1'b1);
+        end else if (want_kb) begin
+          cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_KB, 3'd0, kb_reg[0], kb_slot};
+          cmd_reg[`GB_DMC_PORT] <= kb_reg[0] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
+          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_kb + {6'd0, kb_slot}, shift, base);
+          cmd_reg[`GB_DMC_ADDR] <= addr_bbase + limb_bytes(row_reg + {4'd0, kb_basis}, logn);
+          kb_reg                <= kb_reg + 10'd1;
+          if (walk_end) begin
+            row_reg <= row_reg + {4'd0, nq} + {6'd0, specials};
+          end
+        end else if (want_c) begin
+          cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_C, 4'd0, c_slot};
+          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_c + {6'd0, c_slot}, shift, base);
+          cmd_reg[`GB_DMC_ADDR] <= (c_pass_reg ? addr_c1 : addr_c0) + limb_bytes(
+              {4'd0, c_limb}, logn
+          );
+          c_reg <= c_reg + 10'd1;
+          c_index_reg <= c_last ? {`GB_BASIS_W{1'b0}} : c_index_reg + 1'b1;
+          if (c_last) begin
+            c_pass_reg <= 1'b1;
+            c_done_reg <= c_pass_reg || !add_c1;
+          end
+        end else begin
+          cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_WR, wr_reg};
+          cmd_reg[`GB_DMC_OP] <= `GB_DMOP_WRITE;
+          cmd_reg[`GB_DMC_SLOT] <= slot_of(
+              (wr_acc1 ? off_acc1 : off_acc0) + {3'd0, wr_limb}, shift, base
+          );
+          cmd_reg[`GB_DMC_ADDR] <= addr_dest + limb_bytes({3'd0, wr_reg}, logn);
+          wr_reg <= wr_reg + 7'd1;
+          wr_done_reg <= (wr_reg == wr_total - 7'd1);
+        end
+      end
+    end
+  end
+
+  assign cmd_valid = have_reg && (held_reg || !stop);
+  assign cmd_data  = cmd_reg;
+
+endmodule
