@@ -20,7 +20,7 @@ include $(sort $(wildcard dv/model/test.mk))
 include $(sort $(wildcard dv/formal/*/test.mk))
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown
+MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq
 
 .PHONY: all ci lint test elab mutants formal clean
 all: lint test elab
