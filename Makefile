@@ -18,6 +18,7 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 include $(sort $(wildcard dv/top/test.mk))
 include $(sort $(wildcard dv/model/test.mk))
 include $(sort $(wildcard dv/formal/*/test.mk))
+include $(sort $(wildcard syn/*/syn.mk syn/syn.mk))
 
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq

@@ -1,0 +1,232 @@
+NTT engine
+==========
+
+The NTT engine transforms one limb per command, from a source limb buffer in
+the scratchpad to a destination limb buffer, which may be the same. It runs
+128 radix-2 butterflies, each on one 8-stage Barrett multiplier (gb_modmul),
+and the forward and inverse transforms share every butterfly. The transforms
+are the ones defined in the Arithmetic guide, section Number-theoretic
+transform: the forward one takes natural order to bit-reversed order, and the
+inverse one takes bit-reversed order back to natural order and halves both
+outputs of every stage, so that NTT then INTT is the identity.
+
+The engine is built from the modules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - gb_ntt
+     - command contexts, fill and drain engines, token pipeline, 128
+       butterfly lanes
+   * - gb_ntt_sched
+     - the two compute slots and their windows
+   * - gb_ntt_lead
+     - scalar twiddle powers of each block's first window
+   * - gb_ntt_exp
+     - line and twiddle exponent of one window cycle
+   * - gb_ntt_bfly
+     - one butterfly lane for both directions
+   * - gb_xpose
+     - four block buffers of 4,096 coefficients, two single-port banks each,
+       and the lane permutations between lines and butterflies
+   * - gb_twid
+     - twiddle generation from the command's root alone, 128 twiddles per
+       cycle, with four seed contexts
+   * - gb_twid_pow
+     - product tree that raises the root to an exponent given in bits
+   * - gb_modmul
+     - the shared Barrett multiplier, also used by the other datapath units
+
+Organization
+------------
+
+A block is 4,096 coefficients, 16 lines of 256. Every block passes through
+one buffer of gb_xpose in four steps. The fill engine reads its 16 lines from
+the scratchpad, the block then runs its stages in one of two compute slots,
+and the drain engine writes its 16 lines back. A buffer is free again once
+its last line write has been granted.
+
+The two compute slots share the butterflies in windows of 16 cycles, slot 0
+and slot 1 taking turns. One window runs one stage of one block (2,048
+butterflies). A block bound to a slot runs one stage in each of that slot's
+windows until it is done, so the 16-cycle write-back of one stage always
+falls in the other slot's window. Every butterfly result is written exactly
+16 cycles after its operands were read, which is why single-port banks
+suffice: in any cycle a buffer is read or written by the butterflies, filled,
+or drained, never two of these at once.
+
+Each buffer has two banks of 16 half-lines. Half h of line l lives in bank
+``h xor parity(l)``. A stage with a stride of 256 coefficients or more reads
+the same half of two lines (``l`` and ``l + 2^(3-k)`` at local stage k),
+which always fall into different banks. A stage with a smaller stride reads
+one whole line, whose halves are also in different banks. Fill and drain
+move whole lines.
+
+Four-step transforms
+--------------------
+
+For ``N = 2^n`` above 4,096 the limb is an ``N/4096 x 4096`` matrix in row
+order. Phase A runs the first ``n-12`` stages on column blocks, each holding
+``16 * 4096 / N`` consecutive lines of every row. Phase B runs the last 12
+stages on each row. The forward transform runs phase A from the source and
+writes the destination, then phase B in place on the destination. The
+inverse transform runs phase B first and phase A second, because
+Gentleman-Sande from bit-reversed input strides 1 up to N/2. The twiddles of
+both phases are the merged negacyclic ones of the whole transform, so there
+is no separate twiddle pass. A phase starts to read only after every line of
+the previous phase of the same command has been written back. While a
+command waits at that point, blocks of the next commands are filled and
+computed.
+
+Twiddles
+--------
+
+A twiddle is ``psi^E`` for an exponent E below N. gb_twid keeps, per seed
+context, the powers ``psi^(2^k)`` for k from 0 to 15 and 128 lane seeds
+``theta^bitrev7(g)`` with ``theta = psi^(2^(n-7))``. It derives both from the
+command's root while earlier limbs run (a squaring chain and one product tree
+of 15 multipliers), which takes about 300 cycles per context. A butterfly's
+twiddle is the product of a lane seed (selected by the butterfly's group
+within the line) and a scalar power that is the same for all 128 butterflies
+of the cycle. The scalar power is formed by a product tree over the exponent
+bits. For a block that continues in its slot, the tree is fed two windows
+ahead, so its results arrive exactly when the window runs. For the first
+window of a block, the 16 scalar powers are computed into a small set as
+soon as the block is chosen for filling. The block binds to a slot only when
+every power of its set will have landed before the window reads it, 31
+cycles after the first request.
+
+The per-cycle exponent at local stage k, for block line l (the first line of
+a pair), is
+
+``E = 2^s * (1 + 2 * (bitrev4(l and m_k) * 2^(n-12) + bitrev_(n-12)(R)))``
+
+in phase B (row R, ``s = 11 - k``), and ``E = 2^s * (1 + 2 * bitrev4(l and
+m_k))`` in phase A (``s = n - 1 - k``), where ``m_k`` keeps the top
+``min(k, 4)`` of the four line bits. Phase A uses no lane seeds.
+
+Commands and timing
+-------------------
+
+gb_ntt takes the command layout of the include file (``GB_NTTC_*``) and
+accepts a command whenever one of its four contexts is free. A context is
+taken at acceptance and freed when the command completes, so up to four
+commands are in flight. Their blocks interleave freely in the slots, and the
+completions are reported in command order, one cycle after the last line
+write of the command was granted. ``busy`` is asserted in every cycle in
+which the butterflies take operands of a valid block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - N = 2^12
+     - N = 2^13
+   * - butterfly cycles per limb, ``(N/2) * n / 128``
+     - 192
+     - 416
+   * - cycles per limb, back-to-back limbs
+     - 192
+     - 436
+   * - butterfly utilization, back-to-back limbs
+     - 100.0 %
+     - 95.4 %
+   * - latency from command to done, idle engine
+     - 754
+     - 921
+
+The figures come from ``make test-ntt``. The stream alternates forward and
+inverse limbs of different primes, and the scratchpad model grants each
+request with a probability of 85 % and returns read data 4 cycles after the
+grant. Utilization is the share of busy cycles between the completions of
+limbs 8 and 24 (counting from 0) of a stream of 32. A lone limb first waits
+about 300 cycles for its twiddle seeds and then runs one stage in each of its
+slot's windows, 384 cycles for 12 stages, because the other slot stays
+empty. A stream hides both, since seeds are derived in command order as soon
+as a context is free and the other slot runs another block.
+
+The butterfly pipeline is 13 cycles: an input stage, the sum and difference
+of the inverse transform, its halving, 8 multiplier stages, the sum and
+difference of the forward transform, and an output stage.
+
+Barrett multiplier
+------------------
+
+gb_modmul returns ``a * b mod q`` exactly ``GB_MODMUL_LAT`` (8) enabled cycles
+after its inputs, for ``2^35 < q < 2^36``, inputs below q and
+``mu = floor(2^72 / q)``. Its inputs feed the first partial products
+directly, so drive them from flip-flops. The datapath is not reset and the
+valid pipe is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - operation
+   * - 1
+     - four 18 x 18 partial products of ``a * b``
+   * - 2
+     - ``x = a * b``, 72 bits
+   * - 3
+     - four partial products of ``floor(x / 2^35) * mu``
+   * - 4
+     - quotient estimate ``t``, the product shifted down by 37
+   * - 5
+     - partial products of ``t * q`` modulo ``2^38``
+   * - 6
+     - ``r = x - t * q`` modulo ``2^38``, below ``3q``
+   * - 7
+     - subtract ``2q`` when ``r >= 2q``
+   * - 8
+     - subtract ``q`` when ``r >= q``
+
+Synthesis timing
+----------------
+
+``make syn-modmul`` synthesizes gb_modmul and one butterfly lane
+(gb_ntt_bfly, which contains one gb_modmul) with the stock OpenROAD flow on
+ASAP7 and times each netlist with OpenSTA at the slow corner against the
+2,778 ps clock. Port delays are 20 % of the clock, and the reset is left
+untimed until it is buffered. The logs are in ``build/syn-ntt``. The longest
+stage is an 18 x 18 partial product, about 1.7 ns at the slow corner. One
+gb_modmul takes 2,962 square micrometres after synthesis, 13 % of it in
+flip-flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - worst setup slack at the slow corner
+   * - gb_modmul
+     - 900.0 ps (input to first partial products), 1,321.2 ps register to
+       register
+   * - gb_ntt_bfly
+     - 1,064.8 ps (twiddle register to first partial products)
+
+Verification
+------------
+
+``make test-modmul`` checks gb_modmul against 128-bit integer arithmetic:
+edge operands (``(q-1)^2``, zero, one, ``q-1`` times one, values around the
+operand splits) for primes just under ``2^36`` and just over ``2^35``,
+20,000 random products per modulus with random stalls and gaps, a modulus
+that changes on every input, and a reset in mid-traffic.
+
+``make test-ntt`` runs gb_ntt against an independent C++ transform written
+from the Arithmetic guide (itself checked against direct evaluation of the
+polynomial at N = 2^12): forward and inverse transforms at N = 2^12 to 2^16
+with edge and random primes, in place and out of place, edge data, the
+identity at every ring degree, 12 interleaved commands of mixed primes,
+directions and ring degrees, the utilization streams above, and a reset in
+mid-transform followed by a command in the first cycle after it. Every
+scratchpad grant comes after a random delay. ``make test-ntt-long`` raises
+the interleaved commands to 120, with ring degrees up to 2^16.
+
+The bound checkers (gb_ntt_chk, gb_modmul_chk) assert that commands and
+scratchpad requests are held until taken, that read data returns exactly
+``GB_SPAD_RD_LAT`` cycles after each grant, that every completion matches an
+accepted command in order, that a phase never writes a line of its own
+source before reading it, that each block buffer has one user per cycle, and
+that the Barrett remainder stays below ``3q`` and then ``2q``.

@@ -1,0 +1,145 @@
+// Reference negacyclic NTT and prime helpers
+#pragma once
+
+#include <cstdint>
+#include <random>
+#include <vector>
+
+typedef unsigned __int128 u128;
+
+inline uint64_t mulmod(uint64_t a, uint64_t b, uint64_t m) { return (uint64_t)((u128)a * b % m); }
+
+inline uint64_t powmod(uint64_t a, uint64_t e, uint64_t m) {
+  uint64_t r = 1 % m;
+  a %= m;
+  while (e) {
+    if (e & 1) r = mulmod(r, a, m);
+    a = mulmod(a, a, m);
+    e >>= 1;
+  }
+  return r;
+}
+
+inline bool is_prime(uint64_t n) {
+  if (n < 2) return false;
+  static const uint64_t small[] = {2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37};
+  for (uint64_t p : small) {
+    if (n % p == 0) return n == p;
+  }
+  uint64_t d = n - 1;
+  int s = 0;
+  while ((d & 1) == 0) {
+    d >>= 1;
+    s++;
+  }
+  for (uint64_t a : small) {
+    uint64_t x = powmod(a, d, n);
+    if (x == 1 || x == n - 1) continue;
+    bool composite = true;
+    for (int i = 1; i < s; i++) {
+      x = mulmod(x, x, n);
+      if (x == n - 1) {
+        composite = false;
+        break;
+      }
+    }
+    if (composite) return false;
+  }
+  return true;
+}
+
+inline uint32_t bitrev(uint32_t x, int bits) {
+  uint32_t r = 0;
+  for (int i = 0; i < bits; i++) r |= ((x >> i) & 1u) << (bits - 1 - i);
+  return r;
+}
+
+struct Prime {
+  uint64_t q;
+  uint64_t mu;
+  uint64_t psi;      // primitive 2^17-th root, restricted per ring degree
+  uint64_t psi_inv;
+};
+
+// Find a primitive 2^17-th root of unity, so any ring degree up to 2^16 can use a power of it
+inline Prime make_prime(uint64_t q, std::mt19937_64 &rng) {
+  Prime p;
+  p.q = q;
+  p.mu = (uint64_t)(((u128)1 << 72) / q);
+  for (;;) {
+    uint64_t g = 2 + rng() % (q - 3);
+    uint64_t r = powmod(g, (q - 1) >> 17, q);
+    if (powmod(r, 1ull << 16, q) == q - 1) {
+      p.psi = r;
+      break;
+    }
+  }
+  p.psi_inv = powmod(p.psi, q - 2, q);
+  return p;
+}
+
+// Primitive 2N-th root for ring degree 2^logn
+inline uint64_t root_for(const Prime &p, int logn, bool inverse) {
+  uint64_t r = inverse ? p.psi_inv : p.psi;
+  return powmod(r, 1ull << (16 - logn), p.q);
+}
+
+// Merged negacyclic Cooley-Tukey, natural input, bit-reversed output
+inline void ref_ntt(std::vector<uint64_t> &a, uint64_t psi, uint64_t q) {
+  size_t n = a.size();
+  int logn = 0;
+  while ((1u << logn) < n) logn++;
+  std::vector<uint64_t> psi_rev(n);
+  for (size_t k = 0; k < n; k++) psi_rev[k] = powmod(psi, bitrev((uint32_t)k, logn), q);
+  size_t t = n;
+  for (size_t m = 1; m < n; m <<= 1) {
+    t >>= 1;
+    for (size_t i = 0; i < m; i++) {
+      uint64_t w = psi_rev[m + i];
+      for (size_t j = 2 * i * t; j < 2 * i * t + t; j++) {
+        uint64_t u = a[j];
+        uint64_t v = mulmod(a[j + t], w, q);
+        a[j] = (u + v) % q;
+        a[j + t] = (u + q - v) % q;
+      }
+    }
+  }
+}
+
+// Gentleman-Sande inverse from bit-reversed input, halving every stage
+inline void ref_intt(std::vector<uint64_t> &a, uint64_t psi_inv, uint64_t q) {
+  size_t n = a.size();
+  int logn = 0;
+  while ((1u << logn) < n) logn++;
+  std::vector<uint64_t> rev(n);
+  for (size_t k = 0; k < n; k++) rev[k] = powmod(psi_inv, bitrev((uint32_t)k, logn), q);
+  uint64_t half = (q + 1) / 2;
+  size_t t = 1;
+  for (size_t m = n >> 1; m >= 1; m >>= 1) {
+    for (size_t i = 0; i < m; i++) {
+      uint64_t w = rev[m + i];
+      for (size_t j = 2 * i * t; j < 2 * i * t + t; j++) {
+        uint64_t u = a[j];
+        uint64_t v = a[j + t];
+        a[j] = mulmod((u + v) % q, half, q);
+        a[j + t] = mulmod(mulmod((u + q - v) % q, w, q), half, q);
+      }
+    }
+    t <<= 1;
+  }
+}
+
+// Evaluate at psi^(2 bitrev(j) + 1) directly, for checking the reference itself
+inline std::vector<uint64_t> direct_ntt(const std::vector<uint64_t> &a, uint64_t psi, uint64_t q) {
+  size_t n = a.size();
+  int logn = 0;
+  while ((1u << logn) < n) logn++;
+  std::vector<uint64_t> out(n);
+  for (size_t j = 0; j < n; j++) {
+    uint64_t x = powmod(psi, 2 * (uint64_t)bitrev((uint32_t)j, logn) + 1, q);
+    uint64_t acc = 0;
+    for (size_t k = n; k-- > 0;) acc = (mulmod(acc, x, q) + a[k]) % q;
+    out[j] = acc;
+  }
+  return out;
+}

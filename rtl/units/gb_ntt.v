@@ -1,0 +1,729 @@
+// NTT engine
+`include "gb_defs.vh"
+
+module gb_ntt (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    // Command port
+    input  wire                  cmd_valid,
+    output wire                  cmd_ready,
+    input  wire [`GB_NTTC_W-1:0] cmd_data,
+    output wire                  done_valid,
+    output wire [ `GB_TAG_W-1:0] done_tag,
+    // Scratchpad read port
+    output wire                  spad_rd_req_valid,
+    input  wire                  spad_rd_req_ready,
+    output wire [`GB_SLOT_W-1:0] spad_rd_req_slot,
+    // Read data returns exactly the read latency after each grant, so only the checker looks at this
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                  spad_rd_rsp_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`GB_LINE_W-1:0] spad_rd_rsp_data,
+    // Scratchpad write port
+    output wire                  spad_wr_req_valid,
+    input  wire                  spad_wr_req_ready,
+    output wire [`GB_SLOT_W-1:0] spad_wr_req_slot,
+    output wire [`GB_LINE_W-1:0] spad_wr_req_wdata,
+    output wire                  busy
+);
+
+  localparam integer CoefW = `GB_COEF_W;
+  localparam integer MuW = `GB_MU_W;
+  localparam integer TagW = `GB_TAG_W;
+  localparam integer SlotW = `GB_SLOT_W;
+  localparam integer LognW = `GB_LOGN_W;
+  localparam integer LineW = `GB_LINE_W;
+  localparam integer HalfW = LineW / 2;
+  localparam integer RdLat = `GB_SPAD_RD_LAT;
+  localparam integer Lanes = 128;
+  localparam integer Contexts = 4;
+  localparam integer Buffers = 4;
+
+  // Token ages: scalar pick, block read, butterfly input, block write, drain release
+  localparam integer AgeScalar = 1;
+  localparam integer AgeBfly = AgeScalar + 1 + `GB_MODMUL_LAT;
+  localparam integer AgeRead = AgeBfly - 2;
+  localparam integer AgeWrite = AgeBfly + `GB_MODMUL_LAT + 5;
+  localparam integer AgeRelease = AgeWrite + 1;
+  localparam integer Ages = AgeRelease + 1;
+
+  // Token fields
+  localparam integer TokValid = 0;
+  localparam integer TokBuf = 1;
+  localparam integer TokCtx = 3;
+  localparam integer TokInverse = 5;
+  localparam integer TokPair = 6;
+  localparam integer TokLine = 7;
+  localparam integer TokLine2 = 11;
+  localparam integer TokHalf = 15;
+  localparam integer TokShift = 16;
+  localparam integer TokLast = 19;
+  localparam integer TokFirst = 20;
+  localparam integer TokWin = 21;
+  localparam integer TokW = 25;
+
+  // Buffer states
+  localparam [2:0] BufFree = 3'd0;
+  localparam [2:0] BufFill = 3'd1;
+  localparam [2:0] BufReady = 3'd2;
+  localparam [2:0] BufCompute = 3'd3;
+  localparam [2:0] BufWriteback = 3'd4;
+  localparam [2:0] BufDrain = 3'd5;
+
+  // Fill stages of a context
+  localparam [1:0] FillFirst = 2'd0;
+  localparam [1:0] FillSecond = 2'd1;
+  localparam [1:0] FillDone = 2'd2;
+
+  localparam [LognW-1:0] LognBlock = 5'd12;
+
+  // Context table
+  reg     [Contexts-1:0] ctx_valid_reg;
+  reg     [Contexts-1:0] ctx_prep_sent_reg;
+  reg     [Contexts-1:0] ctx_ready_reg;
+  reg     [    TagW-1:0] ctx_tag_reg       [0:Contexts-1];
+  reg     [Contexts-1:0] ctx_inverse_reg;
+  reg     [   LognW-1:0] ctx_logn_reg      [0:Contexts-1];
+  reg     [   SlotW-1:0] ctx_src_reg       [0:Contexts-1];
+  reg     [   SlotW-1:0] ctx_dst_reg       [0:Contexts-1];
+  reg     [   CoefW-1:0] ctx_q_reg         [0:Contexts-1];
+  reg     [     MuW-1:0] ctx_mu_reg        [0:Contexts-1];
+  reg     [   CoefW-1:0] ctx_root_reg      [0:Contexts-1];
+  reg     [         1:0] ctx_fill_stage_reg[0:Contexts-1];
+  reg     [         3:0] ctx_fill_index_reg[0:Contexts-1];
+  reg     [         5:0] ctx_drained_reg   [0:Contexts-1];
+  reg     [         1:0] head_reg;
+  reg     [         1:0] tail_reg;
+  reg     [         1:0] prep_ptr_reg;
+  reg                    done_valid_reg;
+  reg     [    TagW-1:0] done_tag_reg;
+
+  // Buffer table
+  reg     [         2:0] buf_state_reg     [ 0:Buffers-1];
+  reg     [         1:0] buf_ctx_reg       [ 0:Buffers-1];
+  reg     [ Buffers-1:0] buf_phase_b_reg;
+  reg     [         3:0] buf_index_reg     [ 0:Buffers-1];
+
+  // Fill engine
+  reg                    fill_active_reg;
+  reg     [         1:0] fill_buf_reg;
+  reg                    fill_phase_b_reg;
+  reg     [         3:0] fill_index_reg;
+  reg     [         3:0] fill_line_reg;
+  reg     [   SlotW-1:0] fill_base_reg;
+  reg     [   LognW-1:0] fill_logn_reg;
+  reg     [   RdLat-1:0] rsp_valid_reg;
+  reg     [         1:0] rsp_buf_reg       [   0:RdLat-1];
+  reg     [         3:0] rsp_line_reg      [   0:RdLat-1];
+
+  // Token pipeline
+  reg     [    TokW-1:0] tok_reg           [    0:Ages-1];
+
+  // Drain engine
+  reg                    drain_active_reg;
+  reg     [         1:0] drain_buf_reg;
+  reg     [         3:0] drain_line_reg;
+
+  wire                   cmd_fire;
+  wire                   prep_valid;
+  wire                   prep_ready;
+  wire                   prep_done_valid;
+  wire    [         1:0] prep_done_ctx;
+  wire                   head_done;
+
+  reg                    free_found;
+  reg     [         1:0] free_buf;
+  reg                    pick_found;
+  reg     [         1:0] pick_ctx;
+  reg     [         1:0] scan_ctx;
+  wire                   fill_grant;
+  wire                   fill_last_grant;
+  wire                   fill_start;
+  wire                   fill_write;
+  wire    [         1:0] fill_write_buf;
+  wire    [         3:0] fill_write_line;
+
+  wire                   ready_push;
+  // Both queues are as deep as the buffer count, so they never refuse a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   ready_push_ready;
+  wire                   drain_push_ready;
+  wire    [         2:0] ready_count;
+  wire    [         2:0] drain_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   ready_pop_valid;
+  wire    [         1:0] ready_head;
+  wire                   ready_pop;
+  wire                   slot_bind;
+  wire    [         1:0] cur_buf;
+  wire    [    TokW-1:0] tok_next;
+  wire                   pick_phase_b;
+  wire    [         3:0] pick_index;
+  wire    [   CoefW-1:0] stream_out;
+  wire                   lead_out_valid;
+  wire    [   CoefW-1:0] lead_out;
+  wire    [         6:0] lead_out_tag;
+  wire                   lead_valid;
+  wire    [         1:0] lead_ctx;
+  wire    [        15:0] lead_exp;
+  wire    [         6:0] lead_tag;
+  wire                   lead_ready;
+  wire    [   CoefW-1:0] lead_power;
+  wire                   stream_valid;
+  wire    [         1:0] stream_ctx;
+  wire    [        15:0] stream_exp;
+  wire    [ Buffers-1:0] buf_waiting;
+  wire    [         7:0] buf_ctx_flat;
+  wire    [        15:0] buf_index_flat;
+  wire    [ 4*LognW-1:0] ctx_logn_flat;
+  wire    [    TokW-1:0] tok_scalar;
+  wire    [   CoefW-1:0] scalar;
+  wire    [         4:0] pick_last_index;
+
+  wire    [    TokW-1:0] tok_read;
+  wire    [    TokW-1:0] tok_bfly;
+  wire    [    TokW-1:0] tok_write;
+  wire    [    TokW-1:0] tok_release;
+  wire    [   HalfW-1:0] rd_u;
+  wire    [   HalfW-1:0] rd_v;
+  wire    [   HalfW-1:0] twiddle;
+  wire    [   HalfW-1:0] result_u;
+  wire    [   HalfW-1:0] result_v;
+  // Lane and stream valids repeat the token's own valid bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [   Lanes-1:0] result_valid;
+  wire                   twiddle_valid;
+  wire                   stream_out_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                   drain_push;
+  wire                   drain_pop_valid;
+  wire    [         1:0] drain_head;
+  wire                   drain_grant;
+  wire                   drain_last_grant;
+  wire                   drain_start;
+  wire                   drain_read;
+  wire    [         1:0] drain_read_buf;
+  wire    [         3:0] drain_read_line;
+  wire    [         1:0] drain_ctx;
+
+  integer                free_scan;
+  integer                ctx_scan;
+  integer                rsp_age;
+  integer                tok_age;
+  integer                c;
+  integer                f;
+  genvar g;
+  genvar k;
+
+  // Number of blocks of 4,096 coefficients in a row or column phase
+  function [4:0] phase_blocks;
+    input [LognW-1:0] logn;
+    begin
+      phase_blocks = 5'd1 << (logn - LognBlock);
+    end
+  endfunction
+
+  // Total blocks of one limb
+  function [5:0] limb_blocks;
+    input [LognW-1:0] logn;
+    begin
+      limb_blocks = (logn == LognBlock) ? 6'd1 : {phase_blocks(logn), 1'b0};
+    end
+  endfunction
+
+  // Function temporaries carry spare high bits
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Limb line of block line l, a row for phase B or a column block for phase A
+  function [7:0] limb_line;
+    input phase_b;
+    input [3:0] index;
+    input [3:0] line;
+    input [LognW-1:0] logn;
+    reg [LognW-1:0] column_wide;
+    reg [2:0] column_bits;
+    reg [3:0] column_mask;
+    begin
+      column_wide = 5'd16 - logn;
+      column_bits = column_wide[2:0];
+      column_mask = 4'd0;
+      if (phase_b) begin
+        limb_line = {index, line};
+      end else begin
+        column_mask = ~(4'hF << column_bits);
+        limb_line = {(line >> column_bits), 4'd0} | {4'd0, index << column_bits} | {4'd0, line & column_mask};
+      end
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Accept commands into the context ring
+  assign cmd_ready = !ctx_valid_reg[tail_reg];
+  assign cmd_fire = cmd_valid && cmd_ready;
+  assign head_done = ctx_valid_reg[head_reg] && (ctx_drained_reg[head_reg] == limb_blocks(
+      ctx_logn_reg[head_reg]
+  ));
+
+  // Start twiddle seeds in command order
+  assign prep_valid = ctx_valid_reg[prep_ptr_reg] && !ctx_prep_sent_reg[prep_ptr_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_valid_reg <= {Contexts{1'b0}};
+      ctx_prep_sent_reg <= {Contexts{1'b0}};
+      ctx_ready_reg <= {Contexts{1'b0}};
+      head_reg <= 2'd0;
+      tail_reg <= 2'd0;
+      prep_ptr_reg <= 2'd0;
+      done_valid_reg <= 1'b0;
+      done_tag_reg <= {TagW{1'b0}};
+      for (c = 0; c < Contexts; c = c + 1) begin
+        ctx_fill_stage_reg[c] <= FillDone;
+        ctx_fill_index_reg[c] <= 4'd0;
+        ctx_drained_reg[c] <= 6'd0;
+      end
+    end else begin
+      done_valid_reg <= 1'b0;
+      if (cmd_fire) begin
+        ctx_valid_reg[tail_reg] <= 1'b1;
+        ctx_prep_sent_reg[tail_reg] <= 1'b0;
+        ctx_ready_reg[tail_reg] <= 1'b0;
+        ctx_fill_stage_reg[tail_reg] <= FillFirst;
+        ctx_fill_index_reg[tail_reg] <= 4'd0;
+        ctx_drained_reg[tail_reg] <= 6'd0;
+        tail_reg <= tail_reg + 2'd1;
+      end
+      if (prep_valid && prep_ready) begin
+        ctx_prep_sent_reg[prep_ptr_reg] <= 1'b1;
+        prep_ptr_reg <= prep_ptr_reg + 2'd1;
+      end
+      if (prep_done_valid) begin
+        ctx_ready_reg[prep_done_ctx] <= 1'b1;
+      end
+      if (head_done) begin
+        ctx_valid_reg[head_reg] <= 1'b0;
+        done_valid_reg <= 1'b1;
+        done_tag_reg <= ctx_tag_reg[head_reg];
+        head_reg <= head_reg + 2'd1;
+      end
+      if (fill_start) begin
+        if ({1'b0, ctx_fill_index_reg[pick_ctx]} == pick_last_index) begin
+          ctx_fill_index_reg[pick_ctx] <= 4'd0;
+          ctx_fill_stage_reg[pick_ctx] <= ((ctx_logn_reg[pick_ctx] == LognBlock) ||
+                                           (ctx_fill_stage_reg[pick_ctx] == FillSecond)) ?
+                                          FillDone : FillSecond;
+        end else begin
+          ctx_fill_index_reg[pick_ctx] <= ctx_fill_index_reg[pick_ctx] + 4'd1;
+        end
+      end
+      if (drain_last_grant) begin
+        ctx_drained_reg[drain_ctx] <= ctx_drained_reg[drain_ctx] + 6'd1;
+      end
+    end
+  end
+
+  // Capture the command fields
+  always @(posedge clk) begin
+    if (cmd_fire) begin
+      ctx_tag_reg[tail_reg] <= cmd_data[`GB_NTTC_TAG];
+      ctx_inverse_reg[tail_reg] <= cmd_data[`GB_NTTC_DIR];
+      ctx_logn_reg[tail_reg] <= cmd_data[`GB_NTTC_LOGN];
+      ctx_src_reg[tail_reg] <= cmd_data[`GB_NTTC_SRC];
+      ctx_dst_reg[tail_reg] <= cmd_data[`GB_NTTC_DST];
+      ctx_q_reg[tail_reg] <= cmd_data[`GB_NTTC_Q];
+      ctx_mu_reg[tail_reg] <= cmd_data[`GB_NTTC_MU];
+      ctx_root_reg[tail_reg] <= cmd_data[`GB_NTTC_ROOT];
+    end
+  end
+
+  assign done_valid = done_valid_reg;
+  assign done_tag   = done_tag_reg;
+
+  // Derive the twiddle seeds of each context ahead of its blocks
+  gb_twid u_twid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .prep_valid(prep_valid),
+      .prep_ready(prep_ready),
+      .prep_ctx(prep_ptr_reg),
+      .prep_root(ctx_root_reg[prep_ptr_reg]),
+      .prep_q(ctx_q_reg[prep_ptr_reg]),
+      .prep_mu(ctx_mu_reg[prep_ptr_reg]),
+      .prep_logn(ctx_logn_reg[prep_ptr_reg]),
+      .prep_done_valid(prep_done_valid),
+      .prep_done_ctx(prep_done_ctx),
+      .stream_valid(stream_valid),
+      .stream_ctx(stream_ctx),
+      .stream_exp(stream_exp),
+      .stream_out_valid(stream_out_valid),
+      .stream_out(stream_out),
+      .head_valid(lead_valid),
+      .head_ctx(lead_ctx),
+      .head_exp(lead_exp),
+      .head_tag(lead_tag),
+      .head_out_valid(lead_out_valid),
+      .head_out(lead_out),
+      .head_out_tag(lead_out_tag),
+      .lane_valid(tok_scalar[TokValid]),
+      .lane_ctx(tok_scalar[TokCtx+:2]),
+      .lane_shift(tok_scalar[TokShift+:3]),
+      .lane_scalar(scalar),
+      .tw_out_valid(twiddle_valid),
+      .tw_out(twiddle)
+  );
+
+  // Flatten the buffer and context tables for the submodules
+  generate
+    for (k = 0; k < Buffers; k = k + 1) begin : g_flat_buf
+      assign buf_waiting[k] = (buf_state_reg[k] == BufFill) || (buf_state_reg[k] == BufReady);
+      assign buf_ctx_flat[2*k+:2] = buf_ctx_reg[k];
+      assign buf_index_flat[4*k+:4] = buf_index_reg[k];
+    end
+    for (k = 0; k < Contexts; k = k + 1) begin : g_flat_ctx
+      assign ctx_logn_flat[LognW*k+:LognW] = ctx_logn_reg[k];
+    end
+  endgenerate
+
+  // Compute each block's first-window powers before it binds
+  gb_ntt_lead #(
+      .AGE_SCALAR(AgeScalar)
+  ) u_lead (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fill_start(fill_start),
+      .fill_buf(free_buf),
+      .pick_found(pick_found),
+      .pick_ctx(pick_ctx),
+      .pick_phase_b(pick_phase_b),
+      .pick_index(pick_index),
+      .buf_waiting(buf_waiting),
+      .buf_ctx(buf_ctx_flat),
+      .buf_phase_b(buf_phase_b_reg),
+      .buf_index(buf_index_flat),
+      .ctx_ready(ctx_ready_reg),
+      .ctx_inverse(ctx_inverse_reg),
+      .ctx_logn(ctx_logn_flat),
+      .head_valid(lead_valid),
+      .head_ctx(lead_ctx),
+      .head_exp(lead_exp),
+      .head_tag(lead_tag),
+      .head_out_valid(lead_out_valid),
+      .head_out(lead_out),
+      .head_out_tag(lead_out_tag),
+      .query_buf(ready_head),
+      .query_ready(lead_ready),
+      .read_buf(tok_scalar[TokBuf+:2]),
+      .read_win(tok_scalar[TokWin+:4]),
+      .read_power(lead_power)
+  );
+
+  // Find a free buffer and the oldest context with a block to fill
+  always @(*) begin
+    free_found = 1'b0;
+    free_buf   = 2'd0;
+    for (free_scan = Buffers - 1; free_scan >= 0; free_scan = free_scan - 1) begin
+      if (buf_state_reg[free_scan] == BufFree) begin
+        free_found = 1'b1;
+        free_buf   = free_scan[1:0];
+      end
+    end
+    pick_found = 1'b0;
+    pick_ctx   = 2'd0;
+    scan_ctx   = 2'd0;
+    for (ctx_scan = Contexts - 1; ctx_scan >= 0; ctx_scan = ctx_scan - 1) begin
+      scan_ctx = head_reg + ctx_scan[1:0];
+      if (ctx_valid_reg[scan_ctx] && (ctx_fill_stage_reg[scan_ctx] != FillDone) &&
+          ((ctx_fill_stage_reg[scan_ctx] == FillFirst) ||
+           (ctx_drained_reg[scan_ctx] >= {1'b0, phase_blocks(
+              ctx_logn_reg[scan_ctx]
+          )}))) begin
+        pick_found = 1'b1;
+        pick_ctx   = scan_ctx;
+      end
+    end
+  end
+
+  assign pick_last_index = phase_blocks(ctx_logn_reg[pick_ctx]) - 5'd1;
+  assign pick_phase_b = (ctx_logn_reg[pick_ctx] == LognBlock) ||
+                        (ctx_inverse_reg[pick_ctx] == (ctx_fill_stage_reg[pick_ctx] == FillFirst));
+  assign pick_index = ctx_fill_index_reg[pick_ctx];
+
+  // Request the block's lines in order, the next block right after the last grant
+  assign fill_grant = fill_active_reg && spad_rd_req_ready;
+  assign fill_last_grant = fill_grant && (fill_line_reg == 4'd15);
+  assign fill_start = (!fill_active_reg || fill_last_grant) && free_found && pick_found;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_active_reg <= 1'b0;
+      fill_line_reg   <= 4'd0;
+    end else begin
+      if (fill_start) begin
+        fill_active_reg <= 1'b1;
+        fill_line_reg   <= 4'd0;
+      end else if (fill_grant) begin
+        fill_line_reg <= fill_line_reg + 4'd1;
+        if (fill_last_grant) begin
+          fill_active_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_start) begin
+      fill_buf_reg <= free_buf;
+      fill_phase_b_reg <= pick_phase_b;
+      fill_index_reg <= pick_index;
+      fill_base_reg <= (ctx_fill_stage_reg[pick_ctx] == FillFirst) ? ctx_src_reg[pick_ctx] :
+                                                                     ctx_dst_reg[pick_ctx];
+      fill_logn_reg <= ctx_logn_reg[pick_ctx];
+    end
+  end
+
+  assign spad_rd_req_valid = fill_active_reg;
+  assign spad_rd_req_slot = fill_base_reg + {8'd0, limb_line(
+      fill_phase_b_reg, fill_index_reg, fill_line_reg, fill_logn_reg
+  )};
+
+  // Track each granted line until its data returns
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= {RdLat{1'b0}};
+    end else begin
+      rsp_valid_reg <= {rsp_valid_reg[RdLat-2:0], fill_grant};
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_buf_reg[0]  <= fill_buf_reg;
+    rsp_line_reg[0] <= fill_line_reg;
+    for (rsp_age = 1; rsp_age < RdLat; rsp_age = rsp_age + 1) begin
+      rsp_buf_reg[rsp_age]  <= rsp_buf_reg[rsp_age-1];
+      rsp_line_reg[rsp_age] <= rsp_line_reg[rsp_age-1];
+    end
+  end
+
+  assign fill_write = rsp_valid_reg[RdLat-1];
+  assign fill_write_buf = rsp_buf_reg[RdLat-1];
+  assign fill_write_line = rsp_line_reg[RdLat-1];
+
+  // Queue a buffer once its last line is granted, because its data lands long before the first butterfly read
+  assign ready_push = fill_last_grant;
+
+  gb_fifo #(
+      .WIDTH (2),
+      .DEPTH (Buffers),
+      .ADDR_W(2)
+  ) u_ready_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(ready_push),
+      .push_ready(ready_push_ready),
+      .push_data(fill_buf_reg),
+      .pop_valid(ready_pop_valid),
+      .pop_ready(ready_pop),
+      .pop_data(ready_head),
+      .count(ready_count)
+  );
+
+  // Run two slots in alternate windows of 16 cycles
+  gb_ntt_sched #(
+      .TOK_W(TokW),
+      .TOK_VALID(TokValid),
+      .TOK_BUF(TokBuf),
+      .TOK_CTX(TokCtx),
+      .TOK_INVERSE(TokInverse),
+      .TOK_PAIR(TokPair),
+      .TOK_LINE(TokLine),
+      .TOK_LINE2(TokLine2),
+      .TOK_HALF(TokHalf),
+      .TOK_SHIFT(TokShift),
+      .TOK_LAST(TokLast),
+      .TOK_FIRST(TokFirst),
+      .TOK_WIN(TokWin)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_valid(ready_pop_valid),
+      .ready_buf(ready_head),
+      .ready_ok(ctx_ready_reg[buf_ctx_reg[ready_head]] && lead_ready),
+      .slot_bind(slot_bind),
+      .buf_ctx(buf_ctx_flat),
+      .buf_phase_b(buf_phase_b_reg),
+      .buf_index(buf_index_flat),
+      .ctx_inverse(ctx_inverse_reg),
+      .ctx_logn(ctx_logn_flat),
+      .stream_valid(stream_valid),
+      .stream_ctx(stream_ctx),
+      .stream_exp(stream_exp),
+      .tok_next(tok_next)
+  );
+
+  assign ready_pop = slot_bind;
+  assign cur_buf   = tok_next[TokBuf+:2];
+
+  // Carry each token down the pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (tok_age = 0; tok_age < Ages; tok_age = tok_age + 1) begin
+        tok_reg[tok_age] <= {TokW{1'b0}};
+      end
+    end else begin
+      tok_reg[0] <= tok_next;
+      for (tok_age = 1; tok_age < Ages; tok_age = tok_age + 1) begin
+        tok_reg[tok_age] <= tok_reg[tok_age-1];
+      end
+    end
+  end
+
+  // Take the block's first-window power from its buffer's set, later ones from the stream
+  assign tok_scalar = tok_reg[AgeScalar];
+  assign scalar = tok_scalar[TokFirst] ? lead_power : stream_out;
+
+  assign tok_read = tok_reg[AgeRead];
+  assign tok_bfly = tok_reg[AgeBfly];
+  assign tok_write = tok_reg[AgeWrite];
+  assign tok_release = tok_reg[AgeRelease];
+  assign busy = tok_bfly[TokValid];
+
+  // Hold the blocks and route lines to and from the butterflies
+  gb_xpose u_xpose (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fill_valid(fill_write),
+      .fill_buf(fill_write_buf),
+      .fill_line(fill_write_line),
+      .fill_data(spad_rd_rsp_data),
+      .drain_valid(drain_read),
+      .drain_buf(drain_read_buf),
+      .drain_line(drain_read_line),
+      .drain_data(spad_wr_req_wdata),
+      .rd_valid(tok_read[TokValid]),
+      .rd_buf(tok_read[TokBuf+:2]),
+      .rd_pair(tok_read[TokPair]),
+      .rd_line(tok_read[TokLine+:4]),
+      .rd_line2(tok_read[TokLine2+:4]),
+      .rd_half(tok_read[TokHalf]),
+      .rd_shift(tok_read[TokShift+:3]),
+      .rd_u(rd_u),
+      .rd_v(rd_v),
+      .wr_valid(tok_write[TokValid]),
+      .wr_buf(tok_write[TokBuf+:2]),
+      .wr_pair(tok_write[TokPair]),
+      .wr_line(tok_write[TokLine+:4]),
+      .wr_line2(tok_write[TokLine2+:4]),
+      .wr_half(tok_write[TokHalf]),
+      .wr_shift(tok_write[TokShift+:3]),
+      .wr_u(result_u),
+      .wr_v(result_v)
+  );
+
+  // Run 128 butterflies on the block's lines
+  generate
+    for (g = 0; g < Lanes; g = g + 1) begin : g_bfly
+      gb_ntt_bfly u_bfly (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(tok_bfly[TokValid]),
+          .in_inverse(tok_bfly[TokInverse]),
+          .in_u(rd_u[g*CoefW+:CoefW]),
+          .in_v(rd_v[g*CoefW+:CoefW]),
+          .in_w(twiddle[g*CoefW+:CoefW]),
+          .in_q(ctx_q_reg[tok_bfly[TokCtx+:2]]),
+          .in_mu(ctx_mu_reg[tok_bfly[TokCtx+:2]]),
+          .out_valid(result_valid[g]),
+          .out_u(result_u[g*CoefW+:CoefW]),
+          .out_v(result_v[g*CoefW+:CoefW])
+      );
+    end
+  endgenerate
+
+  // Release a finished block to the drain queue once its last write has landed
+  assign drain_push = tok_release[TokValid] && tok_release[TokLast];
+
+  gb_fifo #(
+      .WIDTH (2),
+      .DEPTH (Buffers),
+      .ADDR_W(2)
+  ) u_drain_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(drain_push),
+      .push_ready(drain_push_ready),
+      .push_data(tok_release[TokBuf+:2]),
+      .pop_valid(drain_pop_valid),
+      .pop_ready(drain_start),
+      .pop_data(drain_head),
+      .count(drain_count)
+  );
+
+  // Read each line as the previous one is granted, so the RAM output holds the request data
+  assign drain_grant = drain_active_reg && spad_wr_req_ready;
+  assign drain_last_grant = drain_grant && (drain_line_reg == 4'd15);
+  assign drain_start = (!drain_active_reg || drain_last_grant) && drain_pop_valid;
+  assign drain_read = drain_start || (drain_grant && !drain_last_grant);
+  assign drain_read_buf = drain_start ? drain_head : drain_buf_reg;
+  assign drain_read_line = drain_start ? 4'd0 : drain_line_reg + 4'd1;
+  assign drain_ctx = buf_ctx_reg[drain_buf_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_active_reg <= 1'b0;
+      drain_buf_reg <= 2'd0;
+      drain_line_reg <= 4'd0;
+    end else begin
+      if (drain_read) begin
+        drain_active_reg <= 1'b1;
+        drain_buf_reg <= drain_read_buf;
+        drain_line_reg <= drain_read_line;
+      end else if (drain_last_grant) begin
+        drain_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign spad_wr_req_valid = drain_active_reg;
+  assign spad_wr_req_slot = ctx_dst_reg[drain_ctx] + {8'd0, limb_line(
+      buf_phase_b_reg[drain_buf_reg],
+      buf_index_reg[drain_buf_reg],
+      drain_line_reg,
+      ctx_logn_reg[drain_ctx]
+  )};
+
+  // Move each buffer through fill, compute and drain
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (f = 0; f < Buffers; f = f + 1) begin
+        buf_state_reg[f] <= BufFree;
+      end
+    end else begin
+      for (f = 0; f < Buffers; f = f + 1) begin
+        if (fill_start && (free_buf == f[1:0])) begin
+          buf_state_reg[f] <= BufFill;
+        end else if (fill_last_grant && (fill_buf_reg == f[1:0])) begin
+          buf_state_reg[f] <= BufReady;
+        end else if (slot_bind && (ready_head == f[1:0])) begin
+          buf_state_reg[f] <= BufCompute;
+        end else if (tok_next[TokValid] && tok_next[TokLast] && (cur_buf == f[1:0])) begin
+          buf_state_reg[f] <= BufWriteback;
+        end else if (drain_push && (tok_release[TokBuf+:2] == f[1:0])) begin
+          buf_state_reg[f] <= BufDrain;
+        end else if (drain_last_grant && (drain_buf_reg == f[1:0])) begin
+          buf_state_reg[f] <= BufFree;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_start) begin
+      buf_ctx_reg[free_buf] <= pick_ctx;
+      buf_phase_b_reg[free_buf] <= pick_phase_b;
+      buf_index_reg[free_buf] <= pick_index;
+    end
+  end
+
+endmodule
