@@ -196,8 +196,14 @@ struct Bench {
   bool run(long budget) {
     long limit = cycle + budget;
     while ((!to_issue.empty() || !in_flight.empty()) && cycle < limit) step();
+    if (!to_issue.empty() || !in_flight.empty()) {
+      // Stop the whole run at the first hang: later cases would only wait out their own budgets
+      std::printf("watchdog: %zu commands waiting and %zu in flight after %ld cycles\n", to_issue.size(),
+                  in_flight.size(), budget);
+      std::exit(1);
+    }
     for (int i = 0; i < 8; i++) step();
-    return to_issue.empty() && in_flight.empty();
+    return true;
   }
 };
 
