@@ -1,0 +1,179 @@
+Design review
+=============
+
+Before design work started, the architecture plan was reviewed by reviewers
+who had not written it and worked only from the requirements and the plan.
+They worked concrete cases through it and reported each fault with its
+failing case. The plan was fixed for every finding below, and a second review
+of the fixed plan added the rows R2-1 to R2-3.
+
+The last column names the test or run that covers a finding. Top-level tests
+are targets of ``make test-top`` and ``make test-top-long``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - Two queues load one slot. Both loads see the inactive image
+       unreferenced and write it. The first commits and the second then
+       overwrites the image under running jobs, or activates a stale image,
+       so a commit is lost and jobs mix generations. A launch in the commit
+       cycle could also post its reference after the load had tested the
+       image.
+     - critical
+     - One load per slot at a time, later loads parked. A commit writes the
+       active index instead of toggling it. A launch in the commit cycle gets
+       the old image, and its reference counts before any load tests that
+       image.
+     - top_two_loads (two loads to one slot from two queues while a third
+       queue launches on it, each job exact under the image of its
+       generation). A launch in the exact commit cycle is not forced there.
+       Planned: gb_param proofs (no mixed generation, no reference-count
+       underflow, no lost commit), not yet run
+   * - DR-2
+     - Queue 0 holds J1, a relinearization into D, then J2, a rotation of D.
+       J2 starts in the free context, reads D before J1 has written it and
+       reports OK on stale data. A short job behind a long one also reported
+       first, out of queue order.
+     - major
+     - The FENCE flag holds a launch until every older job of the queue has
+       finished write-back. Write-back and records retire in launch order per
+       queue. Unfenced jobs of one queue must not share addresses.
+     - top_fence (a long then a short job, and a fenced job reading its
+       predecessor's output, records in order). Planned: gb_cmd order proof,
+       not yet run
+   * - DR-3
+     - The largest KS job (N = 2^16, l+1 = 48, K = 12) kept 48
+       coefficient-form input limbs beside the NTT-form input and both
+       accumulators, about 240 limbs against 228, so it was rejected or
+       overran its region.
+     - major
+     - INTT one digit ahead into 2*alpha coefficient-form limbs. The
+       footprint formula is published. gb_kexp starts no more lanes than the
+       a-ring has free limbs.
+     - planned: a top-level run of that job to completion and a unit check of
+       the footprint against the allocator, not yet run
+   * - DR-4
+     - A rotation at N = 2^16 stored permuted copies of every extended digit
+       and kept every digit, over 280 limbs for one rotation, so no rotation
+       fit at the largest ring degree.
+     - major
+     - gb_auto streams into small rings. When the kept digits do not fit,
+       the ModUp is recomputed for each rotation, which gives the same bits.
+       The size limits are stated.
+     - planned: KSR top-level tests at N = 2^16 with R = 1 and with forced
+       recomputation, bit-exact to the model, not yet run
+   * - DR-5
+     - Use case 1 asks for dnum = 1 at levels 12 to 24 and dnum = 2 at level
+       24, where alpha > K = 12, which the legality rules must reject.
+       Checking alpha against the image's Q count also made dnum = 1 unusable
+       in any image with more than 12 Q primes.
+     - major
+     - Every key set carries l_max. The image check requires
+       ceil((l_max+1)/dnum) <= K and a launch rejects l > l_max. The sweep
+       runs the legal combinations and tests the others as rejections.
+     - top_uc1_sweep (every legal level and dnum bit-exact, the 14 others
+       rejected with BAD_LEVEL, and an image with alpha > K rejected) and
+       top_param_illegal
+   * - DR-6
+     - A hoisted job with R = 8 held every write-back until every read of the
+       job. With one accumulator pair it hung once the key rings filled, and
+       with eight pairs it took about 75 % of eight separate switches against
+       the 55 % target.
+     - critical
+     - Each rotation's write-back waits only for its own reads. Two
+       accumulator pairs alternate. A read error leaves earlier rotations
+       written whole and later ones untouched, and the record counts them.
+     - planned: use case 6 measurement and a key-port error in the fifth
+       rotation, not yet run
+   * - DR-7
+     - The four-step INTT ran the column stages first, but Gentleman-Sande
+       from bit-reversed input strides 1 to N/2, so at N = 2^13 its last
+       stage pairs rows 0 and 1, which a row pass cannot do. NTT then INTT
+       was not the identity.
+     - major
+     - The INTT runs the row stages first and the column stages last, and
+       gb_twid follows that order.
+     - planned: gb_ntt unit test of the identity and of the INTT against the
+       model at N = 2^13 to 2^16, not yet run
+   * - DR-8
+     - c0 was fetched into a two-limb ring in basis order while gb_mdown
+       takes the q_l limb first, so the ring never drained and the job hung.
+       The last digit's key rings had the same fault with special-first
+       targets.
+     - major
+     - Every ring is filled in its consumer's order, and a one-limb ring
+       must still complete every job.
+     - top_ks and top_fence on the ONE_LIMB_RINGS = 1 build (part of
+       ``make test-top-long``). top_abort fails on this build as on the
+       default one, because an abort in one ordering never completes.
+   * - DR-9
+     - The fused ModDown converts from P*q_l, 13 sources at K = 12, but
+       gb_bconv took 12, and the sums reach 2^76 while its only reducer
+       took inputs up to (q-1)^2.
+     - major
+     - gb_bconv takes 13 sources, and its output reducers take the whole sum
+       with their own constant.
+     - planned: gb_bconv test with every input at q-1, 13 sources and primes
+       just under 2^36, and a fused top-level job at K = 12, not yet run
+   * - DR-10
+     - With 16 gb_kexp lanes, eight hoisted rotations took 281,000 cycles of
+       expansion plus a ModDown tail of 31,000, over 55 % of eight separate
+       switches once a switch runs below about 71,000 cycles.
+     - major
+     - 24 lanes with one Keccak round per cycle each. The hoisted job is then
+       bound by its 608 transforms.
+     - planned: use case 6 measurement and the gb_kexp rate check, not yet
+       run
+   * - DR-11
+     - A PARAM_LOAD waiting for its image to drain held a job context, so
+       other queues could not launch and the datapath idled far beyond 1,500
+       cycles.
+     - major
+     - A load never takes a job context. Only its own queue waits for it.
+     - planned: use case 3 test measuring idle cycles around a parked load,
+       not yet run
+   * - DR-12
+     - gb_kmac made seven scratchpad accesses per line through one
+       requester, 19,500 cycles per use-case-2 job instead of 12,300.
+     - minor
+     - Separate read and write requesters. The cost stays well inside the
+       budget either way.
+     - planned: use case 2 measurement, not yet run
+   * - R2-1
+     - A key set with dnum = 3 and l_max = 23 has digits of limbs 0 to 7, 8
+       to 15 and 16 to 23. A job at l = 20 naming it passes l <= l_max, but
+       its own alpha is 7, so limb 7 falls in its digit 1 while its gadget
+       factor is in key digit 0. The output decrypts to noise with status OK.
+     - major
+     - Launch rejects with BAD_PARTITION when ceil((l+1)/dnum) differs from
+       ceil((l_max+1)/dnum). The R key sets of a rotation job must agree in
+       dnum and l_max.
+     - top_launch_checks (this case, BAD_PARTITION) and top_uc1_sweep
+   * - R2-2
+     - After a reset in mid-traffic the interconnect still delivers read
+       beats of old bursts and expects the rest of a half-sent write burst,
+       so old data is taken as new and new write beats land at an old
+       address.
+     - major
+     - The far ends of all three masters are reset or isolated with the
+       block, so every open transaction is discarded before reset ends. Reset
+       is held for at least 16 cycles.
+     - top_reset_traffic (reset with all three masters busy, the memory
+       models discarding open transactions, then a read in the first cycle
+       after reset and an exact job)
+   * - R2-3
+     - A rotation job with R = 8 whose destination equals c0 writes rotation
+       0 back after only its own reads, so the later rotations read the
+       overwritten c0 and report OK.
+     - major
+     - Launch rejects with OVERLAP when R > 1 and an output range overlaps
+       the input or c0.
+     - planned: top_rot on the KSR build (R = 2 with DEST on c0), not yet
+       run

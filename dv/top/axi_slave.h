@@ -1,0 +1,149 @@
+// AXI4 slave memory model with protocol checks
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "sparse_mem.h"
+
+namespace gbtb {
+
+// What the master drives
+struct AxiMasterOut {
+  bool arvalid = false;
+  uint32_t arid = 0;
+  uint64_t araddr = 0;
+  uint32_t arlen = 0, arsize = 0, arburst = 0, arcache = 0, arprot = 0;
+  bool rready = false;
+  bool awvalid = false;
+  uint32_t awid = 0;
+  uint64_t awaddr = 0;
+  uint32_t awlen = 0, awsize = 0, awburst = 0, awcache = 0, awprot = 0;
+  bool wvalid = false;
+  uint8_t wdata[64] = {};
+  uint64_t wstrb = 0;
+  bool wlast = false;
+  bool bready = false;
+};
+
+// What the slave drives
+struct AxiSlaveOut {
+  bool arready = false;
+  bool rvalid = false;
+  uint32_t rid = 0;
+  uint8_t rdata[64] = {};
+  uint32_t rresp = 0;
+  bool rlast = false;
+  bool awready = false;
+  bool wready = false;
+  bool bvalid = false;
+  uint32_t bid = 0;
+  uint32_t bresp = 0;
+};
+
+struct AxiSlaveConfig {
+  uint32_t lat_min = 1;
+  uint32_t lat_max = 300;
+  double arready_p = 0.8;
+  double awready_p = 0.8;
+  double wready_p = 0.8;
+  double rgap_p = 0.1;
+  double bgap_p = 0.1;
+  bool interleave = true;
+  uint32_t max_outstanding = 32;
+  // Expected constant attributes of every request
+  uint32_t cache = 0x3;
+  uint32_t prot = 0x0;
+};
+
+struct ErrRange {
+  uint64_t lo, hi;  // [lo, hi)
+  uint32_t resp;
+  bool reads, writes;
+  int remaining;  // bursts still to hit, negative for no limit
+};
+
+struct WatchRange {
+  uint64_t lo, hi;
+  uint64_t beats = 0;
+  uint64_t last_cycle = 0;
+};
+
+class AxiSlave {
+ public:
+  AxiSlave(const std::string& name, SparseMem& mem, bool has_write, uint64_t seed);
+
+  AxiSlaveConfig cfg;
+
+  // Drive this cycle's outputs from the state left by the last clock edge
+  void drive(AxiSlaveOut& out, bool in_reset);
+  // Sample the handshakes of this cycle and advance to the next edge
+  void sample(const AxiMasterOut& in, bool in_reset);
+
+  void add_error(const ErrRange& r) { errors_.push_back(r); }
+  void clear_errors() { errors_.clear(); }
+  size_t add_watch(uint64_t lo, uint64_t hi) {
+    watches_.push_back({lo, hi, 0, 0});
+    return watches_.size() - 1;
+  }
+  const WatchRange& watch(size_t i) const { return watches_[i]; }
+  void clear_watches() { watches_.clear(); }
+
+  const std::vector<std::string>& violations() const { return violations_; }
+  void clear_violations() { violations_.clear(); }
+  bool idle() const { return reads_.empty() && writes_.empty() && bq_.empty() && wq_.empty(); }
+
+  // Statistics since construction
+  uint64_t read_beats = 0, write_beats = 0, read_bursts = 0, write_bursts = 0;
+  uint64_t error_bursts = 0;
+  uint32_t max_reads_outstanding = 0, max_writes_outstanding = 0;
+  uint64_t cycle = 0;
+
+ private:
+  struct Burst {
+    uint32_t id;
+    uint64_t addr;
+    uint32_t len;
+    uint64_t ready_at;
+    uint32_t beat = 0;
+    uint32_t resp = 0;
+  };
+  struct WBeat {
+    uint8_t data[64];
+    uint64_t strb;
+    bool last;
+  };
+
+  uint32_t latency();
+  uint32_t error_resp(uint64_t addr, uint32_t bytes, bool write);
+  void check_request(const char* ch, uint32_t id, uint64_t addr, uint32_t len, uint32_t size,
+                     uint32_t burst, uint32_t cache, uint32_t prot);
+  void fail(const std::string& msg);
+  void reset_state();
+  void apply_write_beats();
+
+  std::string name_;
+  SparseMem& mem_;
+  bool has_write_;
+  std::mt19937_64 rng_;
+
+  std::vector<Burst> reads_;   // accepted, in request order
+  std::vector<Burst> writes_;  // addressed, awaiting data, in request order
+  std::deque<WBeat> wq_;       // data beats not yet matched to an address
+  std::vector<Burst> bq_;      // complete, awaiting response
+  int r_cur_ = -1;             // burst being returned when not interleaving
+  uint32_t writes_open_ = 0;   // AW accepted and B not yet delivered
+
+  AxiSlaveOut out_;
+  AxiMasterOut prev_in_;
+  bool prev_ar_wait_ = false, prev_aw_wait_ = false, prev_w_wait_ = false;
+
+  std::vector<ErrRange> errors_;
+  std::vector<WatchRange> watches_;
+  std::vector<std::string> violations_;
+};
+
+}  // namespace gbtb

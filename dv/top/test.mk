@@ -1,0 +1,41 @@
+UNIT_TESTS += top
+
+TOP_MODEL_SRC := $(filter-out dv/model/gb_cli.cpp dv/model/gb_selftest.cpp,$(wildcard dv/model/*.cpp))
+TOP_TB_SRC := dv/top/tb_top.cpp dv/top/top_env.cpp dv/top/top_tests.cpp dv/top/axi_slave.cpp
+TOP_TB_INC := -I$(CURDIR)/sw -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top
+TOP_SEED ?= 1
+TOP_KNOWN := $(shell sed -n 's/^top:\([a-z_0-9]*\).*/\1/p' dv/known_failures.txt | paste -sd, -)
+TOP_RUN := +verilator+rand+reset+2 +seed=$(TOP_SEED) +known=$(TOP_KNOWN)
+
+# Build NAME from FILELIST, with the bound checkers, and KSR, SPAD_ROWS and ONE_LIMB_RINGS
+top_build = mkdir -p $(BUILD)/top/$(1) && rm -f $(BUILD)/top/$(1)/Vtb_top && \
+	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_top \
+		-f rtl/gb_$(2).f $(if $(wildcard rtl/gb_sva.f),-f rtl/gb_sva.f) \
+		-GKSR=$(3) -GSPAD_ROWS=$(4) -GONE_LIMB_RINGS=$(5) \
+		-CFLAGS "$(TOP_TB_INC) -DGB_TB_KSR=$(3) -DGB_TB_SPAD_ROWS=$(4)" \
+		-Mdir $(BUILD)/top/$(1) -o Vtb_top \
+		$(addprefix $(CURDIR)/,$(TOP_TB_SRC) $(TOP_MODEL_SRC))
+
+.PHONY: test-top test-top-long test-top-mem
+test-top-mem:
+	@mkdir -p $(BUILD)/top
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -Werror -Idv/top \
+		dv/top/mem_selftest.cpp dv/top/axi_slave.cpp -o $(BUILD)/top/mem_selftest
+	$(BUILD)/top/mem_selftest
+
+# The quick set on the KS build with the 4 MiB scratchpad, enough for N = 2^12
+test-top: test-top-mem
+	$(call top_build,ks,ks,0,304,0)
+	$(BUILD)/top/ks/Vtb_top $(TOP_RUN) +suite=quick
+
+# Sweeps and the other builds; every part runs even when an earlier one fails
+test-top-long:
+	@rc=0; \
+	{ $(call top_build,ks,ks,0,304,0); } || rc=1; \
+	$(BUILD)/top/ks/Vtb_top $(TOP_RUN) +suite=long || rc=1; \
+	$(BUILD)/top/ks/Vtb_top $(TOP_RUN) +suite=quick +lat_max=500 || rc=1; \
+	{ $(call top_build,ks_one_limb,ks,0,304,1); } || rc=1; \
+	$(BUILD)/top/ks_one_limb/Vtb_top $(TOP_RUN) +tests=top_ks,top_fence,top_abort || rc=1; \
+	{ $(call top_build,ksr,ksr,1,304,0); } || rc=1; \
+	$(BUILD)/top/ksr/Vtb_top $(TOP_RUN) +tests=top_launch_checks,top_ks,top_rot || rc=1; \
+	exit $$rc

@@ -1,0 +1,853 @@
+// Top-level tests
+#include "top_tests.h"
+
+#include <cstdio>
+#include <map>
+#include <random>
+
+namespace gbtb {
+
+namespace {
+
+constexpr uint64_t kQuickBudget = 400000;
+
+void expect(Env& env, bool cond, const std::string& what) {
+  if (!cond) env.fail(what);
+}
+
+void expect_eq(Env& env, uint64_t got, uint64_t want, const std::string& what) {
+  if (got != want) {
+    char buf[200];
+    std::snprintf(buf, sizeof buf, "%s: expected %#llx, seen %#llx", what.c_str(),
+                  (unsigned long long)want, (unsigned long long)got);
+    env.fail(buf);
+  }
+}
+
+void progress(const char* fmt, uint64_t a = 0, uint64_t b = 0, uint64_t c = 0) {
+  std::printf("  ");
+  std::printf(fmt, (unsigned long long)a, (unsigned long long)b, (unsigned long long)c);
+  std::printf("\n");
+  std::fflush(stdout);
+}
+
+// Primes just under 2^36, shared by every image of a run
+const std::vector<uint64_t>& primes(int logn) {
+  static std::vector<uint64_t> cache[gbm::kLogNMax + 1];
+  if (cache[logn].empty())
+    cache[logn] = gbm::find_ntt_primes(logn, gbm::kBasisMax, uint64_t(1) << 36);
+  return cache[logn];
+}
+
+struct KeyDef {
+  int dnum, lmax;
+};
+
+// Image with nq Q primes, np P primes and the key sets given, keys stored in both memories
+gbm::Image make_image(Env& env, int logn, int nq, int np, const std::vector<KeyDef>& keys,
+                      uint64_t seed_base, bool store_keys = true) {
+  gbm::ImageSpec spec;
+  spec.logn = logn;
+  const std::vector<uint64_t>& p = primes(logn);
+  spec.q_primes.assign(p.begin(), p.begin() + nq);
+  spec.p_primes.assign(p.begin() + nq, p.begin() + nq + np);
+  spec.seed_base = seed_base;
+  uint64_t lb = gbm::limb_bytes(logn);
+  for (const KeyDef& k : keys) {
+    gbm::KeySetEntry e;
+    e.dnum = uint8_t(k.dnum);
+    e.lmax = uint8_t(k.lmax);
+    e.galois = 1;
+    if (k.dnum) e.b_base = env.alloc(uint64_t(k.dnum) * (nq + np) * lb);
+    spec.keysets.push_back(e);
+  }
+  gbm::Image img = gbm::build_image(spec);
+  if (store_keys) {
+    gbm::Rng rng(seed_base * 977 + 5);
+    gbm::IntPoly s = rng.ternary(1 << logn, gbm::kSecretWeight);
+    gbm::IntPoly s2 = rng.ternary(1 << logn, gbm::kSecretWeight);
+    for (size_t e = 0; e < keys.size(); e++) {
+      if (!keys[e].dnum || keys[e].lmax > nq - 1) continue;
+      gbm::store_keyset(env.model_mem, img, int(e), s, s2, rng);
+      env.sync_to_design(img.keyset[e].b_base, uint64_t(keys[e].dnum) * (nq + np) * lb);
+    }
+  }
+  return img;
+}
+
+// Random NTT-form polynomial of `limbs` limbs under the image's Q primes
+uint64_t make_poly(Env& env, const gbm::Image& img, int limbs, std::mt19937_64& rng) {
+  uint64_t lb = gbm::limb_bytes(img.logn);
+  uint64_t a = env.alloc(limbs * lb);
+  gbm::Poly p(limbs);
+  for (int i = 0; i < limbs; i++) {
+    p[i].resize(img.n());
+    for (auto& c : p[i]) c = rng() % img.q(i);
+  }
+  env.model_mem.store_poly(a, p);
+  env.sync_to_design(a, limbs * lb);
+  return a;
+}
+
+// Destination of 2*(l+1) limbs, filled with a known pattern in both memories
+uint64_t make_dest(Env& env, const gbm::Image& img, int l) {
+  uint64_t bytes = 2 * uint64_t(l + 1) * gbm::limb_bytes(img.logn);
+  uint64_t a = env.alloc(bytes);
+  env.host_write(a, std::vector<uint8_t>(bytes, 0x5A));
+  return a;
+}
+
+gbm::Desc ks_desc(Env& env, const gbm::Image& img, int slot, int keyset, int l, bool rescale,
+                  bool add_c1, uint32_t tag, std::mt19937_64& rng) {
+  gbm::Desc d;
+  d.opcode = gbm::OP_KS;
+  d.slot = uint8_t(slot);
+  d.keyset = uint8_t(keyset);
+  d.level = uint8_t(l);
+  d.rescale = rescale;
+  d.add_c1 = add_c1;
+  d.input = make_poly(env, img, l + 1, rng);
+  d.c0 = make_poly(env, img, l + 1, rng);
+  d.c1 = make_poly(env, img, l + 1, rng);
+  d.dest = make_dest(env, img, l);
+  d.host_tag = tag;
+  return d;
+}
+
+// Reset, both ring kinds, every queue running
+void standard_setup(Env& env, uint32_t status_log2 = 6, uint32_t queue_log2 = 4) {
+  env.reset();
+  env.setup_status_ring(status_log2);
+  for (int q = 0; q < GB_NUM_QUEUES; q++) {
+    env.setup_queue(q, queue_log2);
+    env.queue_ctrl(q, GB_QCTRL_RUN);
+  }
+}
+
+// Load an image and wait for its record
+void load(Env& env, int q, int slot, const gbm::Image& img, uint32_t tag) {
+  uint64_t a = env.place_image(img.encode());
+  size_t n = env.records.size();
+  env.submit(q, env.load_desc(slot, a, tag));
+  env.wait_records(n + 1);
+}
+
+// The quick tests' image: four Q primes, two P primes
+const std::vector<KeyDef> kSmallKeys = {{2, 3}, {1, 1}, {0, 0}, {2, 1}};
+
+}  // namespace
+
+// Reset values, register access, responses and the first access after reset
+void test_reset_csr(Env& env) {
+  env.set_deadline(200000);
+  env.reset_assert(16);
+  env.reset_release();
+  uint64_t id = env.lite.push_read(GB_REG_ID, true);
+  env.step();
+  expect(env, env.top->s_axil_arvalid, "ARVALID not presented in the first cycle after reset");
+  while (!env.lite.done(id)) env.step();
+  AxilMaster::Result r = env.lite.take(id);
+  expect_eq(env, r.resp, GB_RESP_OKAY, "first read after reset, response");
+  expect_eq(env, r.data, GB_ID_VALUE, "first read after reset, ID");
+
+  uint32_t cfg = env.csr_read(GB_REG_CONFIG);
+  expect_eq(env, cfg & GB_CONFIG_KSR_MASK, env.ksr ? 1 : 0, "CONFIG.KSR");
+  expect_eq(env, cfg >> GB_CONFIG_SPAD_ROWS_SHIFT, uint32_t(env.spad_rows), "CONFIG.SPAD_ROWS");
+
+  // Reset values
+  for (uint32_t a : {GB_REG_IRQ_STATUS, GB_REG_IRQ_ENABLE, GB_REG_JOBS, GB_REG_S_BASE_LO,
+                     GB_REG_S_BASE_HI, GB_REG_S_SIZE, GB_REG_S_PROD, GB_REG_S_CONS})
+    expect_eq(env, env.csr_read(a), 0, "reset value of register " + std::to_string(a));
+  for (int q = 0; q < GB_NUM_QUEUES; q++) {
+    for (uint32_t o : {GB_Q_BASE_LO, GB_Q_BASE_HI, GB_Q_SIZE, GB_Q_PROD, GB_Q_CONS, GB_Q_CTRL})
+      expect_eq(env, env.csr_read(GB_REG_Q(q, o)), 0,
+                "reset value of queue " + std::to_string(q) + " offset " + std::to_string(o));
+    expect_eq(env, env.csr_read(GB_REG_Q(q, GB_Q_STATUS)), GB_QST_PAUSED,
+              "reset Q_STATUS of queue " + std::to_string(q));
+  }
+  for (int s = 0; s < GB_NUM_SLOTS; s++) {
+    expect_eq(env, env.csr_read(GB_REG_P(s, GB_P_STATE)), 0, "reset P_STATE");
+    expect_eq(env, env.csr_read(GB_REG_P(s, GB_P_GEN)), 0, "reset P_GEN");
+  }
+
+  // Counting cycles
+  uint32_t c0 = env.csr_read(GB_REG_CYCLE_LO);
+  env.step(100);
+  uint32_t c1 = env.csr_read(GB_REG_CYCLE_LO);
+  expect(env, c1 - c0 >= 100 && c1 - c0 < 200, "CYCLE_LO does not count cycles");
+  expect_eq(env, env.csr_read(GB_REG_CYCLE_HI), 0, "CYCLE_HI");
+
+  // Read and write
+  uint32_t q1 = 1;
+  env.csr_write(GB_REG_Q(q1, GB_Q_BASE_LO), 0x12345678);
+  expect_eq(env, env.csr_read(GB_REG_Q(q1, GB_Q_BASE_LO)), 0x12345640, "Q_BASE_LO low bits");
+  env.csr_write(GB_REG_Q(q1, GB_Q_BASE_HI), 0x9ABCDEF0);
+  expect_eq(env, env.csr_read(GB_REG_Q(q1, GB_Q_BASE_HI)), 0x9ABCDEF0, "Q_BASE_HI");
+  env.csr_write(GB_REG_Q(q1, GB_Q_SIZE), 5);
+  expect_eq(env, env.csr_read(GB_REG_Q(q1, GB_Q_SIZE)), 5, "Q_SIZE");
+  env.csr_write(GB_REG_Q(q1, GB_Q_SIZE), 0);
+  expect_eq(env, env.csr_read(GB_REG_Q(q1, GB_Q_SIZE)), 5, "Q_SIZE after writing 0");
+  env.csr_write(GB_REG_Q(q1, GB_Q_SIZE), 17);
+  expect_eq(env, env.csr_read(GB_REG_Q(q1, GB_Q_SIZE)), 5, "Q_SIZE after writing 17");
+  env.csr_write(GB_REG_Q(q1, GB_Q_SIZE), 16);
+  expect_eq(env, env.csr_read(GB_REG_Q(q1, GB_Q_SIZE)), 16, "Q_SIZE after writing 16");
+  env.csr_write(GB_REG_S_BASE_LO, 0xFFFFFFFF);
+  expect_eq(env, env.csr_read(GB_REG_S_BASE_LO), 0xFFFFFFC0, "S_BASE_LO low bits");
+  env.csr_write(GB_REG_S_CONS, 3);
+  expect_eq(env, env.csr_read(GB_REG_S_CONS), 3, "S_CONS");
+  env.csr_write(GB_REG_IRQ_ENABLE, 0xFFFFFFFF);
+  expect_eq(env, env.csr_read(GB_REG_IRQ_ENABLE), 0xF, "IRQ_ENABLE width");
+  expect(env, !env.top->irq, "irq high with nothing pending");
+  env.csr_write(GB_REG_IRQ_ENABLE, 0);
+
+  // Read-only registers ignore writes with OKAY
+  expect_eq(env, env.csr_write(GB_REG_Q(q1, GB_Q_CONS), 5), GB_RESP_OKAY, "write Q_CONS resp");
+  expect_eq(env, env.csr_read(GB_REG_Q(q1, GB_Q_CONS)), 0, "Q_CONS after write");
+  expect_eq(env, env.csr_write(GB_REG_ID, 0), GB_RESP_OKAY, "write ID resp");
+  expect_eq(env, env.csr_read(GB_REG_ID), GB_ID_VALUE, "ID after write");
+  expect_eq(env, env.csr_write(GB_REG_P(2, GB_P_GEN), 7), GB_RESP_OKAY, "write P_GEN resp");
+  expect_eq(env, env.csr_read(GB_REG_P(2, GB_P_GEN)), 0, "P_GEN after write");
+
+  // Unmapped, misaligned and partial-strobe accesses
+  uint32_t resp = 0;
+  for (uint32_t a : {0x008u, 0x03Cu, 0x11Cu, 0x17Cu, 0x214u, 0x308u, 0x30Cu, 0x380u, 0xFFCu}) {
+    uint32_t v = env.csr_read(a, &resp);
+    expect_eq(env, resp, GB_RESP_DECERR, "read of unmapped " + std::to_string(a));
+    expect_eq(env, v, 0, "data of unmapped read " + std::to_string(a));
+  }
+  expect_eq(env, env.csr_write(0x11C, 1), GB_RESP_DECERR, "write of unmapped 0x11C");
+  uint32_t v = env.csr_read(GB_REG_ID + 1, &resp);
+  expect_eq(env, resp, GB_RESP_SLVERR, "misaligned read response");
+  expect_eq(env, v, 0, "misaligned read data");
+  expect_eq(env, env.csr_write(GB_REG_Q(q1, GB_Q_BASE_HI) + 2, 0x11111111), GB_RESP_SLVERR,
+            "misaligned write response");
+  expect_eq(env, env.csr_write(GB_REG_Q(q1, GB_Q_BASE_HI), 0x22222222, 0x3), GB_RESP_SLVERR,
+            "partial strobe write response");
+  expect_eq(env, env.csr_write(0x11C, 0x1, 0x1), GB_RESP_DECERR,
+            "unmapped partial strobe write response");
+  expect_eq(env, env.csr_read(GB_REG_Q(q1, GB_Q_BASE_HI)), 0x9ABCDEF0,
+            "Q_BASE_HI after rejected writes");
+
+  // RUN is ignored while a ring size is zero
+  env.queue_ctrl(2, GB_QCTRL_RUN);
+  expect_eq(env, env.csr_read(GB_REG_Q(2, GB_Q_STATUS)), GB_QST_PAUSED,
+            "RUN with Q_SIZE zero");
+}
+
+// Reset in mid-traffic, then a clean run
+void test_reset_traffic(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed);
+  standard_setup(env);
+  gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 11);
+  load(env, 0, 0, img, 0x100);
+  for (int j = 0; j < 3; j++) env.submit(j, ks_desc(env, img, 0, 0, 3, true, true, j, rng));
+  uint64_t start = env.cycle;
+  while (env.key0.read_beats + env.key1.read_beats < 200 && env.cycle - start < 400000)
+    env.step();
+  expect(env, env.key0.read_beats + env.key1.read_beats >= 200, "no key traffic to reset into");
+  progress("reset at cycle %llu with %llu key beats read", env.cycle,
+           env.key0.read_beats + env.key1.read_beats);
+
+  env.reset_assert(16);
+  env.reset_release();
+  uint64_t id = env.lite.push_read(GB_REG_P(0, GB_P_STATE), true);
+  while (!env.lite.done(id)) env.step();
+  AxilMaster::Result r = env.lite.take(id);
+  expect_eq(env, r.resp, GB_RESP_OKAY, "first read after mid-traffic reset, response");
+  expect_eq(env, r.data, 0, "P_STATE after reset");
+  expect_eq(env, env.csr_read(GB_REG_Q(0, GB_Q_STATUS)), GB_QST_PAUSED, "Q_STATUS after reset");
+  expect_eq(env, env.csr_read(GB_REG_S_PROD), 0, "S_PROD after reset");
+  expect_eq(env, env.csr_read(GB_REG_Q(0, GB_Q_CONS)), 0, "Q_CONS after reset");
+  env.step(2000);
+  expect(env, env.ct.idle() && env.key0.idle() && env.key1.idle(),
+         "AXI traffic without any job after reset");
+
+  // A clean run after the reset gives exact results
+  env.engine.reset();
+  env.forget_jobs();
+  size_t n = 0;
+  env.setup_status_ring(6);
+  env.setup_queue(0, 4);
+  env.queue_ctrl(0, GB_QCTRL_RUN);
+  uint64_t a = env.place_image(img.encode());
+  env.submit(0, env.load_desc(0, a, 0x200));
+  env.submit(0, ks_desc(env, img, 0, 0, 3, true, true, 0x201, rng));
+  env.wait_records(n + 2);
+}
+
+// A legal load, its record, the slot state and the interrupt
+void test_param_load(Env& env) {
+  env.set_deadline(kQuickBudget);
+  standard_setup(env);
+  gbm::Image a = make_image(env, 12, 4, 2, kSmallKeys, 21, false);
+  gbm::Image b = make_image(env, 12, 4, 2, kSmallKeys, 22, false);
+  env.csr_write(GB_REG_IRQ_ENABLE, GB_IRQ_RECORD);
+
+  load(env, 0, 0, a, 0x10);
+  expect_eq(env, env.csr_read(GB_REG_P(0, GB_P_GEN)), 1, "P_GEN after first load");
+  uint32_t st = env.csr_read(GB_REG_P(0, GB_P_STATE));
+  expect_eq(env, st & (GB_PSTATE_VALID | GB_PSTATE_LOADING | GB_PSTATE_PARKED |
+                       GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK),
+            GB_PSTATE_VALID, "P_STATE after first load");
+  expect(env, !env.top->irq, "irq without an IRQ-flagged record");
+
+  gbm::Desc d = env.load_desc(0, env.place_image(b.encode()), 0x11);
+  d.irq = true;
+  size_t n = env.records.size();
+  env.submit(1, d);
+  env.wait_records(n + 1);
+  expect_eq(env, env.csr_read(GB_REG_P(0, GB_P_GEN)), 2, "P_GEN after second load");
+  uint32_t st2 = env.csr_read(GB_REG_P(0, GB_P_STATE));
+  expect_eq(env, st2 & GB_PSTATE_VALID, GB_PSTATE_VALID, "P_STATE.VALID after second load");
+  expect(env, (st2 & GB_PSTATE_ACTIVE) != (st & GB_PSTATE_ACTIVE),
+         "second load did not switch the active image");
+  env.step(4);
+  expect(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_RECORD, "RECORD cause not set");
+  expect(env, env.top->irq, "irq low with RECORD pending and enabled");
+  env.csr_write(GB_REG_IRQ_STATUS, GB_IRQ_RECORD);
+  env.step(2);
+  expect(env, !env.top->irq, "irq high after the cause was cleared");
+
+  load(env, 2, 5, a, 0x12);
+  expect_eq(env, env.csr_read(GB_REG_P(5, GB_P_GEN)), 1, "P_GEN of slot 5");
+  expect_eq(env, env.csr_read(GB_REG_P(0, GB_P_GEN)), 2, "P_GEN of slot 0 after slot 5 load");
+}
+
+// Illegal images are rejected and the old image stays in use
+void test_param_illegal(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 4);
+  standard_setup(env);
+  gbm::Image good = make_image(env, 12, 4, 2, kSmallKeys, 31);
+  load(env, 0, 0, good, 0x20);
+  uint32_t st = env.csr_read(GB_REG_P(0, GB_P_STATE));
+
+  struct Case {
+    const char* name;
+    std::vector<uint8_t> bytes;
+    uint8_t status;
+    uint32_t detail;
+  };
+  std::vector<Case> cases;
+
+  // q = 1 mod N but not 1 mod 2N, with its own Barrett constant
+  gbm::Image bad_q = good;
+  uint64_t q = good.q(1) + (uint64_t(1) << good.logn);
+  bad_q.prime[1].q = q;
+  bad_q.prime[1].mu = gbm::barrett_mu(q);
+  cases.push_back({"q not 1 mod 2N", bad_q.encode(), gbm::ST_PARAM_ILLEGAL, gbm::ILL_Q_MOD});
+
+  // dnum = 1 with l_max = 3 gives alpha = 4 > K = 2
+  gbm::Image bad_alpha = good;
+  bad_alpha.keyset[1].dnum = 1;
+  bad_alpha.keyset[1].lmax = 3;
+  cases.push_back({"alpha above K", bad_alpha.encode(), gbm::ST_PARAM_ILLEGAL, gbm::ILL_KEYDIR});
+
+  // One flipped bit in a seed
+  std::vector<uint8_t> bad_crc = good.encode();
+  bad_crc[GB_IMG_PRIME_OFFSET(0) + GB_IMGP_SEED_OFFSET] ^= 0x10;
+  cases.push_back({"CRC mismatch", bad_crc, gbm::ST_PARAM_CRC, 0});
+
+  for (size_t i = 0; i < cases.size(); i++) {
+    gbm::ImageCheck c = gbm::check_image(cases[i].bytes.data());
+    expect(env, c.status == cases[i].status && c.detail == cases[i].detail,
+           std::string("model check of case '") + cases[i].name + "' disagrees with the spec");
+    uint64_t a = env.place_image(cases[i].bytes);
+    size_t n = env.records.size();
+    env.submit(0, env.load_desc(0, a, 0x21 + uint32_t(i)));
+    env.wait_records(n + 1);
+    const gbm::Record& r = env.records.back().rec;
+    expect(env, r.status == cases[i].status && r.detail == cases[i].detail,
+           std::string("case '") + cases[i].name + "': status " + std::to_string(r.status) +
+               " detail " + std::to_string(r.detail));
+    expect_eq(env, env.csr_read(GB_REG_P(0, GB_P_GEN)), 1,
+              std::string("P_GEN after case '") + cases[i].name + "'");
+    expect_eq(env, env.csr_read(GB_REG_P(0, GB_P_STATE)), st,
+              std::string("P_STATE after case '") + cases[i].name + "'");
+  }
+  expect(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_ERROR, "ERROR cause not set");
+
+  // The kept image still computes exactly
+  size_t n = env.records.size();
+  env.submit(1, ks_desc(env, good, 0, 0, 3, true, true, 0x30, rng));
+  env.wait_records(n + 1);
+}
+
+// One KS job with and one without RESCALE, bit-exact to the model
+void test_ks(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 5);
+  standard_setup(env);
+  gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 41);
+  load(env, 0, 0, img, 0x40);
+  size_t n = env.records.size();
+  uint64_t c = env.cycle;
+  env.submit(0, ks_desc(env, img, 0, 0, 3, true, true, 0x41, rng));
+  env.wait_records(n + 1);
+  progress("KS l=3 dnum=2 K=2 with RESCALE: %llu cycles", env.cycle - c);
+  c = env.cycle;
+  env.submit(0, ks_desc(env, img, 0, 0, 3, false, false, 0x42, rng));
+  env.wait_records(n + 2);
+  progress("KS l=3 dnum=2 K=2 without RESCALE: %llu cycles", env.cycle - c);
+
+  // JOBS counts with S_PROD, after the record's write response
+  while (env.csr_read(GB_REG_S_PROD) < n + 2) env.step(20);
+  expect_eq(env, env.csr_read(GB_REG_JOBS), 2, "JOBS");
+  expect(env, env.csr_read(GB_REG_NTT_BUSY_LO) > 0, "NTT_BUSY did not count");
+}
+
+// Record order and FENCE on one queue
+void test_fence(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 6);
+  standard_setup(env);
+  gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 51);
+  load(env, 0, 0, img, 0x50);
+  uint64_t lb = gbm::limb_bytes(img.logn);
+
+  // A long job then a short one, records in descriptor order
+  size_t n = env.records.size();
+  env.enqueue(0, ks_desc(env, img, 0, 0, 3, false, true, 0x51, rng));
+  env.enqueue(0, ks_desc(env, img, 0, 1, 1, true, false, 0x52, rng));
+
+  // A fenced job that switches the previous job's output ciphertext
+  gbm::Desc producer = ks_desc(env, img, 0, 0, 3, false, true, 0x53, rng);
+  size_t watch = env.ct.add_watch(producer.dest, producer.dest + 8 * lb);
+  env.enqueue(0, producer);
+  gbm::Desc consumer = ks_desc(env, img, 0, 0, 3, true, false, 0x54, rng);
+  consumer.c0 = producer.dest;
+  consumer.input = producer.dest + 4 * lb;
+  consumer.fence = true;
+  env.enqueue(0, consumer);
+  env.doorbell(0);
+  env.wait_records(n + 4);
+  for (size_t i = n; i + 1 < env.records.size(); i++)
+    expect(env, env.records[i].rec.host_tag < env.records[i + 1].rec.host_tag,
+           "records of queue 0 out of descriptor order");
+  // CYCLE counts from the first cycle after reset, one behind the harness
+  const SeenRecord& f = env.records[n + 3];
+  uint64_t launch = env.cycle_base + f.start;
+  const WatchRange& w = env.ct.watch(watch);
+  expect(env, w.beats == 8 * lb / 64, "producer write beats");
+  expect(env, launch + 2 >= w.last_cycle,
+         "fenced job launched at cycle " + std::to_string(launch) +
+             " before its producer's last write beat at " + std::to_string(w.last_cycle));
+}
+
+// SLVERR on a key fetch mid-job, then a correct job
+void test_mem_error(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 7);
+  standard_setup(env);
+  gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 61);
+  load(env, 0, 0, img, 0x60);
+  uint64_t lb = gbm::limb_bytes(img.logn);
+
+  // Key set 0, digit 1, limb 2
+  uint64_t bad = img.keyset[0].b_base + (1 * uint64_t(img.basis()) + 2) * lb;
+  env.key0.add_error({bad, bad + lb, GB_RESP_SLVERR, true, false, -1});
+  env.key1.add_error({bad, bad + lb, GB_RESP_SLVERR, true, false, -1});
+  env.emap.add_read(gbm::PORT_KEY0, bad, lb, gbm::RESP_SLVERR);
+  size_t n = env.records.size();
+  env.submit(0, ks_desc(env, img, 0, 0, 3, true, true, 0x61, rng));
+  env.wait_records(n + 1);
+  expect_eq(env, env.records.back().rec.status, gbm::ST_MEM_ERROR, "status of the failing job");
+  expect(env, env.key0.error_bursts + env.key1.error_bursts > 0, "no error was injected");
+
+  env.key0.clear_errors();
+  env.key1.clear_errors();
+  env.emap.clear();
+  env.submit(0, ks_desc(env, img, 0, 0, 3, true, true, 0x62, rng));
+  env.wait_records(n + 2);
+  expect_eq(env, env.records.back().rec.status, gbm::ST_OK, "status of the next job");
+}
+
+// Launch checks in their order, none of which touches memory
+void test_launch_checks(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 8);
+  standard_setup(env);
+  gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 71);
+  load(env, 0, 0, img, 0x70);
+  struct Case {
+    const char* name;
+    gbm::Desc d;
+    uint8_t status;
+  };
+  std::vector<Case> cases;
+  gbm::Desc base = ks_desc(env, img, 0, 0, 3, true, true, 0x71, rng);
+  gbm::Desc d = base;
+  d.opcode = 0x7F;
+  cases.push_back({"unknown opcode", d, gbm::ST_BAD_OPCODE});
+  if (!env.ksr) {
+    d = base;
+    d.opcode = gbm::OP_ROT;
+    d.rots = 1;
+    cases.push_back({"ROT in a KS build", d, gbm::ST_UNSUPPORTED});
+  }
+  d = base;
+  d.slot = 3;
+  cases.push_back({"slot without an image", d, gbm::ST_BAD_SLOT});
+  d = base;
+  d.keyset = 2;
+  cases.push_back({"key set with dnum 0", d, gbm::ST_BAD_KEYSET});
+  d = base;
+  d.keyset = 7;
+  cases.push_back({"key set past the directory's entries", d, gbm::ST_BAD_KEYSET});
+  d = base;
+  d.level = 4;
+  cases.push_back({"level above L", d, gbm::ST_BAD_LEVEL});
+  d = base;
+  d.keyset = 1;
+  d.level = 2;
+  cases.push_back({"level above l_max", d, gbm::ST_BAD_LEVEL});
+  d = base;
+  d.keyset = 1;
+  d.level = 0;
+  cases.push_back({"level 0 with RESCALE", d, gbm::ST_BAD_LEVEL});
+  d = base;
+  d.level = 1;
+  cases.push_back({"alpha 1 against a key set with alpha 2", d, gbm::ST_BAD_PARTITION});
+  d = base;
+  d.level = 0;
+  d.rescale = false;
+  cases.push_back({"level 0 against a key set with alpha 2", d, gbm::ST_BAD_PARTITION});
+
+  // dnum = 3 and l_max = 23 give digits of 8 limbs; a job at level 20 has alpha 7
+  gbm::Image wide = make_image(env, 12, 24, 8, {{3, 23}}, 72, false);
+  load(env, 1, 1, wide, 0x72);
+  d = base;
+  d.slot = 1;
+  d.level = 20;
+  cases.push_back({"level 20 against dnum 3 and l_max 23", d, gbm::ST_BAD_PARTITION});
+
+  size_t n = env.records.size();
+  uint64_t beats = env.ct.write_beats;
+  for (size_t i = 0; i < cases.size(); i++) {
+    cases[i].d.host_tag = 0x80 + uint32_t(i);
+    env.enqueue(0, cases[i].d);
+  }
+  env.doorbell(0);
+  env.wait_records(n + cases.size());
+  for (size_t i = 0; i < cases.size(); i++) {
+    const gbm::Record& r = env.records[n + i].rec;
+    expect(env, r.status == cases[i].status,
+           std::string("case '") + cases[i].name + "': status " + std::to_string(r.status) +
+               ", spec says " + std::to_string(cases[i].status));
+  }
+  expect(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_ERROR, "ERROR cause not set");
+  expect_eq(env, env.ct.write_beats - beats, uint64_t(cases.size()),
+            "write beats other than status records");
+}
+
+// Full status ring, PHASE wrap, drain with a doorbell during the drain
+void test_ring_full_drain(Env& env) {
+  env.set_deadline(kQuickBudget);
+  standard_setup(env, 1, 4);
+  env.auto_consume = false;
+  env.queue_ctrl(0, GB_QCTRL_PAUSE);
+  gbm::Desc d;
+  d.opcode = gbm::OP_KS;
+  d.slot = 6;
+  for (uint32_t i = 0; i < 4; i++) {
+    d.host_tag = 0x90 + i;
+    env.enqueue(0, d);
+  }
+  env.doorbell(0);
+  env.step(500);
+  expect_eq(env, env.records.size(), 0, "records from a paused queue");
+  env.queue_ctrl(0, GB_QCTRL_DRAIN);
+  env.step(3000);
+  expect_eq(env, env.records.size(), 2, "records in a two-entry ring");
+  expect_eq(env, env.csr_read(GB_REG_S_PROD), 2, "S_PROD with the ring full");
+  expect(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_RING_FULL, "RING_FULL cause not set");
+  expect_eq(env, env.csr_read(GB_REG_Q(0, GB_Q_STATUS)) & GB_QST_STATE_MASK, GB_QST_DRAINING,
+            "Q_STATUS while the drain is held");
+
+  // A doorbell during the drain is kept for the next RUN
+  for (uint32_t i = 4; i < 6; i++) {
+    d.host_tag = 0x90 + i;
+    env.enqueue(0, d);
+  }
+  env.doorbell(0);
+  env.csr_write(GB_REG_S_CONS, 2);
+  env.step(3000);
+  expect_eq(env, env.records.size(), 4, "records after the ring was emptied");
+  env.csr_write(GB_REG_S_CONS, 4);
+  env.step(3000);
+  expect_eq(env, env.records.size(), 4, "records past the drain target");
+  expect_eq(env, env.csr_read(GB_REG_Q(0, GB_Q_STATUS)) & GB_QST_STATE_MASK, GB_QST_PAUSED,
+            "Q_STATUS after the drain");
+  expect_eq(env, env.csr_read(GB_REG_Q(0, GB_Q_CONS)), 4, "Q_CONS after the drain");
+  expect(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_STOPPED, "STOPPED cause not set");
+  env.auto_consume = true;
+  env.queue_ctrl(0, GB_QCTRL_RUN);
+  env.wait_records(6);
+  for (size_t i = 0; i < env.records.size(); i++)
+    expect_eq(env, env.records[i].phase, GB_REC_PHASE_OF(i, 1), "PHASE of record " +
+                                                                     std::to_string(i));
+}
+
+// Abort of one queue mid-job while another queue runs
+void test_abort(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 10);
+  standard_setup(env);
+  gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 81);
+  load(env, 0, 0, img, 0xB0);
+
+  size_t n = env.records.size();
+  uint32_t victim = env.submit(0, ks_desc(env, img, 0, 0, 3, true, true, 0xB1, rng));
+  Expected& e = env.expected(0, victim);
+  e.rec.status = gbm::ST_ABORTED;
+  e.out_ranges.clear();
+  env.submit(1, ks_desc(env, img, 0, 0, 3, false, true, 0xB2, rng));
+  uint64_t start = env.cycle;
+  while (env.key0.read_beats + env.key1.read_beats < 100 && env.cycle - start < 400000) env.step();
+  expect(env, env.records.size() == n, "a job finished before the abort");
+  env.queue_ctrl(0, GB_QCTRL_ABORT);
+  uint64_t abort_cycle = env.cycle;
+  progress("abort written at cycle %llu", abort_cycle);
+  env.wait_records(n + 2);
+  progress("both records by cycle %llu", env.cycle);
+  while ((env.csr_read(GB_REG_Q(0, GB_Q_STATUS)) & GB_QST_STATE_MASK) != GB_QST_PAUSED) env.step(50);
+  progress("abort took %llu cycles to PAUSED", env.cycle - abort_cycle);
+  expect(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_STOPPED, "STOPPED cause not set");
+  uint32_t st = env.csr_read(GB_REG_P(0, GB_P_STATE));
+  expect_eq(env, st & (GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK), 0,
+            "slot references left after the abort");
+
+  // The aborted queue runs again from RUN
+  env.submit(0, ks_desc(env, img, 0, 0, 3, true, true, 0xB3, rng));
+  env.step(2000);
+  expect_eq(env, env.records.size(), n + 2, "a paused queue launched after the abort");
+  env.queue_ctrl(0, GB_QCTRL_RUN);
+  env.wait_records(n + 3);
+}
+
+// Two loads to one slot from two queues while a third queue launches on that slot
+void test_two_loads(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 12);
+  standard_setup(env);
+  gbm::Image img[3];
+  uint64_t addr[3];
+  for (int i = 0; i < 3; i++) {
+    img[i] = make_image(env, 12, 4, 2, kSmallKeys, 101 + i);
+    addr[i] = env.place_image(img[i].encode());
+  }
+  size_t n = env.records.size();
+  env.submit(0, env.load_desc(0, addr[0], 0xD0));
+  env.wait_records(n + 1);
+
+  // Which load commits first, and which image each job sees, is decided by the race
+  env.enqueue_unchecked(1, env.load_desc(0, addr[1], 0xD1));
+  env.enqueue_unchecked(2, env.load_desc(0, addr[2], 0xD2));
+  env.doorbell(1);
+  env.doorbell(2);
+  std::vector<gbm::Desc> jobs;
+  for (int j = 0; j < 6; j++) {
+    jobs.push_back(ks_desc(env, img[0], 0, 0, 3, true, true, 0xE0 + uint32_t(j), rng));
+    env.enqueue_unchecked(3, jobs.back());
+    env.doorbell(3);
+    env.step(rng() % 3000);
+  }
+  env.wait_records(n + 9);
+
+  std::map<uint32_t, const gbm::Record*> by_tag;
+  for (size_t i = n; i < env.records.size(); i++) by_tag[env.records[i].rec.host_tag] = &env.records[i].rec;
+  std::map<uint32_t, int> image_of_gen = {{1, 0}};
+  for (int i = 1; i < 3; i++) {
+    const gbm::Record* r = by_tag[0xD0 + uint32_t(i)];
+    if (!r) {
+      env.fail("no record for load " + std::to_string(i));
+      return;
+    }
+    expect_eq(env, r->status, gbm::ST_OK, "status of load " + std::to_string(i));
+    image_of_gen[r->generation] = i;
+  }
+  expect(env, image_of_gen.count(2) && image_of_gen.count(3), "loads did not commit as 2 and 3");
+  expect_eq(env, env.csr_read(GB_REG_P(0, GB_P_GEN)), 3, "P_GEN after both loads");
+  uint32_t st = env.csr_read(GB_REG_P(0, GB_P_STATE));
+  expect_eq(env, st & ~GB_PSTATE_ACTIVE, GB_PSTATE_VALID, "P_STATE after both loads");
+
+  // Each job is exact under the image of its own generation
+  uint64_t lb = gbm::limb_bytes(12);
+  uint32_t last_gen = 0;
+  for (size_t j = 0; j < jobs.size(); j++) {
+    const gbm::Record* r = by_tag[0xE0 + uint32_t(j)];
+    if (!r) {
+      env.fail("no record for job " + std::to_string(j));
+      continue;
+    }
+    expect_eq(env, r->status, gbm::ST_OK, "status of job " + std::to_string(j));
+    expect(env, r->generation >= last_gen, "a later job used an older generation");
+    last_gen = r->generation;
+    if (!image_of_gen.count(r->generation)) continue;
+    gbm::Engine model(env.ksr, env.spad_rows);
+    uint8_t raw[64];
+    env.load_desc(0, addr[image_of_gen[r->generation]], 0).encode(raw);
+    model.run_job(env.model_mem, raw, 0, 0);
+    jobs[j].encode(raw);
+    gbm::Record want = model.run_job(env.model_mem, raw, 3, r->desc_index);
+    expect_eq(env, want.status, gbm::ST_OK, "model status of job " + std::to_string(j));
+    std::string why;
+    if (!env.compare_range(jobs[j].dest, 6 * lb, &why))
+      env.fail("job " + std::to_string(j) + " (generation " + std::to_string(r->generation) +
+               ") output mismatch at " + why);
+  }
+  progress("jobs saw generations up to %llu", last_gen);
+}
+
+// Hoisted rotations and the overlap rule (KSR build)
+void test_rot(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 11);
+  standard_setup(env);
+  std::vector<KeyDef> keys = {{2, 3}, {2, 3}, {2, 3}};
+  gbm::Image img = make_image(env, 12, 4, 2, keys, 91, false);
+  img.keyset[0].galois = 5;
+  img.keyset[1].galois = 25;
+  img.keyset[2].galois = 2 * img.n() - 1;
+  gbm::Rng krng(91);
+  gbm::IntPoly s = krng.ternary(img.n(), gbm::kSecretWeight);
+  for (int k = 0; k < 3; k++) {
+    gbm::store_keyset(env.model_mem, img, k, s, gbm::automorphism_coeff(s, img.keyset[k].galois),
+                      krng);
+    env.sync_to_design(img.keyset[k].b_base, 2ull * img.basis() * gbm::limb_bytes(img.logn));
+  }
+  load(env, 0, 0, img, 0xC0);
+
+  uint64_t lb = gbm::limb_bytes(img.logn);
+  auto rot = [&](int rots, bool rescale, uint32_t tag) {
+    gbm::Desc d = ks_desc(env, img, 0, 0, 3, rescale, false, tag, rng);
+    d.opcode = gbm::OP_ROT;
+    d.rots = uint8_t(rots);
+    d.stride = (8 * lb + 0xFFF) & ~0xFFFull;
+    d.dest = env.alloc(d.stride * rots);
+    env.host_write(d.dest, std::vector<uint8_t>(d.stride * rots, 0x5A));
+    return d;
+  };
+  size_t n = env.records.size();
+  env.submit(0, rot(3, true, 0xC1));
+  env.submit(0, rot(1, false, 0xC2));
+  gbm::Desc in_place = rot(1, true, 0xC3);
+  in_place.dest = in_place.c0;
+  env.submit(0, in_place);
+  gbm::Desc overlap = rot(2, true, 0xC4);
+  overlap.dest = overlap.c0;
+  env.submit(0, overlap);
+  env.wait_records(n + 4);
+  expect_eq(env, env.records[n + 3].rec.status, gbm::ST_OVERLAP, "R = 2 with DEST on c0");
+}
+
+// Use case 1: every level 1..24 and dnum in {1,2,3,4,6} at N = 2^12, K = 12
+void test_uc1_sweep(Env& env) {
+  std::mt19937_64 rng(env.seed + 9);
+  env.set_deadline(kQuickBudget);
+  standard_setup(env, 8, 6);
+  const int nq = 25, np = 12, logn = 12;
+  const int dnums[] = {1, 2, 3, 4, 6};
+
+  // One key set per (dnum, alpha) with l_max = min(dnum*alpha - 1, L)
+  struct Slot {
+    std::vector<KeyDef> keys;
+    gbm::Image img;
+  };
+  std::vector<Slot> slots(1);
+  std::map<std::pair<int, int>, std::pair<int, int>> where;  // (dnum, alpha) -> (slot, key set)
+  for (int dn : dnums) {
+    for (int l = 1; l <= nq - 1; l++) {
+      int alpha = (l + dn) / dn;
+      if (alpha > np || where.count({dn, alpha})) continue;
+      if (slots.back().keys.size() == gbm::kKeySets) slots.emplace_back();
+      where[{dn, alpha}] = {int(slots.size() - 1), int(slots.back().keys.size())};
+      slots.back().keys.push_back({dn, std::min(dn * alpha - 1, nq - 1)});
+    }
+  }
+  for (size_t s = 0; s < slots.size(); s++) {
+    progress("building keys for slot %llu (%llu key sets)", s, slots[s].keys.size());
+    slots[s].img = make_image(env, logn, nq, np, slots[s].keys, 100 + s);
+    env.set_deadline(4000000);
+    load(env, int(s % 4), int(s), slots[s].img, 0xA00 + uint32_t(s));
+  }
+
+  // An image whose key set asks for alpha above K is refused
+  {
+    gbm::Image bad = slots[0].img;
+    bad.keyset[0].dnum = 1;
+    bad.keyset[0].lmax = 12;
+    size_t n = env.records.size();
+    env.submit(0, env.load_desc(7, env.place_image(bad.encode()), 0xAFF));
+    env.wait_records(n + 1);
+  }
+
+  // Inputs per level, shared by the jobs that only read them
+  std::map<int, gbm::Desc> inputs;
+  auto job = [&](int slot, int keyset, int l, uint32_t tag) {
+    const gbm::Image& img = slots[slot].img;
+    if (!inputs.count(l)) inputs[l] = ks_desc(env, img, slot, keyset, l, true, true, 0, rng);
+    gbm::Desc d = inputs[l];
+    d.slot = uint8_t(slot);
+    d.keyset = uint8_t(keyset);
+    d.dest = make_dest(env, img, l);
+    d.host_tag = tag;
+    return d;
+  };
+
+  size_t n = env.records.size(), submitted = 0, legal = 0;
+  std::map<uint32_t, uint8_t> want_status;
+  for (int dn : dnums) {
+    for (int l = 1; l <= nq - 1; l++) {
+      int alpha = (l + dn) / dn;
+      uint32_t tag = uint32_t(dn * 100 + l);
+      if (alpha > np) {
+        // The largest key set of this dnum refuses the level
+        int a = np;
+        while (!where.count({dn, a})) a--;
+        auto w = where[{dn, a}];
+        env.enqueue(int(submitted % 4), job(w.first, w.second, l, tag));
+        want_status[tag] = gbm::ST_BAD_LEVEL;
+      } else {
+        auto w = where[{dn, alpha}];
+        env.enqueue(int(submitted % 4), job(w.first, w.second, l, tag));
+        want_status[tag] = gbm::ST_OK;
+        legal++;
+      }
+      submitted++;
+    }
+  }
+  progress("%llu descriptors, %llu legal", submitted, legal);
+  uint64_t start = env.cycle;
+  env.set_deadline(400000000);
+  for (int q = 0; q < GB_NUM_QUEUES; q++) env.doorbell(q);
+  for (size_t i = 0; i < submitted; i++) {
+    env.wait_records(n + i + 1);
+    const gbm::Record& r = env.records.back().rec;
+    expect_eq(env, r.status, want_status[r.host_tag], "status of tag " + std::to_string(r.host_tag));
+    progress("dnum %llu level %llu: status %llu", r.host_tag / 100, r.host_tag % 100, r.status);
+  }
+  progress("%llu descriptors in %llu cycles", submitted, env.cycle - start);
+}
+
+const std::vector<TestDef>& all_tests() {
+  static const std::vector<TestDef> tests = {
+      {"top_reset_csr", test_reset_csr, false},
+      {"top_param_load", test_param_load, false},
+      {"top_param_illegal", test_param_illegal, false},
+      {"top_launch_checks", test_launch_checks, false},
+      {"top_ring_full_drain", test_ring_full_drain, false},
+      {"top_ks", test_ks, false},
+      {"top_fence", test_fence, false},
+      {"top_mem_error", test_mem_error, false},
+      {"top_abort", test_abort, false},
+      {"top_two_loads", test_two_loads, false},
+      {"top_reset_traffic", test_reset_traffic, false},
+      {"top_rot", test_rot, false, true},
+      {"top_uc1_sweep", test_uc1_sweep, true},
+  };
+  return tests;
+}
+
+}  // namespace gbtb
