@@ -1,0 +1,239 @@
+Scratchpad and key expansion
+============================
+
+All polynomial data between the units of Goby-FHE passes through gb_spad, a
+64 MiB scratchpad of 96 single-port banks. Key a-halves are written into it
+by gb_kexp, which expands each limb on chip from a 256-bit seed with
+SHAKE128. This chapter describes how both units are organized, what you can
+rely on at their ports, and the figures their tests measure.
+
+Scratchpad organization
+-----------------------
+
+Each bank holds 32 coefficients of 36 bits per row, so a bank word is 1,152
+bits. Eight banks form a group, and a line of 256 coefficients is one row of
+one group. The twelve groups work independently, so up to twelve lines move
+in every cycle.
+
+Line slot ``s`` lies in group ``s mod 12`` at row ``s div 12``. Consecutive
+lines of a limb therefore rotate over the groups, and a unit that streams a
+limb at one line per cycle meets every group once in twelve cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - ``ROWS``
+     - slots
+     - capacity
+   * - full size
+     - 4,864
+     - 58,368
+     - 64 MiB (1,152 bits x 96 banks x 4,864 rows)
+   * - layout configuration
+     - 304
+     - 3,648
+     - 4 MiB
+
+Each bank sits behind the single-port RAM wrapper. Only control state is
+reset. Bank contents are undefined after reset and no unit may read a line
+that it has not written since.
+
+The RTL decodes a slot without a divider. The group comes from the residue
+mod 4 (the two low bits) and the residue mod 3 (the sum of the base-4 digits,
+reduced in a tree), combined by a twelve-entry table. The row is the product
+of the slot and 43,691, shifted right by 19 bits, which is exact for every
+16-bit slot. The unit test checks both against ``s mod 12`` and
+``s div 12`` for every slot below ``12*ROWS``.
+
+Requesters and timing
+---------------------
+
+Thirteen requesters share the scratchpad, one line port each, numbered as in
+the include file (``GB_SREQ_*``). A requester presents at most one request
+per cycle and holds it, unchanged, until ``req_ready`` is asserted. The
+arbiter decides in the same cycle, so a request can be granted in the cycle
+it first appears. While reset is asserted, ``req_ready`` and ``rsp_valid``
+stay low.
+
+A read granted in cycle ``t`` returns its line with ``rsp_valid`` in cycle
+``t + 4``. Responses come back in grant order and cannot be stalled. Because
+a group serves one access per cycle and accesses reach the banks in grant
+order, a read sees every write to the same slot that was granted before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+   * - ``t``
+     - slot decode, arbitration, ``req_ready``, write data steered to its
+       group
+   * - ``t + 1``
+     - registered grant drives the bank group (row, write enable, data)
+   * - ``t + 2``
+     - bank output is registered
+   * - ``t + 3``
+     - return mux from twelve groups to thirteen requesters, registered
+   * - ``t + 4``
+     - ``rsp_valid`` and ``rsp_data``
+
+The registers after the grant, after the bank and after the return mux cut
+the 13-to-12 crossbar of 9,216-bit lines into three short paths.
+
+Arbitration and the grant bound
+-------------------------------
+
+Each requester has an age counter that counts the cycles its current request
+has waited. It saturates at ``GB_SPAD_AGE_LIMIT`` (16), and a request whose
+counter has reached the limit is aged. For every group the arbiter grants:
+
+1. the aged request with the lowest requester number, if any request for the
+   group is aged;
+2. otherwise the request with the lowest requester number.
+
+Every request is granted within 27 cycles of its first cycle, that is,
+``req_ready`` is asserted no later than cycle ``t0 + 27`` for a request that
+appears in cycle ``t0``. In general the bound is
+``GB_SPAD_AGE_LIMIT + GB_SPAD_NUM_REQ - 2``.
+
+The bound follows from two facts. A group grants a request in every cycle in
+which it has one, and a requester that has just been granted needs 16 more
+cycles before its next request is aged. A request therefore waits at most 16
+cycles before it is aged, and after that only aged requests of lower number
+can pass it, each requester at most once. At most 11 of the other 12 can pass
+it this way. For all 12 to pass, each of them and the request itself would
+have to be waiting, unserved, in the last cycle before the request aged,
+although the group grants one of its waiting requests in every cycle.
+
+The bound is reached. When requester 0 takes the group in every cycle while
+the other twelve requesters wait on the same group, requester 12 waits
+exactly 27 cycles.
+
+Key expansion
+-------------
+
+gb_kexp expands one key-a limb per command. The command carries the tag,
+``LOGN``, the prime ``q``, the key set and digit bytes, the destination slot
+and the seed (``GB_KXC_*``). For each command a lane:
+
+1. absorbs the 34 bytes seed || KEYSET || DIGIT (seed byte 0 first) as one
+   padded SHAKE128 block, with 0x1F after the message and 0x80 in the last
+   byte of the 168-byte rate;
+2. squeezes 168-byte blocks, one Keccak-f[1600] round per cycle, so one block
+   takes 24 cycles;
+3. cuts the output stream into consecutive 5-byte little-endian chunks (a
+   chunk may span two blocks), masks each to its low 36 bits and rejects it
+   if it is not below ``q``;
+4. writes the first ``N = 2^LOGN`` accepted values in order, 256 per line, to
+   slots ``DST_SLOT + k`` for line ``k``.
+
+``done_valid`` pulses once per command with its tag, after the last line of
+the limb has been granted by the scratchpad. There are 24 lanes, each running
+its own command, so commands complete in any order.
+
+Lane organization
+~~~~~~~~~~~~~~~~~
+
+A lane keeps its 1,600-bit state in flops and runs one round per cycle. A
+finished block waits in the state until the sampler takes it, and the next
+block starts in the same cycle. The sampler holds the block in a window that
+it shifts by ten bytes at a time into a 19-byte stream register, and tests up
+to two chunks per cycle (one when the current segment has one place left).
+That is 10 bytes per cycle against the 7 bytes per cycle that the round
+produces, so the sampler keeps pace with one block in 17 of every 24 cycles.
+
+Accepted values are gathered into segments of 32 coefficients (one bank
+word). Finished segments are written over two write buses into a line
+assembly buffer of eight 1R1W RAMs of 1,152 bits by 48 words, one RAM per
+segment position and two line buffers per lane. The first bus is granted
+round-robin over the lanes, the second to the lowest lane that wants a
+different RAM. A complete line is read from all eight RAMs in one cycle
+into the single scratchpad write request, chosen round-robin over the lanes,
+and held there until granted.
+
+A lane holds a second read-out context, so it can start its next command
+while the last lines of the old limb still drain from its line buffers. The state, window, stream and gather registers come to 102,000
+flops over the 24 lanes. The assembly RAMs replace the 221,184 flops that a
+line register per lane would need.
+
+Rate
+~~~~
+
+With every lane busy the lanes produce 24 x 168 bytes every 24 cycles, that
+is 168 bytes of SHAKE output per cycle. A lane takes its next command in the
+cycle in which its sampler accepts the last value of a limb, and it runs the
+first round of the new command while the seed loads, so a lane with a command
+waiting loses no round. A round is lost only when two lanes finish in the
+same cycle, because the command port takes one command per cycle, or when a
+sampler has not emptied its window when the next block is ready. The block in
+flight when a limb completes is discarded.
+
+With primes just under ``2^36`` nearly every chunk is accepted, so a limb of
+``N = 2^13`` needs 244 blocks. A prime just over ``2^35`` accepts about half
+of the chunks and needs twice the output.
+
+Measured results
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+     - measured by
+   * - worst grant wait, random traffic from 13 requesters
+     - 17 cycles
+     - ``make test-spad``
+   * - worst grant wait, 24 of 32 slots in one group
+     - 26 cycles
+     - ``make test-spad``
+   * - worst grant wait, directed worst case
+     - 27 cycles (the bound)
+     - ``make test-spad``
+   * - grant bound and group exclusivity
+     - proved at 5 and 7 requesters, bound reached at 13
+     - ``make formal-spad``
+   * - SHAKE output with commands waiting for every lane, ``N = 2^13``
+     - 167.96 bytes per cycle (target 168)
+     - ``make test-kexp``
+
+Formal proof
+~~~~~~~~~~~~
+
+``make formal-spad`` runs four SymbiYosys tasks on the arbiter and the slot
+decoders, which takes about four minutes. Requests are free inputs, and the
+rule that a request holds its group until it is granted is an assumption.
+The arbiter proofs take the group of each request as a free input below the
+group count, because the decoders are proved on their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - size
+     - result
+   * - ``decode``
+     - every 16-bit slot
+     - the decoders give ``s mod 12`` and ``s div 12`` (complete)
+   * - ``prove_5``
+     - 5 requesters, 2 groups, age limit 6, bound 9
+     - grant within the bound and one grant per group and cycle (complete,
+       PDR)
+   * - ``prove_7``
+     - 7 requesters, 2 groups, age limit 8, bound 13
+     - as ``prove_5`` (complete, PDR)
+   * - ``reach_13``
+     - 13 requesters, 12 groups, age limit 16
+     - a wait of exactly 27 cycles is reached (cover, depth 32)
+
+The reduced sizes keep the relation of the full design, an age limit at
+least one more than the number of other requesters. At full size neither PDR
+(20 minutes) nor k-induction (10 minutes) finished. Bounded model checking
+slows sharply from depth 28, the first depth at which the counting argument
+behind the bound matters. The task ``bmc_13`` is a bounded proof at 13
+requesters, age limit 16 and one group to depth 36. Groups are independent,
+so one group carries every case of contention. The task takes about 15
+minutes, so it runs on its own with ``make formal-spad-bmc`` and not as part
+of ``make formal-spad``. The same properties run as concurrent assertions in
+the scratchpad checker during every simulation of the full-size unit.

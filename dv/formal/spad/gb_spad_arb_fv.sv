@@ -1,0 +1,98 @@
+// Scratchpad arbiter proof harness
+`include "gb_defs.vh"
+
+module gb_spad_arb_fv #(
+    parameter integer NUM_REQ   = `GB_SPAD_NUM_REQ,
+    parameter integer GROUPS    = `GB_SPAD_GROUPS,
+    parameter integer AGE_LIMIT = `GB_SPAD_AGE_LIMIT
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [  NUM_REQ-1:0] req_valid,
+    input logic [NUM_REQ*4-1:0] req_group
+);
+
+  localparam integer NumReq = NUM_REQ;
+  localparam integer Groups = GROUPS;
+  localparam integer AgeLimit = AGE_LIMIT;
+  localparam integer GrantBound = AgeLimit + NumReq - 2;
+  localparam integer WaitW = $clog2(GrantBound + 2);
+  localparam integer AgeW = $clog2(AgeLimit + 1);
+
+  logic [       NumReq-1:0] req_ready;
+  logic [Groups*NumReq-1:0] grant;
+
+  logic                     started = 1'b0;
+  logic [       NumReq-1:0] held_reg;
+  logic [     NumReq*4-1:0] held_group_reg;
+  logic [ NumReq*WaitW-1:0] wait_reg;
+
+  gb_spad_arb #(
+      .NUM_REQ  (NumReq),
+      .GROUPS   (Groups),
+      .AGE_LIMIT(AgeLimit)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_group(req_group),
+      .req_ready(req_ready),
+      .grant    (grant)
+  );
+
+  // Start in reset
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Track held requests and their waits
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NumReq; r++) begin
+      if (!rst_n || !req_valid[r] || req_ready[r]) begin
+        held_reg[r] <= 1'b0;
+        wait_reg[r*WaitW+:WaitW] <= '0;
+      end else begin
+        held_reg[r] <= 1'b1;
+        wait_reg[r*WaitW+:WaitW] <= wait_reg[r*WaitW+:WaitW] + 1'b1;
+      end
+      held_group_reg[r*4+:4] <= req_group[r*4+:4];
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      // Groups come from the slot decoder, proved on its own
+      assume (req_group[r*4+:4] < Groups);
+
+      // Requests stay valid and unchanged until granted
+      if (rst_n && held_reg[r]) begin
+        assume (req_valid[r]);
+        assume (req_group[r*4+:4] == held_group_reg[r*4+:4]);
+      end
+
+      // Every request is granted within the bound
+      if (started) begin
+        assert (wait_reg[r*WaitW+:WaitW] <= GrantBound);
+        assert (!(rst_n && req_valid[r] && wait_reg[r*WaitW+:WaitW] == GrantBound) || req_ready[r]);
+        assert (!req_ready[r] || (rst_n && req_valid[r]));
+
+        // Helper invariants: the age is the wait, saturated
+        assert (held_reg[r] == (wait_reg[r*WaitW+:WaitW] != '0));
+        assert (dut.age_reg[r*AgeW+:AgeW] == ((wait_reg[r*WaitW+:WaitW] >= AgeLimit) ? AgeLimit : wait_reg[r*WaitW+:WaitW]));
+      end
+    end
+
+    // One requester per group and cycle
+    for (int g = 0; g < Groups; g++) begin
+      assert ((grant[g*NumReq+:NumReq] & (grant[g*NumReq+:NumReq] - 1'b1)) == '0);
+    end
+  end
+
+  // Show that the bound is reached
+  always_comb begin
+    cover (rst_n && req_valid[NumReq-1] && req_ready[NumReq-1] && wait_reg[(NumReq-1)*WaitW+:WaitW] == GrantBound);
+  end
+
+endmodule
