@@ -1,0 +1,15 @@
+rtl/sva/gb_auto_chk.sv
+rtl/sva/gb_axi_chk.sv
+rtl/sva/gb_axil_chk.sv
+rtl/sva/gb_bconv_chk.sv
+rtl/sva/gb_cmd_chk.sv
+rtl/sva/gb_dma_chk.sv
+rtl/sva/gb_fifo_chk.sv
+rtl/sva/gb_kexp_chk.sv
+rtl/sva/gb_kmac_chk.sv
+rtl/sva/gb_mdown_chk.sv
+rtl/sva/gb_modmul_chk.sv
+rtl/sva/gb_ntt_chk.sv
+rtl/sva/gb_param_chk.sv
+rtl/sva/gb_seq_chk.sv
+rtl/sva/gb_spad_chk.sv
