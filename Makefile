@@ -21,7 +21,7 @@ include $(sort $(wildcard dv/formal/*/test.mk))
 include $(sort $(wildcard syn/*/syn.mk syn/syn.mk))
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt
+MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt spad kexp
 
 .PHONY: all ci lint test elab mutants formal clean
 all: lint test elab
