@@ -33,9 +33,10 @@ are targets of ``make test-top`` and ``make test-top-long``.
        image.
      - top_two_loads (two loads to one slot from two queues while a third
        queue launches on it, each job exact under the image of its
-       generation). A launch in the exact commit cycle is not forced there.
-       Planned: gb_param proofs (no mixed generation, no reference-count
-       underflow, no lost commit), not yet run
+       generation). A launch in the exact commit cycle is not forced there,
+       but test-param forces an acquire in the commit cycle, and
+       ``make formal-param`` proves no mixed generation, no reference-count
+       underflow and no lost commit (unbounded)
    * - DR-2
      - Queue 0 holds J1, a relinearization into D, then J2, a rotation of D.
        J2 starts in the free context, reads D before J1 has written it and
@@ -46,8 +47,9 @@ are targets of ``make test-top`` and ``make test-top-long``.
        finished write-back. Write-back and records retire in launch order per
        queue. Unfenced jobs of one queue must not share addresses.
      - top_fence (a long then a short job, and a fenced job reading its
-       predecessor's output, records in order). Planned: gb_cmd order proof,
-       not yet run
+       predecessor's output, records in order), test-seq's FENCE cases and
+       ``make formal-cmd`` (per-queue record order, nothing lost or
+       duplicated, unbounded)
    * - DR-3
      - The largest KS job (N = 2^16, l+1 = 48, K = 12) kept 48
        coefficient-form input limbs beside the NTT-form input and both
@@ -57,8 +59,10 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - INTT one digit ahead into 2*alpha coefficient-form limbs. The
        footprint formula is published. gb_kexp starts no more lanes than the
        a-ring has free limbs.
-     - planned: a top-level run of that job to completion and a unit check of
-       the footprint against the allocator, not yet run
+     - test-seq-perf runs that job to completion bit-exact with gb_seq and
+       functional unit models. A top-level run of it with the RTL units and
+       a unit check of the footprint against the allocator have not been
+       run
    * - DR-4
      - A rotation at N = 2^16 stored permuted copies of every extended digit
        and kept every digit, over 280 limbs for one rotation, so no rotation
@@ -100,8 +104,8 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - major
      - The INTT runs the row stages first and the column stages last, and
        gb_twid follows that order.
-     - planned: gb_ntt unit test of the identity and of the INTT against the
-       model at N = 2^13 to 2^16, not yet run
+     - test-ntt (NTT and INTT against an independent reference and NTT
+       then INTT as the identity, N = 2^12 to 2^16)
    * - DR-8
      - c0 was fetched into a two-limb ring in basis order while gb_mdown
        takes the q_l limb first, so the ring never drained and the job hung.
@@ -120,8 +124,9 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - major
      - gb_bconv takes 13 sources, and its output reducers take the whole sum
        with their own constant.
-     - planned: gb_bconv test with every input at q-1, 13 sources and primes
-       just under 2^36, and a fused top-level job at K = 12, not yet run
+     - test-bconv (every input at q-1 over 13 sources with primes just
+       under 2^36) and test-model's fused job at K = 12. A fused top-level
+       job at K = 12 has not been run
    * - DR-10
      - With 16 gb_kexp lanes, eight hoisted rotations took 281,000 cycles of
        expansion plus a ModDown tail of 31,000, over 55 % of eight separate
@@ -129,8 +134,8 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - major
      - 24 lanes with one Keccak round per cycle each. The hoisted job is then
        bound by its 608 transforms.
-     - planned: use case 6 measurement and the gb_kexp rate check, not yet
-       run
+     - test-kexp's rate check (167.96 bytes per cycle over 24 lanes). The
+       use case 6 measurement has not been run
    * - DR-11
      - A PARAM_LOAD waiting for its image to drain held a job context, so
        other queues could not launch and the datapath idled far beyond 1,500
@@ -145,7 +150,8 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - minor
      - Separate read and write requesters. The cost stays well inside the
        budget either way.
-     - planned: use case 2 measurement, not yet run
+     - test-kmac measures 5 cycles per line through separate read and
+       write requesters. The use case 2 measurement has not been run
    * - R2-1
      - A key set with dnum = 3 and l_max = 23 has digits of limbs 0 to 7, 8
        to 15 and 16 to 23. A job at l = 20 naming it passes l <= l_max, but
