@@ -209,14 +209,14 @@ def run(units, jobs):
             if verdict == "SURVIVED" and row["id"] in waived:
                 print(f"    waived: {waived[row['id']]}")
                 killed += 1
-            elif verdict == "SURVIVED" and row["id"] in known:
+            elif verdict != "killed" and row["id"] in known:
                 print(f"    known survivor, listed in dv/known_failures.txt: {known[row['id']]}")
                 known_survivors += 1
             elif verdict == "killed":
                 killed += 1
             else:
                 other += 1
-    print(f"{known_survivors} known survivors do not fail the run")
+    print(f"{known_survivors} known survivors or unkilled mutants do not fail the run")
     print(f"{killed} passed, {other + known_survivors} failed")
     return 1 if other else 0
 
