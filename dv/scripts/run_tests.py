@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Run the registered test targets and summarize them."""
+import concurrent.futures
 import os
 import subprocess
 import sys
@@ -31,28 +32,36 @@ def main(names):
     log_dir = os.path.join(ROOT, build, "logs")
     os.makedirs(log_dir, exist_ok=True)
     passed, failed, known_failed, surprises = [], [], [], []
-    for name in names:
+    workers = max(1, int(os.environ.get("TEST_WORKERS", "1")))
+    # Start the longest run first so the pool drains evenly
+    names = sorted(names, key=lambda name: name != "top")
+
+    def run_one(name):
         log_path = os.path.join(log_dir, name + ".log")
-        print(f"[{time.strftime('%H:%M:%S')}] test-{name} ...", flush=True)
+        print(f"[{time.strftime('%H:%M:%S')}] test-{name} started", flush=True)
         start = time.time()
         with open(log_path, "w") as log:
             rc = subprocess.call(["make", "--no-print-directory", f"test-{name}"],
                                  cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-        took = time.time() - start
-        tail = open(log_path).read().strip().splitlines()[-3:]
-        verdict = "PASS" if rc == 0 else "FAIL"
-        if rc == 0:
-            passed.append(name)
-            if name in known:
-                surprises.append(name)
-        elif name in known:
-            verdict = "KNOWN FAIL"
-            known_failed.append(name)
-        else:
-            failed.append(name)
-        print(f"    {verdict} in {took:.0f} s; last lines of {os.path.relpath(log_path, ROOT)}:")
-        for line in tail:
-            print("      " + line)
+        return name, rc, time.time() - start, log_path
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for name, rc, took, log_path in pool.map(run_one, names):
+            tail = open(log_path).read().strip().splitlines()[-3:]
+            verdict = "PASS" if rc == 0 else "FAIL"
+            if rc == 0:
+                passed.append(name)
+                if name in known:
+                    surprises.append(name)
+            elif name in known:
+                verdict = "KNOWN FAIL"
+                known_failed.append(name)
+            else:
+                failed.append(name)
+            print(f"[{time.strftime('%H:%M:%S')}] test-{name} {verdict} in {took:.0f} s;"
+                  f" last lines of {os.path.relpath(log_path, ROOT)}:", flush=True)
+            for line in tail:
+                print("      " + line)
     for name in known_failed:
         print(f"known failure, listed in dv/known_failures.txt: test-{name}: {known[name]}")
     for name in surprises:
