@@ -244,11 +244,12 @@ Verification
      - register access and responses, four-queue traffic with random
        ``ctx_free`` and completions out of order across queues, full status
        ring, pause, drain with a doorbell during the drain, abort, fetch
-       error and retry, reset in mid-traffic, with ``gb_axil_chk`` and
-       ``gb_cmd_chk`` bound
-     - 2,124 checks passed, 207 records checked
+       error and retry, reset in mid-traffic, an abort written 0 to 39
+       cycles after the doorbells of its own queue and another queue, with
+       ``gb_axil_chk`` and ``gb_cmd_chk`` bound
+     - 3,115 checks passed, 287 records checked
    * - ``make test-param``
-     - legal images from a Python generator (sympy primes, zlib CRC), every
+     - legal images from a Python generator (Miller-Rabin primes, zlib CRC), every
        legality code, CRC mismatch, read error, two loads to one slot from two
        queues, a load parked behind a reference, an acquire in the commit
        cycle, contended constant reads, reset in mid-load, with

@@ -370,6 +370,10 @@ a failed read.
        ``cpl_irq``
    * - abort_two_jobs
      - abort of a queue with a job in each context, then a fenced job on it
+   * - abort_beside_launch_m1, _p0, _p1, _p2, _p5
+     - abort of a queue mid-job one cycle before, in, and 1, 2 and 5 cycles
+       after the cycle in which another queue's job is taken into the other
+       context
    * - wait_for_space, abort_while_waiting
      - N = 2^13 jobs that fit only one at a time, including one that fills
        the partial last grain, and an abort of the waiting job
@@ -392,7 +396,7 @@ Measured figures
      - value
      - measured by
    * - cases passed
-     - 18 of 18 in each of the three runs
+     - 23 of 23 in each of the three runs
      - ``make test-seq``
    * - launch to first fetch of an accepted job
      - 16 to 26 cycles

@@ -437,6 +437,9 @@ void Env::begin_test() {
     s->clear_errors();
     s->clear_watches();
     s->clear_violations();
+    // Count traffic per test, so waits on beat counts start from zero
+    s->read_beats = s->write_beats = s->read_bursts = s->write_bursts = 0;
+    s->max_reads_outstanding = s->max_writes_outstanding = 0;
   }
   lite.clear_violations();
   heap_ = 0x100000000ull;

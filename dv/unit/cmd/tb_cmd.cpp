@@ -513,12 +513,12 @@ class Bench {
   }
 
   // Submit descriptors and ring the doorbell
-  void submit(int q, int count, bool ring = true) {
+  void submit(int q, int count, bool ring = true, int opcode = -1) {
     QueueRef& r = qref[q];
     uint32_t entries = 1u << r.size;
     for (int i = 0; i < count; ++i) {
       uint32_t index = r.prod + uint32_t(i);
-      Line d = make_desc(random_opcode(), q, index);
+      Line d = make_desc(opcode < 0 ? random_opcode() : uint8_t(opcode), q, index);
       r.descs[index] = d;
       mem[r.base + uint64_t(index % entries) * 64] = d;
     }
@@ -886,6 +886,62 @@ void test_reset_midtraffic(Bench& b) {
   b.check(b.all_recorded(), "every descriptor recorded after reset");
 }
 
+void test_abort_launch_race(Bench& b) {
+  std::printf("abort racing the launch of its own descriptor and another queue's, 40 offsets\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(0, 0x1000'0000ull, 4);
+  b.setup_queue(1, 0x2000'0000ull, 4);
+  b.write(b.qreg(1, kQCtrl), kRun);
+  uint32_t launched = 0, left = 0;
+  for (int offset = 0; offset < 40; ++offset) {
+    // Ring both doorbells, then abort queue 0 while its fetch and both launches are near
+    b.write(b.qreg(0, kQCtrl), kRun);
+    uint32_t cons = b.read(b.qreg(0, kQCons));
+    uint32_t other = b.qref[1].prod;
+    b.job_min = 400;
+    b.job_span = 10;
+    b.submit(0, 1, true, kOpKs);
+    b.submit(1, 1, true, kOpKs);
+    b.idle(offset);
+    b.write(b.qreg(0, kQCtrl), kAbort);
+    b.job_min = 5;
+    b.job_span = 60;
+    bool paused = false;
+    for (int i = 0; i < 200 && !paused; ++i) {
+      b.idle(10);
+      b.consume_records();
+      paused = b.read(b.qreg(0, kQStatus)) == kStPaused;
+    }
+    b.check(paused, "abort ends paused", uint64_t(offset));
+    b.consume_records();
+
+    // Expect an ABORTED record for a taken job, or the descriptor still in the ring
+    uint32_t after = b.read(b.qreg(0, kQCons));
+    b.check(b.qref[0].next_record == after, "one record per launched descriptor", b.qref[0].next_record,
+            after);
+    if (after == cons + 1) {
+      ++launched;
+      auto it = b.job_records.find({0, cons});
+      b.check(it != b.job_records.end() && it->second.status == kStAborted, "taken job ends ABORTED",
+              uint64_t(offset));
+    } else {
+      ++left;
+      b.check(after == cons, "dropped descriptor stays in the ring", after, cons);
+    }
+
+    // Run the queue again and check the other queue was not touched
+    b.write(b.qreg(0, kQCtrl), kRun);
+    b.check(b.settle(), "queues settle after the abort", uint64_t(offset));
+    b.check(b.all_recorded(), "every descriptor recorded after the abort", uint64_t(offset));
+    auto it = b.job_records.find({1, other});
+    b.check(it != b.job_records.end() && it->second.status != kStAborted, "other queue not aborted",
+            uint64_t(offset));
+  }
+  std::printf("  taken before the abort %u times, left in the ring %u times\n", launched, left);
+  b.check(launched > 0 && left > 0, "offsets straddle the launch", launched, left);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -904,6 +960,8 @@ int main(int argc, char** argv) {
   test_fetch_error(bench);
   std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
   test_reset_midtraffic(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_abort_launch_race(bench);
   std::printf("records checked: %llu\n", (unsigned long long)bench.records_checked);
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
   return bench.failed ? 1 : 0;

@@ -84,6 +84,7 @@ struct JobSpec {
   bool expect_aborted = false;
   bool lost_by_reset = false;
   bool compare_dest = true;
+  uint64_t launch_after = 0;
 };
 
 struct Harness;
@@ -797,6 +798,7 @@ struct Harness {
         JobSpec& j = sc.jobs[next_job];
         bool blocked = j.desc.fence && ((top->queue_busy >> j.queue) & 1);
         if (!j.lost_by_reset && reset_at != 0 && cycle <= reset_at) blocked = true;
+        if (cycle < start + j.launch_after) blocked = true;
         if (!blocked) {
           uint8_t bytes[64];
           j.desc.encode(bytes);
@@ -1219,6 +1221,21 @@ int main(int argc, char** argv) {
       sc.jobs.push_back(after);
       sc.abort_queue = 3;
       sc.abort_after = 700;
+      cases.push_back(sc);
+    }
+    // Abort one queue around the cycle in which another queue's job is taken
+    for (int offset : {-1, 0, 1, 2, 5}) {
+      Scenario sc;
+      sc.name = "abort_beside_launch_" + std::string(offset < 0 ? "m" : "p") +
+                std::to_string(offset < 0 ? -offset : offset);
+      JobSpec victim = job("aborted", 0, index++, w.ks(h, 2, 7, true, true));
+      victim.expect_aborted = true;
+      sc.jobs.push_back(victim);
+      JobSpec other = job("launched", 1, index++, w.ks(h, 1, 7, false, true));
+      other.launch_after = 600;
+      sc.jobs.push_back(other);
+      sc.abort_queue = 0;
+      sc.abort_after = uint64_t(600 + offset);
       cases.push_back(sc);
     }
     {
