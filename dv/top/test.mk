@@ -39,3 +39,25 @@ test-top-long:
 	{ $(call top_build,ksr,ksr,1,304,0); } || rc=1; \
 	$(BUILD)/top/ksr/Vtb_top $(TOP_RUN) +tests=top_launch_checks,top_ks,top_rot || rc=1; \
 	exit $$rc
+
+# Build the KS top level with SPAD_ROWS rows into its own folder
+top_build_dir = mkdir -p $(1) && rm -f $(1)/Vtb_top && \
+	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_top \
+		-f rtl/gb_ks.f $(if $(wildcard rtl/gb_sva.f),-f rtl/gb_sva.f) \
+		-GKSR=0 -GSPAD_ROWS=$(2) -GONE_LIMB_RINGS=0 \
+		-CFLAGS "$(TOP_TB_INC) -DGB_TB_KSR=0 -DGB_TB_SPAD_ROWS=$(2)" \
+		-Mdir $(1) -o Vtb_top \
+		$(addprefix $(CURDIR)/,$(TOP_TB_SRC) $(TOP_MODEL_SRC))
+
+.PHONY: test-top-perf test-top-uc3
+
+# Use case 2 needs the full scratchpad, so it has its own build
+test-top-perf:
+	$(call top_build_dir,$(BUILD)/top-perf,4864)
+	$(BUILD)/top-perf/Vtb_top $(TOP_RUN) +tests=top_uc2_perf
+
+# Use case 3 with its job count; UC3_JOBS=200 runs the full case
+UC3_JOBS ?= 200
+test-top-uc3:
+	$(call top_build_dir,$(BUILD)/top-uc3,304)
+	$(BUILD)/top-uc3/Vtb_top $(TOP_RUN) +tests=top_uc3_reconfig,top_uc3_slot_change +jobs=$(UC3_JOBS)

@@ -1,8 +1,11 @@
 // Top-level tests
 #include "top_tests.h"
 
+#include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
+#include <numeric>
 #include <random>
 
 namespace gbtb {
@@ -831,6 +834,553 @@ void test_uc1_sweep(Env& env) {
   progress("%llu descriptors in %llu cycles", submitted, env.cycle - start);
 }
 
+namespace {
+
+// Read a 64-bit counter as the register map asks: HI, LO, HI again until the HIs agree
+uint64_t read_counter(Env& env, uint32_t lo_addr, uint32_t hi_addr) {
+  for (;;) {
+    uint32_t hi = env.csr_read(hi_addr);
+    uint32_t lo = env.csr_read(lo_addr);
+    if (env.csr_read(hi_addr) == hi) return (uint64_t(hi) << 32) | lo;
+  }
+}
+
+struct Counters {
+  uint64_t cycle = 0, ntt_busy = 0, idle = 0;
+};
+
+Counters read_counters(Env& env) {
+  Counters c;
+  c.cycle = read_counter(env, GB_REG_CYCLE_LO, GB_REG_CYCLE_HI);
+  c.ntt_busy = read_counter(env, GB_REG_NTT_BUSY_LO, GB_REG_NTT_BUSY_HI);
+  c.idle = read_counter(env, GB_REG_IDLE_LO, GB_REG_IDLE_HI);
+  return c;
+}
+
+// Memory timing of a test, restored when it ends
+class MemoryTiming {
+ public:
+  explicit MemoryTiming(Env& env) : env_(env) {
+    for (int i = 0; i < 3; i++) saved_[i] = port(i).cfg;
+  }
+  ~MemoryTiming() {
+    for (int i = 0; i < 3; i++) port(i).cfg = saved_[i];
+  }
+  AxiSlave& port(int i) { return i == 0 ? env_.ct : i == 1 ? env_.key0 : env_.key1; }
+
+  // Fixed latency with the default random backpressure
+  void fixed_latency(uint32_t cycles) {
+    for (int i = 0; i < 3; i++) port(i).cfg.lat_min = port(i).cfg.lat_max = cycles;
+  }
+  // Fixed latency, every ready high and bursts returned in order, so runs repeat exactly
+  void repeatable(uint32_t cycles) {
+    fixed_latency(cycles);
+    for (int i = 0; i < 3; i++) {
+      AxiSlaveConfig& c = port(i).cfg;
+      c.arready_p = c.awready_p = c.wready_p = 1.0;
+      c.rgap_p = c.bgap_p = 0.0;
+      c.interleave = false;
+    }
+  }
+
+ private:
+  Env& env_;
+  AxiSlaveConfig saved_[3];
+};
+
+// Value of the +NAME=value plusarg, or def
+uint64_t plusarg_u64(Env& env, const char* name, uint64_t def) {
+  std::string key = std::string(name) + "=";
+  std::string arg = env.ctx.commandArgsPlusMatch(key.c_str());
+  if (arg.size() <= key.size() + 1) return def;
+  return std::strtoull(arg.c_str() + key.size() + 1, nullptr, 0);
+}
+
+constexpr uint64_t kUc2JobCycles = 80000;
+constexpr double kUc2NttUtilization = 0.85;
+constexpr uint64_t kSlotChangeIdle = 1500;
+constexpr uint64_t kUc3DefaultJobs = 200;
+
+// Image variant v of use case 3: its own primes, seeds and keys
+gbm::Image uc3_image(Env& env, int v, const std::vector<KeyDef>& keys, int nq, int np,
+                     bool store_keys = true) {
+  const int logn = 12;
+  gbm::ImageSpec spec;
+  spec.logn = logn;
+  const std::vector<uint64_t>& p = primes(logn);
+  int first = (v * (nq + np)) % (gbm::kBasisMax - nq - np + 1);
+  spec.q_primes.assign(p.begin() + first, p.begin() + first + nq);
+  spec.p_primes.assign(p.begin() + first + nq, p.begin() + first + nq + np);
+  spec.seed_base = 300 + uint64_t(v);
+  uint64_t lb = gbm::limb_bytes(logn);
+  for (const KeyDef& k : keys) {
+    gbm::KeySetEntry e;
+    e.dnum = uint8_t(k.dnum);
+    e.lmax = uint8_t(k.lmax);
+    e.galois = 1;
+    if (k.dnum) e.b_base = env.alloc(uint64_t(k.dnum) * (nq + np) * lb);
+    spec.keysets.push_back(e);
+  }
+  gbm::Image img = gbm::build_image(spec);
+  if (store_keys) {
+    gbm::Rng rng(spec.seed_base * 977 + 5);
+    gbm::IntPoly s = rng.ternary(1 << logn, gbm::kSecretWeight);
+    gbm::IntPoly s2 = rng.ternary(1 << logn, gbm::kSecretWeight);
+    for (size_t e = 0; e < keys.size(); e++) {
+      if (!keys[e].dnum) continue;
+      gbm::store_keyset(env.model_mem, img, int(e), s, s2, rng);
+      env.sync_to_design(img.keyset[e].b_base, uint64_t(keys[e].dnum) * (nq + np) * lb);
+    }
+  }
+  return img;
+}
+
+// Polynomial of `limbs` limbs whose coefficients are below every prime in `bound`
+uint64_t make_poly_below(Env& env, int logn, int limbs, uint64_t bound, std::mt19937_64& rng) {
+  uint64_t lb = gbm::limb_bytes(logn);
+  uint64_t a = env.alloc(limbs * lb);
+  gbm::Poly p(limbs);
+  for (int i = 0; i < limbs; i++) {
+    p[i].resize(size_t(1) << logn);
+    for (auto& c : p[i]) c = rng() % bound;
+  }
+  env.model_mem.store_poly(a, p);
+  env.sync_to_design(a, limbs * lb);
+  return a;
+}
+
+}  // namespace
+
+// Use case 2: back-to-back key switches at N = 2^13, l+1 = 24, dnum = 3, K = 8
+void test_uc2_perf(Env& env) {
+  std::mt19937_64 rng(env.seed + 14);
+  MemoryTiming timing(env);
+  timing.fixed_latency(300);
+  env.set_deadline(4000000);
+  standard_setup(env, 6, 4);
+  const int logn = 13, nq = 24, np = 8, dnum = 3, l = nq - 1, jobs = 10, warmup = 2;
+  int alpha = (l + dnum) / dnum;
+  if (gbm::too_large(false, l, alpha, np, 0, logn, env.spad_rows)) {
+    env.fail("the job does not fit in SPAD_ROWS = " + std::to_string(env.spad_rows) +
+             "; run it on the full scratchpad build");
+    return;
+  }
+
+  // Load the image with its key set
+  progress("memory latency %llu cycles on every port, random backpressure", 300);
+  progress("building keys (N = 2^%llu, %llu Q and %llu P primes)", logn, nq, np);
+  gbm::Image img = make_image(env, logn, nq, np, {{dnum, l}}, 141);
+  progress("primes from %#llx down to %#llx", img.q(0), img.q(nq + np - 1));
+  load(env, 0, 0, img, 0x140);
+
+  // Queue every job, alternating two queues
+  size_t n = env.records.size();
+  for (int j = 0; j < jobs; j++) {
+    env.enqueue(j % 2, ks_desc(env, img, 0, 0, l, true, true, 0x141 + uint32_t(j), rng));
+    progress("job %llu queued", j);
+  }
+  Counters before = read_counters(env);
+  env.doorbell(0);
+  env.doorbell(1);
+
+  // Sample the counters as each record arrives
+  std::vector<Counters> at(jobs);
+  for (int j = 0; j < jobs; j++) {
+    env.wait_records(n + j + 1);
+    at[j] = read_counters(env);
+    const SeenRecord& s = env.records.back();
+    progress("record %llu: start %llu end %llu", j, s.start, s.end);
+  }
+  std::vector<uint64_t> ends;
+  for (size_t i = n; i < env.records.size(); i++) {
+    ends.push_back(env.records[i].end);
+    expect_eq(env, env.records[i].rec.status, gbm::ST_OK,
+              "status of job " + std::to_string(env.records[i].rec.host_tag - 0x141));
+  }
+  std::sort(ends.begin(), ends.end());
+
+  // Steady state from the end of the first pair of jobs, one per context
+  uint64_t span = ends[jobs - 1] - ends[warmup - 1];
+  double per_job = double(span) / (jobs - warmup);
+  const Counters& a = at[warmup - 1];
+  const Counters& b = at[jobs - 1];
+  double util = double(b.ntt_busy - a.ntt_busy) / double(b.cycle - a.cycle);
+  double util_all = double(b.ntt_busy - before.ntt_busy) / double(b.cycle - before.cycle);
+  double idle = double(b.idle - a.idle) / double(b.cycle - a.cycle);
+  std::printf("  first job, launch to record: %llu cycles\n",
+              (unsigned long long)(ends[0] - env.records[n].start));
+  for (int j = warmup; j < jobs; j++)
+    std::printf("  record %d ends %llu cycles after record %d\n", j + 1,
+                (unsigned long long)(ends[j] - ends[j - 1]), j);
+  std::printf("  steady state over jobs %d to %d: %.0f cycles per job (target at most %llu)\n",
+              warmup + 1, jobs, per_job, (unsigned long long)kUc2JobCycles);
+  std::printf("  NTT butterfly utilization over the same window: %.1f %% (target at least %.0f %%),"
+              " %.1f %% over the whole run, datapath idle %.1f %% of the window\n",
+              100 * util, 100 * kUc2NttUtilization, 100 * util_all, 100 * idle);
+  std::fflush(stdout);
+  if (per_job > double(kUc2JobCycles)) {
+    char buf[160];
+    std::snprintf(buf, sizeof buf, "use case 2: %.0f cycles per job, target at most %llu", per_job,
+                  (unsigned long long)kUc2JobCycles);
+    env.fail(buf);
+  }
+  if (util < kUc2NttUtilization) {
+    char buf[160];
+    std::snprintf(buf, sizeof buf, "use case 2: NTT utilization %.1f %%, target at least %.0f %%",
+                  100 * util, 100 * kUc2NttUtilization);
+    env.fail(buf);
+  }
+}
+
+// Use case 3: random commits into four slots while jobs run on four queues
+void test_uc3_reconfig(Env& env) {
+  std::mt19937_64 rng(env.seed + 15);
+  const uint64_t jobs = plusarg_u64(env, "jobs", kUc3DefaultJobs);
+  const int slots = 4, variants = 6, nq = 4, np = 2, logn = 12;
+  env.set_deadline(20000 * jobs + 2000000);
+  standard_setup(env, 8, 9);
+  uint64_t lb = gbm::limb_bytes(logn);
+
+  // Image variants with their own primes, seeds and keys
+  std::vector<gbm::Image> img(variants);
+  std::vector<uint64_t> addr(variants);
+  uint64_t bound = ~uint64_t(0);
+  for (int v = 0; v < variants; v++) {
+    img[v] = uc3_image(env, v, kSmallKeys, nq, np);
+    addr[v] = env.place_image(img[v].encode());
+    for (int i = 0; i < nq; i++) bound = std::min(bound, img[v].q(i));
+  }
+
+  // Illegal images, each built from a good one
+  struct Bad {
+    const char* name;
+    uint64_t addr;
+    gbm::ImageCheck want;
+  };
+  std::vector<Bad> bad;
+  {
+    gbm::Image q_mod = img[1];
+    uint64_t q = q_mod.q(2) - (uint64_t(1) << logn);
+    q_mod.prime[2].q = q;
+    q_mod.prime[2].mu = gbm::barrett_mu(q);
+    gbm::Image alpha = img[2];
+    alpha.keyset[1].dnum = 1;
+    alpha.keyset[1].lmax = 3;
+    std::vector<uint8_t> crc = img[3].encode();
+    crc[GB_IMG_PRIME_OFFSET(1) + GB_IMGP_SEED_OFFSET + 5] ^= 0x01;
+    for (auto& c : std::vector<std::pair<const char*, std::vector<uint8_t>>>{
+             {"q not 1 mod 2N", q_mod.encode()},
+             {"alpha above K", alpha.encode()},
+             {"CRC mismatch", crc}}) {
+      Bad b{c.first, env.place_image(c.second), gbm::check_image(c.second.data())};
+      expect(env, b.want.status != gbm::ST_OK,
+             std::string("model accepts the illegal image '") + b.name + "'");
+      bad.push_back(b);
+    }
+    expect(env, bad[0].want.status == gbm::ST_PARAM_ILLEGAL && bad[0].want.detail == gbm::ILL_Q_MOD,
+           "model check of 'q not 1 mod 2N'");
+    expect(env, bad[1].want.status == gbm::ST_PARAM_ILLEGAL && bad[1].want.detail == gbm::ILL_KEYDIR,
+           "model check of 'alpha above K'");
+    expect(env, bad[2].want.status == gbm::ST_PARAM_CRC, "model check of 'CRC mismatch'");
+  }
+
+  // Shared inputs under every variant's primes
+  struct Input {
+    int l;
+    uint64_t input, c0, c1;
+  };
+  std::vector<Input> inputs;
+  for (int l : {1, 3})
+    for (int i = 0; i < 3; i++)
+      inputs.push_back({l, make_poly_below(env, logn, l + 1, bound, rng),
+                        make_poly_below(env, logn, l + 1, bound, rng),
+                        make_poly_below(env, logn, l + 1, bound, rng)});
+
+  // What was submitted, by queue and descriptor index
+  struct Item {
+    int kind = 0;  // 0 job, 1 good load, 2 illegal load
+    int slot = 0, variant = 0, bad = 0;
+    gbm::Desc desc;
+    uint32_t min_gen = 0;         // newest generation of the slot committed before the doorbell
+    int after_load = -1;          // index of the last load of the same slot on the same queue
+    bool done = false;
+    gbm::Record rec;
+  };
+  std::map<std::pair<int, uint32_t>, Item> items;
+  std::map<std::pair<int, int>, int> gen_variant;  // (slot, generation) -> variant
+  std::vector<uint32_t> newest_gen(slots, 0);
+  std::vector<std::vector<uint32_t>> load_gens(slots);
+  std::map<std::pair<int, int>, int> last_load;  // (queue, slot) -> descriptor index
+  int outstanding[GB_NUM_QUEUES] = {};
+  std::map<std::pair<int, int>, uint32_t> queue_slot_gen;  // (queue, slot) -> last job generation
+  gbm::Engine checker(env.ksr, env.spad_rows);
+  uint64_t submitted_jobs = 0, checked_jobs = 0, loads = 0, bad_loads = 0, races = 0;
+  size_t next_record = env.records.size();
+
+  auto submit = [&](int q, Item it) {
+    uint32_t index = env.enqueue_unchecked(q, it.desc);
+    if (it.kind == 0) {
+      it.min_gen = newest_gen[it.slot];
+      auto l = last_load.find({q, it.slot});
+      if (l != last_load.end()) it.after_load = l->second;
+    } else {
+      last_load[{q, it.slot}] = int(index);
+    }
+    items[{q, index}] = it;
+    outstanding[q]++;
+    env.doorbell(q);
+  };
+
+  // Check one record against what its descriptor was
+  auto take = [&](const SeenRecord& s) {
+    const gbm::Record& r = s.rec;
+    auto found = items.find({int(r.queue), r.desc_index});
+    if (found == items.end()) return;
+    Item& it = found->second;
+    it.done = true;
+    it.rec = r;
+    outstanding[r.queue]--;
+    std::string head = "q" + std::to_string(r.queue) + " index " + std::to_string(r.desc_index);
+    if (it.kind == 1) {
+      expect_eq(env, r.status, gbm::ST_OK, head + ": status of a legal load into slot " +
+                                               std::to_string(it.slot));
+      if (r.status != gbm::ST_OK) return;
+      if (gen_variant.count({it.slot, int(r.generation)}))
+        env.fail(head + ": generation " + std::to_string(r.generation) + " of slot " +
+                 std::to_string(it.slot) + " committed twice");
+      gen_variant[{it.slot, int(r.generation)}] = it.variant;
+      load_gens[it.slot].push_back(r.generation);
+      newest_gen[it.slot] = std::max(newest_gen[it.slot], r.generation);
+      return;
+    }
+    if (it.kind == 2) {
+      const Bad& b = bad[it.bad];
+      if (r.status != b.want.status || r.detail != b.want.detail)
+        env.fail(head + ": illegal image '" + b.name + "' into slot " + std::to_string(it.slot) +
+                 ": expected status " + std::to_string(b.want.status) + " detail " +
+                 std::to_string(b.want.detail) + ", seen status " + std::to_string(r.status) +
+                 " detail " + std::to_string(r.detail));
+      if (!gen_variant.count({it.slot, int(r.generation)}))
+        env.fail(head + ": illegal load reports generation " + std::to_string(r.generation) +
+                 " of slot " + std::to_string(it.slot) + ", which no load has committed");
+      return;
+    }
+
+    // A job: its generation's image, then the model under that image alone
+    head += " tag " + std::to_string(r.host_tag);
+    expect_eq(env, r.status, gbm::ST_OK, head + ": job status");
+    if (r.generation < it.min_gen)
+      env.fail(head + ": generation " + std::to_string(r.generation) + " used after generation " +
+               std::to_string(it.min_gen) + " of slot " + std::to_string(it.slot) +
+               " was committed and its record seen");
+    if (it.after_load >= 0) {
+      const Item& load_item = items[{int(r.queue), uint32_t(it.after_load)}];
+      if (load_item.done && r.generation < load_item.rec.generation)
+        env.fail(head + ": generation " + std::to_string(r.generation) +
+                 " used after a load on its own queue set generation " +
+                 std::to_string(load_item.rec.generation));
+    }
+    uint32_t& last = queue_slot_gen[{int(r.queue), it.slot}];
+    if (r.generation < last)
+      env.fail(head + ": generation " + std::to_string(r.generation) + " after an older job of " +
+               "its queue used " + std::to_string(last));
+    last = std::max(last, r.generation);
+    if (r.generation > it.min_gen) races++;
+    auto gv = gen_variant.find({it.slot, int(r.generation)});
+    if (gv == gen_variant.end()) {
+      env.fail(head + ": generation " + std::to_string(r.generation) + " of slot " +
+               std::to_string(it.slot) + " has no committed load");
+      return;
+    }
+    gbm::Record lr = checker.param_load(env.model_mem, 0, it.slot, addr[gv->second]);
+    if (lr.status != gbm::ST_OK) {
+      env.fail(head + ": model rejected variant " + std::to_string(gv->second));
+      return;
+    }
+    uint8_t raw[64];
+    it.desc.encode(raw);
+    gbm::Record want = checker.run_job(env.model_mem, raw, r.queue, r.desc_index);
+    expect_eq(env, want.status, gbm::ST_OK, head + ": model status");
+    uint64_t out_limbs = it.desc.rescale ? it.desc.level : it.desc.level + 1u;
+    std::string why;
+    if (!env.compare_range(it.desc.dest, 2 * out_limbs * lb, &why))
+      env.fail(head + " (slot " + std::to_string(it.slot) + " generation " +
+               std::to_string(r.generation) + ", variant " + std::to_string(gv->second) +
+               ", level " + std::to_string(it.desc.level) + ") output mismatch at " + why);
+    checked_jobs++;
+  };
+  auto drain = [&]() {
+    while (next_record < env.records.size()) take(env.records[next_record++]);
+  };
+
+  // First image of every slot
+  std::vector<int> current(slots);
+  for (int s = 0; s < slots; s++) {
+    Item it;
+    it.kind = 1;
+    it.slot = s;
+    it.variant = current[s] = s % variants;
+    it.desc = env.load_desc(s, addr[it.variant], 0x3000 + uint32_t(s));
+    submit(s, it);
+  }
+  while (std::accumulate(outstanding, outstanding + GB_NUM_QUEUES, 0)) {
+    env.step();
+    drain();
+  }
+  progress("slots loaded at cycle %llu, %llu jobs to run", env.cycle, jobs);
+
+  // Jobs on every queue, with a load or an illegal image now and then
+  uint64_t start = env.cycle;
+  Counters c_start = read_counters(env);
+  uint32_t tag = 0x4000;
+  const std::vector<std::pair<int, int>> kinds = {{0, 3}, {3, 1}, {1, 1}};  // (key set, level)
+  while (submitted_jobs < jobs) {
+    drain();
+    int q = int(rng() % GB_NUM_QUEUES);
+    if (outstanding[q] >= 2) {
+      env.step();
+      continue;
+    }
+    Item it;
+    it.slot = int(rng() % slots);
+    if (rng() % 8 == 0) {
+      if (rng() % 4 == 0) {
+        it.kind = 2;
+        it.bad = int(bad_loads++ % bad.size());
+        it.desc = env.load_desc(it.slot, bad[it.bad].addr, tag++);
+      } else {
+        it.kind = 1;
+        int v = int(rng() % (variants - 1));
+        it.variant = current[it.slot] = v >= current[it.slot] ? v + 1 : v;
+        it.desc = env.load_desc(it.slot, addr[it.variant], tag++);
+        loads++;
+      }
+    } else {
+      const auto& k = kinds[rng() % kinds.size()];
+      std::vector<const Input*> fit;
+      for (const Input& in : inputs)
+        if (in.l == k.second) fit.push_back(&in);
+      const Input& in = *fit[rng() % fit.size()];
+      gbm::Desc& d = it.desc;
+      d.opcode = gbm::OP_KS;
+      d.slot = uint8_t(it.slot);
+      d.keyset = uint8_t(k.first);
+      d.level = uint8_t(in.l);
+      d.rescale = rng() & 1;
+      d.add_c1 = rng() & 1;
+      d.input = in.input;
+      d.c0 = in.c0;
+      d.c1 = in.c1;
+      uint64_t bytes = 2 * uint64_t(in.l + 1) * lb;
+      d.dest = env.alloc(bytes);
+      env.host_write(d.dest, std::vector<uint8_t>(bytes, 0x5A));
+      d.host_tag = tag++;
+      submitted_jobs++;
+      if (submitted_jobs % 20 == 0)
+        progress("%llu jobs submitted, %llu checked, cycle %llu", submitted_jobs, checked_jobs,
+                 env.cycle);
+    }
+    submit(q, it);
+    env.step(rng() % 200);
+  }
+  while (std::accumulate(outstanding, outstanding + GB_NUM_QUEUES, 0)) {
+    env.step();
+    drain();
+  }
+  Counters c_end = read_counters(env);
+
+  // No lost commit: generations 1..n per slot, and P_GEN agrees
+  for (int s = 0; s < slots; s++) {
+    std::vector<uint32_t> g = load_gens[s];
+    std::sort(g.begin(), g.end());
+    for (size_t i = 0; i < g.size(); i++)
+      if (g[i] != i + 1) {
+        env.fail("slot " + std::to_string(s) + ": committed generations do not count 1 to " +
+                 std::to_string(g.size()));
+        break;
+      }
+    expect_eq(env, env.csr_read(GB_REG_P(s, GB_P_GEN)), g.size(),
+              "P_GEN of slot " + std::to_string(s));
+  }
+  for (auto& kv : items)
+    if (!kv.second.done)
+      env.fail("no record for q" + std::to_string(kv.first.first) + " index " +
+               std::to_string(kv.first.second));
+  std::printf("  %llu jobs checked bit-exact, %llu legal loads, %llu illegal loads, %llu jobs saw "
+              "a newer generation than the one committed when they were queued\n",
+              (unsigned long long)checked_jobs, (unsigned long long)loads,
+              (unsigned long long)bad_loads, (unsigned long long)races);
+  std::printf("  traffic phase: %llu cycles, %.0f cycles per job, NTT busy %.1f %%, idle %.1f %%\n",
+              (unsigned long long)(env.cycle - start), double(env.cycle - start) / double(jobs),
+              100.0 * double(c_end.ntt_busy - c_start.ntt_busy) / double(c_end.cycle - c_start.cycle),
+              100.0 * double(c_end.idle - c_start.idle) / double(c_end.cycle - c_start.cycle));
+  std::fflush(stdout);
+}
+
+// Use case 3: idle datapath cycles that a slot change adds between back-to-back jobs
+void test_uc3_slot_change(Env& env) {
+  std::mt19937_64 rng(env.seed + 16);
+  MemoryTiming timing(env);
+  timing.repeatable(300);
+  env.set_deadline(3000000);
+  standard_setup(env, 6, 4);
+
+  struct Case {
+    const char* name;
+    int nq, np;
+    std::vector<KeyDef> keys;
+    int l;
+  };
+  const std::vector<Case> cases = {{"l = 3, K = 2, dnum = 2", 4, 2, {{2, 3}}, 3},
+                                   {"l = 15, K = 8, dnum = 3", 16, 8, {{3, 15}}, 15}};
+  int first_slot = 0;
+  for (const Case& c : cases) {
+    // One image in two slots, so both jobs of a pair compute the same thing
+    gbm::Image img = uc3_image(env, 10 + first_slot, c.keys, c.nq, c.np);
+    load(env, 0, first_slot, img, 0x5000 + uint32_t(first_slot));
+    load(env, 0, first_slot + 1, img, 0x5001 + uint32_t(first_slot));
+    gbm::Desc a = ks_desc(env, img, first_slot, 0, c.l, true, true, 0x5100, rng);
+    gbm::Desc b = ks_desc(env, img, first_slot, 0, c.l, true, true, 0x5101, rng);
+
+    // Warm up, then same-slot and changed-slot pairs in turn
+    uint64_t idle[2][2] = {}, cycles[2][2] = {};
+    for (int round = -1; round < 2; round++) {
+      for (int change = 0; change < 2; change++) {
+        if (round < 0 && change) continue;
+        gbm::Desc x = a, y = b;
+        y.slot = uint8_t(first_slot + change);
+        x.dest = make_dest(env, img, c.l);
+        y.dest = make_dest(env, img, c.l);
+        size_t n = env.records.size();
+        env.enqueue(0, x);
+        env.enqueue(0, y);
+        env.step(50);
+        Counters before = read_counters(env);
+        env.doorbell(0);
+        env.wait_records(n + 2);
+        Counters after = read_counters(env);
+        if (round < 0) continue;
+        idle[change][round] = after.idle - before.idle;
+        cycles[change][round] = after.cycle - before.cycle;
+        progress(change ? "slots differ: %llu idle cycles in %llu" :
+                          "same slot:    %llu idle cycles in %llu",
+                 idle[change][round], cycles[change][round]);
+      }
+    }
+    int64_t cost = int64_t(std::max(idle[1][0], idle[1][1])) -
+                   int64_t(std::min(idle[0][0], idle[0][1]));
+    std::printf("  %s: a slot change adds %lld idle datapath cycles (limit %llu); the pair with "
+                "differing slots has %llu idle cycles from doorbell to its second record\n",
+                c.name, (long long)cost, (unsigned long long)kSlotChangeIdle,
+                (unsigned long long)std::max(idle[1][0], idle[1][1]));
+    std::fflush(stdout);
+    if (cost > int64_t(kSlotChangeIdle))
+      env.fail(std::string(c.name) + ": slot change adds " + std::to_string(cost) +
+               " idle datapath cycles, limit " + std::to_string(kSlotChangeIdle));
+    first_slot += 2;
+  }
+}
+
 const std::vector<TestDef>& all_tests() {
   static const std::vector<TestDef> tests = {
       {"top_reset_csr", test_reset_csr, false},
@@ -846,6 +1396,12 @@ const std::vector<TestDef>& all_tests() {
       {"top_reset_traffic", test_reset_traffic, false},
       {"top_rot", test_rot, false, true},
       {"top_uc1_sweep", test_uc1_sweep, true},
+      {"top_uc3_reconfig", test_uc3_reconfig, true},
+      {"top_uc3_slot_change", test_uc3_slot_change, true},
+#if GB_TB_SPAD_ROWS >= 4864
+      // Use case 2 does not fit the smaller scratchpad builds, so only the full one lists it
+      {"top_uc2_perf", test_uc2_perf, true},
+#endif
   };
   return tests;
 }
