@@ -142,8 +142,10 @@ are targets of ``make test-top`` and ``make test-top-long``.
        cycles.
      - major
      - A load never takes a job context. Only its own queue waits for it.
-     - planned: use case 3 test measuring idle cycles around a parked load,
-       not yet run
+     - top_uc3_reconfig (200 jobs on four queues with random loads, every
+       job exact under its own generation) and top_uc3_slot_change (at most
+       593 extra idle cycles), both in ``make test-top-uc3``. Idle cycles
+       around a load parked behind references have not been measured
    * - DR-12
      - gb_kmac made seven scratchpad accesses per line through one
        requester, 19,500 cycles per use-case-2 job instead of 12,300.
@@ -151,7 +153,9 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - Separate read and write requesters. The cost stays well inside the
        budget either way.
      - test-kmac measures 5 cycles per line through separate read and
-       write requesters. The use case 2 measurement has not been run
+       write requesters. top_uc2_perf (``make test-top-perf``) runs use
+       case 2 and misses its targets for another reason, the overlap of
+       back-to-back jobs
    * - R2-1
      - A key set with dnum = 3 and l_max = 23 has digits of limbs 0 to 7, 8
        to 15 and 16 to 23. A job at l = 20 naming it passes l <= l_max, but
