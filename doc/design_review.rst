@@ -114,9 +114,8 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - major
      - Every ring is filled in its consumer's order, and a one-limb ring
        must still complete every job.
-     - top_ks and top_fence on the ONE_LIMB_RINGS = 1 build (part of
-       ``make test-top-long``). top_abort fails on this build as on the
-       default one, because an abort in one ordering never completes.
+     - test-seq on the ONE_LIMB_RINGS = 1 build, and top_ks, top_fence and
+       top_abort on that build (part of ``make test-top-long``)
    * - DR-9
      - The fused ModDown converts from P*q_l, 13 sources at K = 12, but
        gb_bconv took 12, and the sums reach 2^76 while its only reducer

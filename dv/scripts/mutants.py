@@ -145,7 +145,11 @@ def run_one(row, work):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return row, "line gone", ""
+        # Follow a line that moved when code above it changed
+        matches = [i for i, text in enumerate(lines) if strip_comment(text).strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone", ""
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
     try:
