@@ -433,9 +433,14 @@ module gb_param_check #(
   reg [      35:0] pp_lh_reg;
   reg [      35:0] pp_ll_reg;
   reg [      73:0] product_reg;
-  reg [      74:0] room_reg;
+  reg              bar_over_reg;
+  reg              bar_fit_reg;
 
   assign bar_busy = |bar_valid_reg;
+
+  // Test mu*q + q <= 2^72 instead of 2^72 - mu*q >= q. Subtracting from the
+  // constant left a 75-bit borrow chain that missed the clock.
+  wire [74:0] bar_sum = {1'b0, product_reg} + {39'd0, bar_q_reg[BarLat-1]};
 
   integer bi;
   always @(posedge clk) begin
@@ -459,11 +464,11 @@ module gb_param_check #(
     pp_lh_reg <= bar_mu_reg[17:0] * bar_q_reg[1][35:18];
     pp_ll_reg <= bar_mu_reg[17:0] * bar_q_reg[1][17:0];
     product_reg <= {1'b0, pp_hh_reg, pp_ll_reg} + {19'd0, pp_hl_reg, 18'd0} + {20'd0, pp_lh_reg, 18'd0};
-    room_reg <= {3'b001, 72'd0} - {1'b0, product_reg};
+    bar_over_reg <= product_reg[73] || (product_reg[72] && (|product_reg[71:0]));
+    bar_fit_reg <= (bar_sum[74:72] == 3'd0) || (bar_sum == {3'b001, 72'd0});
   end
 
-  wire bar_fail = bar_valid_reg[BarLat-1] &&
-      (room_reg[74] || (room_reg[73:0] >= {38'd0, bar_q_reg[BarLat]}));
+  wire bar_fail = bar_valid_reg[BarLat-1] && (bar_over_reg || bar_fit_reg);
 
   // ---------------------------------------------------------------------------
   // Flags, in-flight count and the result
