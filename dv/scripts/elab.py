@@ -22,7 +22,8 @@ def flist_files(flist):
 
 def script_for(top, files, params=""):
     return "\n".join([
-        f"read_slang -I rtl/include {params} --top {top} " + " ".join(files),
+        # Read the behavioral RAM bodies; the macro mapping is checked by the flow
+        f"read_slang -U SYNTHESIS -I rtl/include {params} --top {top} " + " ".join(files),
         f"hierarchy -check -top {top}",
         "proc",
         "flatten",

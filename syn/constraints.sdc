@@ -1,0 +1,25 @@
+# Block timing constraints
+set clock_period 2778
+
+# Port budgets
+# The logic beyond a port may take 30 % of the cycle at the slow corner.
+# At the fast corner a neighbouring flop launches 25 ps after the edge
+# and needs 15 ps of hold.
+set input_delay_max [expr {0.3 * $clock_period}]
+set input_delay_min 25
+set output_delay_max [expr {0.3 * $clock_period}]
+set output_delay_min -15
+
+create_clock -name core_clock -period $clock_period [get_ports clk]
+
+set data_inputs [all_inputs -no_clocks]
+
+# Drive and load every port like a neighbouring unit
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 [all_outputs]
+
+# Apply port delays
+set_input_delay -max $input_delay_max -clock core_clock $data_inputs
+set_input_delay -min $input_delay_min -clock core_clock $data_inputs
+set_output_delay -max $output_delay_max -clock core_clock [all_outputs]
+set_output_delay -min $output_delay_min -clock core_clock [all_outputs]
