@@ -298,6 +298,13 @@ completed, because both read and write the same accumulator limbs.
 
 Per unit, the arbiter offers the older job's ready command first and the
 younger job's otherwise, and it holds an offer until the unit takes it.
+The younger job's transforms are offered to gb_ntt only while fewer than two
+transforms are in flight. gb_ntt runs its commands in order, so without this
+limit every younger transform queued ahead of the older job's next one would
+delay the older job by a whole transform. The two jobs would then advance in
+step and reach their write-back at the same time, when no transform is left
+to run. With the limit the older job finishes well ahead of the younger one,
+and the next job's head overlaps the younger job's tail.
 Records and write-back follow launch order within a queue, so a rejected or
 short job waits for the older job of its queue. ``queue_busy[q]`` is high
 while queue q has a job in a context, and ``ctx_free`` while a context is
@@ -333,9 +340,10 @@ and that no command writes a line that an earlier command still reads or
 writes. Each job's record and
 destination are compared with the reference model's ``run_job``. The bound
 checker ``gb_seq_chk`` checks the command, record and constant handshakes,
-one reference released per reference taken, per-queue record order and that
-no write-back is issued while a read of its context is outstanding or after
-a failed read.
+one reference released per reference taken, per-queue record order, that
+the younger job offers no new transform while two are in flight, and that no
+write-back is issued while a read of its context is outstanding or after a
+failed read.
 
 .. list-table:: Cases of ``make test-seq``
    :header-rows: 1
@@ -409,7 +417,7 @@ Measured figures
      - 97,640 cycles
      - ``make test-seq-perf``
    * - use case 2 back to back, steady state
-     - 72,337 cycles per job, NTT busy 92.0 %
+     - 68,153 cycles per job, NTT busy 99.6 %
      - ``make test-seq-perf``
    * - largest KS job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), alone
      - 2,037,229 cycles, rings (1, 16), bit-exact

@@ -26,6 +26,8 @@ module gb_seq_chk (
     input logic                      ntt_cmd_valid,
     input logic                      ntt_cmd_ready,
     input logic [    `GB_NTTC_W-1:0] ntt_cmd_data,
+    input logic                      ntt_done_valid,
+    input logic                      older,
     input logic                      bconv_cmd_valid,
     input logic                      bconv_cmd_ready,
     input logic [     `GB_BCC_W-1:0] bconv_cmd_data,
@@ -273,6 +275,24 @@ module gb_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dma_fire && dma_write) || !bad_read_reg[dma_issue_tag[TagCtx]]);
 
+  // Offer the younger job's transform only while fewer than two are in flight
+  logic [9:0] ntt_open_reg;
+  wire ntt_fire = ntt_cmd_valid && ntt_cmd_ready;
+  wire [`GB_TAG_W-1:0] ntt_tag = ntt_cmd_data[`GB_NTTC_TAG];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ntt_open_reg <= 10'd0;
+    end else begin
+      ntt_open_reg <= ntt_open_reg + 10'(ntt_fire ? 1 : 0) - 10'(ntt_done_valid ? 1 : 0);
+    end
+  end
+
+  a_ntt_young_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ntt_cmd_valid && !ntt_wait_reg && (ntt_tag[TagCtx] != older)) ||
+      (ntt_open_reg < 10'd2));
+
   a_write_on_ct_port :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dma_fire && dma_write) || (dma_cmd_data[`GB_DMC_PORT] == `GB_PORT_CT));
@@ -304,6 +324,8 @@ bind gb_seq gb_seq_chk u_gb_seq_chk (
     .ntt_cmd_valid  (ntt_cmd_valid),
     .ntt_cmd_ready  (ntt_cmd_ready),
     .ntt_cmd_data   (ntt_cmd_data),
+    .ntt_done_valid (ntt_done_valid),
+    .older          (older_reg),
     .bconv_cmd_valid(bconv_cmd_valid),
     .bconv_cmd_ready(bconv_cmd_ready),
     .bconv_cmd_data (bconv_cmd_data),

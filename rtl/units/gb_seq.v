@@ -79,6 +79,7 @@ module gb_seq #(
 
   localparam integer SPAD_LINES = 12 * SPAD_ROWS;
   localparam integer TAG_CTX = `GB_TAG_W - 1;
+  localparam [9:0] YOUNG_NTT_LIMIT = 10'd2;
 
   reg                         older_reg;
   reg  [                 1:0] region_valid_reg;
@@ -88,6 +89,8 @@ module gb_seq #(
   reg  [                 1:0] bank_of_reg;
   reg                         bank_last_reg;
   reg  [                 9:0] ntt_flight_reg;
+  reg                         ntt_held_reg;
+  reg                         ntt_held_sel_reg;
   reg  [                 1:0] prd_owner_valid_reg;
   reg  [                 1:0] prd_owner_reg;
 
@@ -119,6 +122,7 @@ module gb_seq #(
   wire [   2*`GB_BASIS_W-1:0] prd_index_b;
 
   wire [                 1:0] ntt_valid;
+  wire [                 1:0] ntt_offer;
   wire [    2*`GB_NTTC_W-1:0] ntt_data;
   wire [                 1:0] ntt_fire;
   wire [                 1:0] bconv_valid;
@@ -278,13 +282,34 @@ module gb_seq #(
   assign cpl_queue = cpl_sel ? queue[3:2] : queue[1:0];
   assign cpl_irq = cpl_sel ? cpl_irqs[1] : cpl_irqs[0];
 
+  // Offer the younger job's transform only while fewer than two are in flight
+  // gb_ntt runs its commands in order, so every younger transform queued ahead
+  // of the older job's next one delays that job by a whole transform. Without
+  // this limit the two jobs advance in step and their write-back tails meet.
+  wire ntt_young_ok = (ntt_flight_reg < YOUNG_NTT_LIMIT);
+  assign ntt_offer[0] = ntt_valid[0] && (!older_reg || ntt_young_ok ||
+                                         (ntt_held_reg && !ntt_held_sel_reg));
+  assign ntt_offer[1] = ntt_valid[1] && (older_reg || ntt_young_ok ||
+                                         (ntt_held_reg && ntt_held_sel_reg));
+
+  // Track the offer that gb_ntt has not taken, so it is never withdrawn
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ntt_held_reg     <= 1'b0;
+      ntt_held_sel_reg <= 1'b0;
+    end else begin
+      ntt_held_reg     <= ntt_cmd_valid && !ntt_cmd_ready;
+      ntt_held_sel_reg <= ntt_sel;
+    end
+  end
+
   // Unit command ports
   gb_seq_pick u_ntt_pick (
       .clk   (clk),
       .rst_n (rst_n),
       .older (older_reg),
-      .valid0(ntt_valid[0]),
-      .valid1(ntt_valid[1]),
+      .valid0(ntt_offer[0]),
+      .valid1(ntt_offer[1]),
       .ready (ntt_cmd_ready),
       .valid (ntt_cmd_valid),
       .select(ntt_sel),
