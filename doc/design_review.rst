@@ -153,8 +153,8 @@ are targets of ``make test-top`` and ``make test-top-long``.
        budget either way.
      - test-kmac measures 5 cycles per line through separate read and
        write requesters. top_uc2_perf (``make test-top-perf``) runs use
-       case 2 and misses its targets for another reason, the overlap of
-       back-to-back jobs
+       case 2 and misses its targets (82,630 cycles per job and 75.7 % NTT
+       utilization), mostly inside gb_ntt rather than in gb_kmac
    * - R2-1
      - A key set with dnum = 3 and l_max = 23 has digits of limbs 0 to 7, 8
        to 15 and 16 to 23. A job at l = 20 naming it passes l <= l_max, but

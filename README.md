@@ -120,8 +120,8 @@ measured at the top level, the table says so.
 | key inner product / ModDown combine, cycles per line | 5.00 / 5.00 (4.00 without c) | | `test-kmac`, `test-mdown` |
 | automorphism, cycles per line back to back | 1.007 to 1.015 | | `test-auto` |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
-| use case 2, back-to-back KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory | 99,487 cycles per job, NTT utilization 66.7 %, 10 of 10 bit-exact (target missed) | at most 80,000 cycles, at least 85 % | `test-top-perf` |
-| use case 2 with functional unit models timed at the architecture's rates (not the RTL datapath) | 72,337 cycles per job, NTT busy 92.0 % | at most 80,000 cycles, at least 85 % | `test-seq-perf` |
+| use case 2, back-to-back KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory | 82,630 cycles per job, NTT utilization 75.7 %, 10 of 10 bit-exact (targets missed) | at most 80,000 cycles, at least 85 % | `test-top-perf` |
+| use case 2 with functional unit models timed at the architecture's rates (not the RTL datapath) | 68,153 cycles per job, NTT busy 99.6 % | at most 80,000 cycles, at least 85 % | `test-seq-perf` |
 | use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation; no commit lost; illegal images rejected | | `test-top-uc3` |
 | use case 3, extra idle datapath cycles from a slot change between back-to-back jobs | at most 593, the largest idle count of a slot-changing pair less the smallest of a same-slot pair | at most 1,500 | `test-top-uc3` |
 
@@ -154,12 +154,12 @@ report these without failing CI.
   gb_seq answers every ROT job with UNSUPPORTED in both builds. The top-level
   test top_rot is therefore not run, nor are the BAD_ROTS and OVERLAP checks
   in RTL, hoisted rotations or use case 6.
-- Use case 2 misses both targets at the top level: 99,487 cycles per
-  back-to-back key switch against 80,000, and 66.7 % NTT utilization against
-  85 % (`test-top-perf`, top_uc2_perf, a known failure). Outputs are
-  bit-exact. The two job contexts run as a pair, and the next pair launches
-  only when both jobs of the previous one have ended, so the next job's head
-  never fills the current job's tail.
+- Use case 2 misses both targets at the top level after two attempts: the
+  best figures are 82,630 cycles per back-to-back key switch against 80,000,
+  and 75.7 % NTT utilization against 85 % (`test-top-perf`, top_uc2_perf, a
+  known failure). Outputs are bit-exact. The datapath is idle 5.3 % of the
+  time, so most of the loss is inside gb_ntt, whose four-step pipeline does
+  not stay full with only one or two transforms queued.
 - Use case 4 is covered by top_abort (one queue aborted mid-job, the other
   queue's job exact), and use case 5 by top_mem_error (SLVERR on a key fetch).
   A DECERR and a ciphertext-port error mid-job are covered only in the unit
