@@ -28,11 +28,10 @@ def unit_checks(path):
 
 
 def build_checks(flist, params):
-    slang_params = [p.replace("-G", "-G", 1) for p in params]
     checks = [
         (f"verilator build {flist}", ["verilator", "--lint-only", "-Wall", *params,
                                       "-f", f"rtl/{flist}", "--top-module", "gb_top"]),
-        (f"slang build {flist}", ["slang", "-q", *slang_params, "-f", f"rtl/{flist}", "--top", "gb_top"]),
+        (f"slang build {flist}", ["slang", "-q", *params, "-f", f"rtl/{flist}", "--top", "gb_top"]),
     ]
     if os.path.exists(os.path.join(ROOT, "rtl/gb_sva.f")):
         checks.append((f"verilator checkers {flist}",
