@@ -15,7 +15,7 @@ VL_SIM_FLAGS := $(INC) --x-assign unique --x-initial unique --assert -O2 \
 UNIT_TESTS :=
 FORMAL_TARGETS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
-include $(sort $(wildcard dv/top/test.mk))
+include $(sort $(wildcard dv/top/*.mk))
 include $(sort $(wildcard dv/model/test.mk))
 include $(sort $(wildcard dv/formal/*/test.mk))
 include $(sort $(wildcard syn/*/syn.mk syn/syn.mk))

@@ -396,9 +396,14 @@ During an abort, a job whose record was already determined (its write-back
 had completed) keeps its own status. A job that finishes in the same cycle as
 the abort takes effect reports either its status or ABORTED; the choice is
 free. An ABORTED KS job may have written part of its destination. The
-destination of an ABORTED job is undefined. A PARAM_LOAD in flight is not
-aborted: it commits or fails as usual and writes its own record, and the
-abort completes after that record. A full status ring holds the ABORTED
+destination of an ABORTED job is undefined. An abort also cancels the
+queue's PARAM_LOAD when that load is parked or is running and has not yet
+committed. A cancelled load writes an ABORTED record, and the slot keeps its
+active image and generation. A load that committed before the abort took
+effect writes its own OK record. A load that ends in the same cycle as the
+abort takes effect reports either outcome, and the choice is free, but an
+ABORTED load never commits later. Either way the abort completes after that
+record. A full status ring holds the ABORTED
 records back like any other record, and the abort completes when they are
 written. Other queues are not affected.
 
@@ -615,11 +620,15 @@ The footprint F, in limbs, is
 
 F = 3(l+1) + 2*alpha + 3K + 5 for a KS job, and
 
-F = (l+1) + 2*alpha + 2*min(R, 2)*(l+1+K) + K + 7 for a ROT job,
+F = (l+1) + 2*alpha + 2*(l+1+K) + K + 7 for a ROT job,
 
 with alpha = ceil((l+1)/dnum) and K the image's P count. A job that passes
 every check always fits in the empty scratchpad and never waits for space
-forever.
+forever. The ROT figure is the smallest way to run a rotation job, with one
+accumulator pair and the ModUp repeated for every rotation. When the
+scratchpad has room, the block keeps the extended digits across rotations and
+uses a second accumulator pair, which changes only the job's duration, never
+its outputs.
 
 For the overlap check, a range is [A, A + n*4.5N) with n = l+1 for the input
 and c0 and n = 2*out_limbs for an output.

@@ -67,14 +67,17 @@ A job's minimum region, in limbs of ``N/256`` lines, is
 
 ``F = 3(l+1) + 2*alpha + 3K + 5`` for a key switch, and
 
-``F = (l+1) + 2*alpha + 2*min(R, 2)*(l+1+K) + K + 7`` for a rotation job,
+``F = (l+1) + 2*alpha + 2*(l+1+K) + K + 7`` for a rotation job,
 
-which counts the NTT-form input, the coefficient-form ping-pong buffer, one or
-two accumulator pairs, the ModDown source buffer of ``K+1`` limbs and one limb
+which counts the NTT-form input, the coefficient-form ping-pong buffer, one
+accumulator pair, the ModDown source buffer of ``K+1`` limbs and one limb
 for each ring (targets, key b, key a and the c ring, plus two automorphism
 rings for a rotation job). A job with ``F*N/256 > 12*SPAD_ROWS`` is rejected
 at launch with TOO_LARGE. gb_seq may give a job more ring space than the
-minimum when the scratchpad has room.
+minimum when the scratchpad has room. A rotation job additionally keeps its
+extended digits (``beta*(l+1+K) - (l+1)`` limbs) and a second accumulator
+pair (``2*(l+1+K)`` limbs, when ``R > 1``) when they fit; the sequencer
+chapter gives the order in which these are chosen.
 
 Scratchpad requesters
 ---------------------
@@ -196,7 +199,12 @@ while the status ring is full.
 A PARAM_LOAD goes from gb_cmd to gb_param and never takes a job context.
 gb_cmd offers it only when its queue is not busy and holds that queue's next
 descriptor until gb_param reports the load done, so every queue retires in
-descriptor order.
+descriptor order. gb_param also sees gb_cmd's ``abort_valid`` and
+``abort_queue``. An abort cancels that queue's load if it is parked or has
+not committed, and gb_param then reports it done with status ABORTED and the
+slot's current generation. Every accepted load gets exactly one
+``load_done_valid``, and gb_cmd's abort of the queue completes only after
+it.
 
 gb_seq takes a reference on a slot at launch with ``acq_valid`` and
 ``acq_slot``. One cycle later gb_param answers with ``acq_ok`` (the slot has
@@ -270,7 +278,8 @@ target.
        ``load_done_gen[31:0]``; the master side of the image client port;
        ``acq_valid``, ``acq_slot[2:0]`` (in) and ``acq_ok``, ``acq_image``,
        ``acq_gen[31:0]`` (out, registered, valid in the next cycle);
-       ``rel_valid``, ``rel_slot[2:0]``, ``rel_image``; constant read ports
+       ``rel_valid``, ``rel_slot[2:0]``, ``rel_image``; ``abort_valid``,
+       ``abort_queue[1:0]`` (in, from gb_cmd); constant read ports
        ``seq_prd`` and ``bconv_prd``; ``slot_state[8*64-1:0]``
    * - gb_cmd
      - parameters ``KSR`` and ``SPAD_ROWS``; the AXI4-Lite slave ``s_axil_*``

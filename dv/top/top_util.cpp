@@ -1,0 +1,169 @@
+// Shared helpers of the top-level tests
+#include "top_util.h"
+
+#include <cstdio>
+#include <cstdlib>
+
+namespace gbtb {
+
+void expect(Env& env, bool cond, const std::string& what) {
+  if (!cond) env.fail(what);
+}
+
+void expect_eq(Env& env, uint64_t got, uint64_t want, const std::string& what) {
+  if (got != want) {
+    char buf[200];
+    std::snprintf(buf, sizeof buf, "%s: expected %#llx, seen %#llx", what.c_str(),
+                  (unsigned long long)want, (unsigned long long)got);
+    env.fail(buf);
+  }
+}
+
+void progress(const char* fmt, uint64_t a, uint64_t b, uint64_t c) {
+  std::printf("  ");
+  std::printf(fmt, (unsigned long long)a, (unsigned long long)b, (unsigned long long)c);
+  std::printf("\n");
+  std::fflush(stdout);
+}
+
+// Primes just under 2^36, shared by every image of a run
+const std::vector<uint64_t>& primes(int logn) {
+  static std::vector<uint64_t> cache[gbm::kLogNMax + 1];
+  if (cache[logn].empty())
+    cache[logn] = gbm::find_ntt_primes(logn, gbm::kBasisMax, uint64_t(1) << 36);
+  return cache[logn];
+}
+
+
+// Image with nq Q primes, np P primes and the key sets given, keys stored in both memories
+gbm::Image make_image(Env& env, int logn, int nq, int np, const std::vector<KeyDef>& keys,
+                      uint64_t seed_base, bool store_keys) {
+  gbm::ImageSpec spec;
+  spec.logn = logn;
+  const std::vector<uint64_t>& p = primes(logn);
+  spec.q_primes.assign(p.begin(), p.begin() + nq);
+  spec.p_primes.assign(p.begin() + nq, p.begin() + nq + np);
+  spec.seed_base = seed_base;
+  uint64_t lb = gbm::limb_bytes(logn);
+  for (const KeyDef& k : keys) {
+    gbm::KeySetEntry e;
+    e.dnum = uint8_t(k.dnum);
+    e.lmax = uint8_t(k.lmax);
+    e.galois = 1;
+    if (k.dnum) e.b_base = env.alloc(uint64_t(k.dnum) * (nq + np) * lb);
+    spec.keysets.push_back(e);
+  }
+  gbm::Image img = gbm::build_image(spec);
+  if (store_keys) {
+    gbm::Rng rng(seed_base * 977 + 5);
+    gbm::IntPoly s = rng.ternary(1 << logn, gbm::kSecretWeight);
+    gbm::IntPoly s2 = rng.ternary(1 << logn, gbm::kSecretWeight);
+    for (size_t e = 0; e < keys.size(); e++) {
+      if (!keys[e].dnum || keys[e].lmax > nq - 1) continue;
+      gbm::store_keyset(env.model_mem, img, int(e), s, s2, rng);
+      env.sync_to_design(img.keyset[e].b_base, uint64_t(keys[e].dnum) * (nq + np) * lb);
+    }
+  }
+  return img;
+}
+
+// Random NTT-form polynomial of `limbs` limbs under the image's Q primes
+uint64_t make_poly(Env& env, const gbm::Image& img, int limbs, std::mt19937_64& rng) {
+  uint64_t lb = gbm::limb_bytes(img.logn);
+  uint64_t a = env.alloc(limbs * lb);
+  gbm::Poly p(limbs);
+  for (int i = 0; i < limbs; i++) {
+    p[i].resize(img.n());
+    for (auto& c : p[i]) c = rng() % img.q(i);
+  }
+  env.model_mem.store_poly(a, p);
+  env.sync_to_design(a, limbs * lb);
+  return a;
+}
+
+// Destination of 2*(l+1) limbs, filled with a known pattern in both memories
+uint64_t make_dest(Env& env, const gbm::Image& img, int l) {
+  uint64_t bytes = 2 * uint64_t(l + 1) * gbm::limb_bytes(img.logn);
+  uint64_t a = env.alloc(bytes);
+  env.host_write(a, std::vector<uint8_t>(bytes, 0x5A));
+  return a;
+}
+
+gbm::Desc ks_desc(Env& env, const gbm::Image& img, int slot, int keyset, int l, bool rescale,
+                  bool add_c1, uint32_t tag, std::mt19937_64& rng) {
+  gbm::Desc d;
+  d.opcode = gbm::OP_KS;
+  d.slot = uint8_t(slot);
+  d.keyset = uint8_t(keyset);
+  d.level = uint8_t(l);
+  d.rescale = rescale;
+  d.add_c1 = add_c1;
+  d.input = make_poly(env, img, l + 1, rng);
+  d.c0 = make_poly(env, img, l + 1, rng);
+  d.c1 = make_poly(env, img, l + 1, rng);
+  d.dest = make_dest(env, img, l);
+  d.host_tag = tag;
+  return d;
+}
+
+// Reset, both ring kinds, every queue running
+void standard_setup(Env& env, uint32_t status_log2, uint32_t queue_log2) {
+  env.reset();
+  env.setup_status_ring(status_log2);
+  for (int q = 0; q < GB_NUM_QUEUES; q++) {
+    env.setup_queue(q, queue_log2);
+    env.queue_ctrl(q, GB_QCTRL_RUN);
+  }
+}
+
+// Load an image and wait for its record
+void load(Env& env, int q, int slot, const gbm::Image& img, uint32_t tag) {
+  uint64_t a = env.place_image(img.encode());
+  size_t n = env.records.size();
+  env.submit(q, env.load_desc(slot, a, tag));
+  env.wait_records(n + 1);
+}
+
+
+// Read a 64-bit counter as the register map asks: HI, LO, HI again until the HIs agree
+uint64_t read_counter(Env& env, uint32_t lo_addr, uint32_t hi_addr) {
+  for (;;) {
+    uint32_t hi = env.csr_read(hi_addr);
+    uint32_t lo = env.csr_read(lo_addr);
+    if (env.csr_read(hi_addr) == hi) return (uint64_t(hi) << 32) | lo;
+  }
+}
+
+
+Counters read_counters(Env& env) {
+  Counters c;
+  c.cycle = read_counter(env, GB_REG_CYCLE_LO, GB_REG_CYCLE_HI);
+  c.ntt_busy = read_counter(env, GB_REG_NTT_BUSY_LO, GB_REG_NTT_BUSY_HI);
+  c.idle = read_counter(env, GB_REG_IDLE_LO, GB_REG_IDLE_HI);
+  return c;
+}
+
+
+// Value of the +NAME=value plusarg, or def
+uint64_t plusarg_u64(Env& env, const char* name, uint64_t def) {
+  std::string key = std::string(name) + "=";
+  std::string arg = env.ctx.commandArgsPlusMatch(key.c_str());
+  if (arg.size() <= key.size() + 1) return def;
+  return std::strtoull(arg.c_str() + key.size() + 1, nullptr, 0);
+}
+
+// Polynomial of `limbs` limbs whose coefficients are below every prime in `bound`
+uint64_t make_poly_below(Env& env, int logn, int limbs, uint64_t bound, std::mt19937_64& rng) {
+  uint64_t lb = gbm::limb_bytes(logn);
+  uint64_t a = env.alloc(limbs * lb);
+  gbm::Poly p(limbs);
+  for (int i = 0; i < limbs; i++) {
+    p[i].resize(size_t(1) << logn);
+    for (auto& c : p[i]) c = rng() % bound;
+  }
+  env.model_mem.store_poly(a, p);
+  env.sync_to_design(a, limbs * lb);
+  return a;
+}
+
+}  // namespace gbtb

@@ -1,0 +1,96 @@
+// Shared helpers of the top-level tests
+#pragma once
+
+#include <cstdint>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "top_env.h"
+#include "top_tests.h"
+
+namespace gbtb {
+
+// Cycle budget of one quick test
+constexpr uint64_t kQuickBudget = 400000;
+
+struct KeyDef {
+  int dnum, lmax;
+};
+
+struct Counters {
+  uint64_t cycle = 0, ntt_busy = 0, idle = 0;
+};
+
+// Memory timing of a test, restored when it ends
+class MemoryTiming {
+ public:
+  explicit MemoryTiming(Env& env) : env_(env) {
+    for (int i = 0; i < 3; i++) saved_[i] = port(i).cfg;
+  }
+  ~MemoryTiming() {
+    for (int i = 0; i < 3; i++) port(i).cfg = saved_[i];
+  }
+  AxiSlave& port(int i) { return i == 0 ? env_.ct : i == 1 ? env_.key0 : env_.key1; }
+
+  // Fixed latency with the default random backpressure
+  void fixed_latency(uint32_t cycles) {
+    for (int i = 0; i < 3; i++) port(i).cfg.lat_min = port(i).cfg.lat_max = cycles;
+  }
+  // Fixed latency, every ready high and bursts returned in order, so runs repeat exactly
+  void repeatable(uint32_t cycles) {
+    fixed_latency(cycles);
+    for (int i = 0; i < 3; i++) {
+      AxiSlaveConfig& c = port(i).cfg;
+      c.arready_p = c.awready_p = c.wready_p = 1.0;
+      c.rgap_p = c.bgap_p = 0.0;
+      c.interleave = false;
+    }
+  }
+
+ private:
+  Env& env_;
+  AxiSlaveConfig saved_[3];
+};
+
+void expect(Env& env, bool cond, const std::string& what);
+void expect_eq(Env& env, uint64_t got, uint64_t want, const std::string& what);
+void progress(const char* fmt, uint64_t a = 0, uint64_t b = 0, uint64_t c = 0);
+
+// Primes just under 2^36, shared by every image of a run
+const std::vector<uint64_t>& primes(int logn);
+
+// Image with nq Q primes, np P primes and the key sets given, keys stored in both memories
+gbm::Image make_image(Env& env, int logn, int nq, int np, const std::vector<KeyDef>& keys,
+                      uint64_t seed_base, bool store_keys = true);
+
+// Random NTT-form polynomial of `limbs` limbs under the image's Q primes
+uint64_t make_poly(Env& env, const gbm::Image& img, int limbs, std::mt19937_64& rng);
+
+// Polynomial of `limbs` limbs whose coefficients are below every prime in `bound`
+uint64_t make_poly_below(Env& env, int logn, int limbs, uint64_t bound, std::mt19937_64& rng);
+
+// Destination of 2*(l+1) limbs, filled with a known pattern in both memories
+uint64_t make_dest(Env& env, const gbm::Image& img, int l);
+
+gbm::Desc ks_desc(Env& env, const gbm::Image& img, int slot, int keyset, int l, bool rescale,
+                  bool add_c1, uint32_t tag, std::mt19937_64& rng);
+
+// Reset, both ring kinds, every queue running
+void standard_setup(Env& env, uint32_t status_log2 = 6, uint32_t queue_log2 = 4);
+
+// Load an image and wait for its record
+void load(Env& env, int q, int slot, const gbm::Image& img, uint32_t tag);
+
+// Read a 64-bit counter as the register map asks: HI, LO, HI again until the HIs agree
+uint64_t read_counter(Env& env, uint32_t lo_addr, uint32_t hi_addr);
+Counters read_counters(Env& env);
+
+// Value of the +NAME=value plusarg, or def
+uint64_t plusarg_u64(Env& env, const char* name, uint64_t def);
+
+// Test lists of the other test files, appended to all_tests()
+const std::vector<TestDef>& rot_tests();
+const std::vector<TestDef>& uc_tests();
+
+}  // namespace gbtb
