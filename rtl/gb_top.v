@@ -319,6 +319,8 @@ module gb_top #(
       .load_queue(load_queue),
       .load_slot(load_slot),
       .load_addr(load_addr),
+      .abort_valid(abort_valid),
+      .abort_queue(abort_queue),
       .load_done_valid(load_done_valid),
       .load_done_queue(load_done_queue),
       .load_done_status(load_done_status),

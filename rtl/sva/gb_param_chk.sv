@@ -14,9 +14,15 @@ module gb_param_chk #(
     input logic                load_valid,
     input logic                load_ready,
     input logic [ QUEUE_W-1:0] load_queue,
+    input logic                abort_valid,
+    input logic [ QUEUE_W-1:0] abort_queue,
     input logic                start_valid,
+    input logic                start_ready,
+    input logic [ QUEUE_W-1:0] start_queue,
     input logic                busy_reg,
+    input logic                cancel_valid,
     input logic                fin_valid,
+    input logic [`GB_ST_W-1:0] fin_status,
     input logic [ QUEUE_W-1:0] run_queue_reg,
     input logic [  SLOT_W-1:0] run_slot_reg,
     input logic                run_image_reg,
@@ -29,6 +35,7 @@ module gb_param_chk #(
     input logic [  SLOT_W-1:0] rel_slot,
     input logic                rel_image,
     input logic                load_done_valid,
+    input logic [ QUEUE_W-1:0] load_done_queue,
     input logic [  SLOT_W-1:0] load_done_slot,
     input logic [`GB_ST_W-1:0] load_done_status,
     input logic [   GEN_W-1:0] load_done_gen,
@@ -42,6 +49,45 @@ module gb_param_chk #(
   function automatic logic [GEN_W-1:0] gen(input logic [SLOT_W-1:0] slot);
     gen = slot_state[64*slot+32+:GEN_W];
   endfunction
+
+  wire commit = busy_reg && fin_valid && (fin_status == `GB_ST_OK);
+
+  // Follow every accepted load to its record, and the aborts that hit it
+  logic [QUEUES-1:0] open_reg;
+  logic [QUEUES-1:0] hit_reg;
+  logic [QUEUES-1:0] hit_old_reg;
+  logic [QUEUES-1:0] committed_reg;
+  logic [       2:0] hit_age_reg   [QUEUES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= '0;
+      hit_reg <= '0;
+      hit_old_reg <= '0;
+      committed_reg <= '0;
+      for (int q = 0; q < QUEUES; q++) hit_age_reg[q] <= '0;
+    end else begin
+      hit_old_reg <= hit_reg;
+      for (int q = 0; q < QUEUES; q++) begin
+        if (hit_reg[q]) hit_age_reg[q] <= hit_age_reg[q] + 1'b1;
+      end
+      if (commit) committed_reg[run_queue_reg] <= 1'b1;
+      if (load_done_valid) begin
+        open_reg[load_done_queue] <= 1'b0;
+        hit_reg[load_done_queue] <= 1'b0;
+        hit_old_reg[load_done_queue] <= 1'b0;
+        committed_reg[load_done_queue] <= 1'b0;
+        hit_age_reg[load_done_queue] <= '0;
+      end
+      if (abort_valid && ((open_reg[abort_queue]
+                           && !(busy_reg && fin_valid && (run_queue_reg == abort_queue))
+                           && !(load_done_valid && (load_done_queue == abort_queue)))
+                          || (load_valid && load_ready && (load_queue == abort_queue)))) begin
+        hit_reg[abort_queue] <= 1'b1;
+      end
+      if (load_valid && load_ready) open_reg[load_queue] <= 1'b1;
+    end
+  end
 
   // Check the loader handshake
   a_fin_only_busy :
@@ -78,13 +124,72 @@ module gb_param_chk #(
       acq_slot, active_reg[acq_slot]
   ) != '1));
 
-  // Finish every running load exactly once
+  a_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_valid || start_ready);
+
+  // Finish every accepted load exactly once, from the loader or by an abort
   a_done_follows_fin :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       rst_n
-  ) || (load_done_valid == $past(
+  ) || ($past(
       busy_reg && fin_valid
-  )));
+  ) ? (load_done_valid && (load_done_status == $past(
+      fin_status
+  ))) : (!load_done_valid || (load_done_status == `GB_ST_ABORTED))));
+
+  a_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_done_valid || open_reg[load_done_queue]);
+
+  a_running_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy_reg || open_reg[run_queue_reg]);
+
+  // Report an aborted load within four cycles, ABORTED only after an abort
+  for (genvar gq = 0; gq < QUEUES; gq++) begin : g_abort
+    a_abort_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) hit_age_reg[gq] < 3'd4);
+  end
+
+  a_aborted_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_done_valid && (load_done_status == `GB_ST_ABORTED)) || hit_reg[load_done_queue]);
+
+  // Never commit a cancelled load, nor start an aborted one
+  a_aborted_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_done_valid && (load_done_status == `GB_ST_ABORTED)) || !committed_reg[load_done_queue]);
+
+  a_cancelled_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit || !hit_old_reg[run_queue_reg]);
+
+  a_aborted_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_valid || !hit_reg[start_queue]);
+
+  a_cancel_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cancel_valid || (busy_reg && !fin_valid && hit_reg[run_queue_reg]));
+
+  // Leave the loader idle after a cancel until the next start
+  a_cancel_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |=> !busy_reg);
+
+  // Keep the active image and generation of an aborted load's slot
+  logic [SLOTS-1:0] past_valid_reg;
+  logic [SLOTS-1:0] past_active_reg;
+  always_ff @(posedge clk) begin
+    past_valid_reg  <= valid_reg;
+    past_active_reg <= active_reg;
+  end
+
+  a_aborted_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_done_valid && (load_done_status == `GB_ST_ABORTED))
+      || ((gen(load_done_slot) == load_done_gen)
+          && (valid_reg[load_done_slot] == past_valid_reg[load_done_slot])
+          && (active_reg[load_done_slot] == past_active_reg[load_done_slot])));
+
+  // Launch on the slot of the commit, in the same cycle
+  c_acquire_at_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_valid && commit && (acq_slot == run_slot_reg));
 
   // Make a committed load the active image with the next generation
   a_commit_active :
@@ -127,9 +232,15 @@ bind gb_param_ctrl gb_param_chk #(
     .load_valid(load_valid),
     .load_ready(load_ready),
     .load_queue(load_queue),
+    .abort_valid(abort_valid),
+    .abort_queue(abort_queue),
     .start_valid(start_valid),
+    .start_ready(start_ready),
+    .start_queue(start_queue),
     .busy_reg(busy_reg),
+    .cancel_valid(cancel_valid),
     .fin_valid(fin_valid),
+    .fin_status(fin_status),
     .run_queue_reg(run_queue_reg),
     .run_slot_reg(run_slot_reg),
     .run_image_reg(run_image_reg),
@@ -142,6 +253,7 @@ bind gb_param_ctrl gb_param_chk #(
     .rel_slot(rel_slot),
     .rel_image(rel_image),
     .load_done_valid(load_done_valid),
+    .load_done_queue(load_done_queue),
     .load_done_slot(load_done_slot),
     .load_done_status(load_done_status),
     .load_done_gen(load_done_gen),

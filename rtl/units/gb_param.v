@@ -10,6 +10,8 @@ module gb_param (
     input  wire [                 1:0] load_queue,
     input  wire [                 2:0] load_slot,
     input  wire [                63:0] load_addr,
+    input  wire                        abort_valid,
+    input  wire [                 1:0] abort_queue,
     output wire                        load_done_valid,
     output wire [                 1:0] load_done_queue,
     output wire [        `GB_ST_W-1:0] load_done_status,
@@ -81,6 +83,9 @@ module gb_param (
   wire [         1:0] start_queue;
   wire [         2:0] start_slot;
   wire                start_image;
+  wire                load_idle;
+  wire                check_idle;
+  wire                cancel;
   reg                 fin_valid;
   reg  [`GB_ST_W-1:0] fin_status;
   reg  [        31:0] fin_detail;
@@ -92,14 +97,18 @@ module gb_param (
       .load_ready(load_ready),
       .load_queue(load_queue),
       .load_slot(load_slot),
+      .abort_valid(abort_valid),
+      .abort_queue(abort_queue),
       .start_valid(start_valid),
       .start_queue(start_queue),
       .start_slot(start_slot),
       .start_image(start_image),
+      .start_ready(load_idle && check_idle),
       // The loader tracks its own activity.
       /* verilator lint_off PINCONNECTEMPTY */
       .busy(),
       /* verilator lint_on PINCONNECTEMPTY */
+      .cancel_valid(cancel),
       .fin_valid(fin_valid),
       .fin_status(fin_status),
       .fin_detail(fin_detail),
@@ -153,6 +162,8 @@ module gb_param (
       .start_slot(start_slot),
       .start_image(start_image),
       .start_addr(addr_reg[start_queue]),
+      .idle(load_idle),
+      .cancel(cancel),
       .img_req_valid(img_req_valid),
       .img_req_ready(img_req_ready),
       .img_req_addr(img_req_addr),
@@ -205,6 +216,8 @@ module gb_param (
       .clk(clk),
       .rst_n(rst_n),
       .go_valid(read_done && !read_error && crc_ok),
+      .cancel(cancel),
+      .idle(check_idle),
       .go_slot(wr_slot),
       .go_image(wr_image),
       .logn(logn),

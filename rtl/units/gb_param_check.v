@@ -8,6 +8,8 @@ module gb_param_check #(
     input  wire                  rst_n,
     // Start after a clean read
     input  wire                  go_valid,
+    input  wire                  cancel,
+    output wire                  idle,
     input  wire [           2:0] go_slot,
     input  wire                  go_image,
     input  wire [           4:0] logn,
@@ -199,6 +201,8 @@ module gb_param_check #(
   reg  [2:0] s1_lane_reg;
   reg        s1_pass_reg;
 
+  assign idle = (phase_reg == PhIdle);
+
   wire       bar_busy;
   wire       quiet = !s1_valid_reg && (inflight_reg == 5'd0) && !bar_busy;
   wire       loop_end = (col_next == basis);
@@ -233,7 +237,7 @@ module gb_param_check #(
 
       case (phase_reg)
         PhIdle: begin
-          if (go_valid) begin
+          if (go_valid && !cancel) begin
             slot_reg  <= go_slot;
             image_reg <= go_image;
             round_reg <= 5'd0;
@@ -311,6 +315,12 @@ module gb_param_check #(
         PhFinish: phase_reg <= PhIdle;
         default:  phase_reg <= PhIdle;
       endcase
+
+      // Drop a cancelled check after its multiplications return
+      if (cancel && (phase_reg != PhIdle)) begin
+        phase_reg <= PhDrain;
+        after_drain_reg <= PhIdle;
+      end
     end
   end
 
@@ -483,7 +493,7 @@ module gb_param_check #(
     end else begin
       fin_valid <= 1'b0;
       inflight_reg <= inflight_reg + {4'd0, mul_valid} - {4'd0, mul_out_valid};
-      if ((phase_reg == PhIdle) && go_valid) begin
+      if ((phase_reg == PhIdle) && go_valid && !cancel) begin
         flags_reg <= {FLAGS{1'b0}};
         ok_reg <= arith_ok;
       end
@@ -497,11 +507,11 @@ module gb_param_check #(
         if (out_kind == ResPsiInv) flags_reg[FlagPsiInv] <= 1'b1;
         if (out_kind == ResTable) flags_reg[FlagTable] <= 1'b1;
       end
-      if ((phase_reg == PhDecide) && ((field_bad | flags_reg) != {FLAGS{1'b0}})) begin
+      if ((phase_reg == PhDecide) && ((field_bad | flags_reg) != {FLAGS{1'b0}}) && !cancel) begin
         fin_valid <= 1'b1;
         fin_code  <= lowest_code(field_bad | flags_reg);
       end
-      if (phase_reg == PhFinish) begin
+      if ((phase_reg == PhFinish) && !cancel) begin
         fin_valid <= 1'b1;
         fin_code  <= 8'd0;
       end

@@ -16,12 +16,17 @@ module gb_param_ctrl #(
     output wire                load_ready,
     input  wire [ QUEUE_W-1:0] load_queue,
     input  wire [  SLOT_W-1:0] load_slot,
+    // Queue aborts
+    input  wire                abort_valid,
+    input  wire [ QUEUE_W-1:0] abort_queue,
     // Loader start and finish
     output wire                start_valid,
     output wire [ QUEUE_W-1:0] start_queue,
     output wire [  SLOT_W-1:0] start_slot,
     output wire                start_image,
+    input  wire                start_ready,
     output wire                busy,
+    output wire                cancel_valid,
     input  wire                fin_valid,
     input  wire [`GB_ST_W-1:0] fin_status,
     input  wire [        31:0] fin_detail,
@@ -51,6 +56,10 @@ module gb_param_ctrl #(
   reg     [ QUEUES-1:0] pend_valid_reg;
   reg     [ SLOT_W-1:0] pend_slot_reg                                   [0:QUEUES-1];
 
+  // Aborts seen, and cancelled loads waiting for their record
+  reg     [ QUEUES-1:0] abort_hit_reg;
+  reg     [ QUEUES-1:0] cancel_reg;
+
   // Running load
   reg                   busy_reg;
   reg     [QUEUE_W-1:0] run_queue_reg;
@@ -65,15 +74,36 @@ module gb_param_ctrl #(
   reg     [  REF_W-1:0] ref0_reg                                        [ 0:SLOTS-1];
   reg     [  REF_W-1:0] ref1_reg                                        [ 0:SLOTS-1];
 
-  wire                  commit = fin_valid && (fin_status == `GB_ST_OK);
+  wire                  fin_done = busy_reg && fin_valid;
+  wire                  commit = fin_done && (fin_status == `GB_ST_OK);
   wire    [  GEN_W-1:0] run_gen = gen_reg[run_slot_reg];
+
+  // Cancel the running load unless it finishes in this cycle
+  wire                  run_cancel = busy_reg && abort_hit_reg[run_queue_reg] && !fin_valid;
+  assign cancel_valid = run_cancel;
+
+  // Pick the cancelled load to report next
+  reg                   report_found;
+  reg     [QUEUE_W-1:0] report_queue;
+  integer               ci;
+  always @(*) begin
+    report_found = 1'b0;
+    report_queue = {QUEUE_W{1'b0}};
+    for (ci = QUEUES - 1; ci >= 0; ci = ci - 1) begin
+      if (cancel_reg[ci]) begin
+        report_found = 1'b1;
+        report_queue = ci[QUEUE_W-1:0];
+      end
+    end
+  end
+  wire report_cancel = report_found && !fin_done;
 
   // Find loads whose target image is free
   reg     [ QUEUES-1:0] startable;
   integer               qi;
   always @(*) begin
     for (qi = 0; qi < QUEUES; qi = qi + 1) begin
-      startable[qi] = pend_valid_reg[qi] &&
+      startable[qi] = pend_valid_reg[qi] && !cancel_reg[qi] && !abort_hit_reg[qi] &&
           ((active_reg[pend_slot_reg[qi]] ? ref0_reg[pend_slot_reg[qi]] :
             ref1_reg[pend_slot_reg[qi]]) == {REF_W{1'b0}});
     end
@@ -96,7 +126,7 @@ module gb_param_ctrl #(
     end
   end
 
-  assign start_valid = rst_n && !busy_reg && pick_found;
+  assign start_valid = rst_n && !busy_reg && start_ready && pick_found;
   assign start_queue = pick_queue;
   assign start_slot = pend_slot_reg[pick_queue];
   assign start_image = !active_reg[pend_slot_reg[pick_queue]];
@@ -108,6 +138,8 @@ module gb_param_ctrl #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_valid_reg <= {QUEUES{1'b0}};
+      abort_hit_reg <= {QUEUES{1'b0}};
+      cancel_reg <= {QUEUES{1'b0}};
       busy_reg <= 1'b0;
       run_queue_reg <= {QUEUE_W{1'b0}};
       run_slot_reg <= {SLOT_W{1'b0}};
@@ -117,10 +149,27 @@ module gb_param_ctrl #(
         pend_slot_reg[pi] <= {SLOT_W{1'b0}};
       end
     end else begin
+      for (pi = 0; pi < QUEUES; pi = pi + 1) begin
+        abort_hit_reg[pi] <= abort_valid && (abort_queue == pi[QUEUE_W-1:0]);
+      end
       if (load_valid && load_ready) begin
         pend_valid_reg[load_queue] <= 1'b1;
         pend_slot_reg[load_queue]  <= load_slot;
       end
+
+      // Mark aborted loads, parked or running, that have not finished
+      for (pi = 0; pi < QUEUES; pi = pi + 1) begin
+        if (abort_hit_reg[pi] && pend_valid_reg[pi]
+            && !(fin_done && (run_queue_reg == pi[QUEUE_W-1:0]))) begin
+          cancel_reg[pi] <= 1'b1;
+        end
+      end
+      if (report_cancel) begin
+        pend_valid_reg[report_queue] <= 1'b0;
+        cancel_reg[report_queue] <= 1'b0;
+      end
+      if (run_cancel) busy_reg <= 1'b0;
+
       if (start_valid) begin
         busy_reg <= 1'b1;
         run_queue_reg <= start_queue;
@@ -128,7 +177,7 @@ module gb_param_ctrl #(
         run_image_reg <= start_image;
         rr_reg <= start_queue + 1'b1;
       end
-      if (busy_reg && fin_valid) begin
+      if (fin_done) begin
         busy_reg <= 1'b0;
         pend_valid_reg[run_queue_reg] <= 1'b0;
       end
@@ -157,7 +206,7 @@ module gb_param_ctrl #(
                && active_reg[si]}
             - {{(REF_W - 1) {1'b0}}, rel_valid && (rel_slot == si[SLOT_W-1:0]) && rel_image};
       end
-      if (busy_reg && commit) begin
+      if (commit) begin
         valid_reg[run_slot_reg] <= 1'b1;
         active_reg[run_slot_reg] <= run_image_reg;
         gen_reg[run_slot_reg] <= run_gen + 1'b1;
@@ -178,7 +227,7 @@ module gb_param_ctrl #(
     end
   end
 
-  // Report load completion
+  // Report load completion, a finish ahead of a cancel
   always @(posedge clk) begin
     if (!rst_n) begin
       load_done_valid <= 1'b0;
@@ -188,12 +237,20 @@ module gb_param_ctrl #(
       load_done_slot <= {SLOT_W{1'b0}};
       load_done_gen <= {GEN_W{1'b0}};
     end else begin
-      load_done_valid <= busy_reg && fin_valid;
-      load_done_queue <= run_queue_reg;
-      load_done_status <= fin_status;
-      load_done_detail <= fin_detail;
-      load_done_slot <= run_slot_reg;
-      load_done_gen <= commit ? run_gen + 1'b1 : run_gen;
+      load_done_valid <= fin_done || report_cancel;
+      if (fin_done) begin
+        load_done_queue <= run_queue_reg;
+        load_done_status <= fin_status;
+        load_done_detail <= fin_detail;
+        load_done_slot <= run_slot_reg;
+        load_done_gen <= commit ? run_gen + 1'b1 : run_gen;
+      end else begin
+        load_done_queue <= report_queue;
+        load_done_status <= `GB_ST_ABORTED;
+        load_done_detail <= 32'd0;
+        load_done_slot <= pend_slot_reg[report_queue];
+        load_done_gen <= gen_reg[pend_slot_reg[report_queue]];
+      end
     end
   end
 
@@ -204,7 +261,7 @@ module gb_param_ctrl #(
     for (ki = 0; ki < SLOTS; ki = ki + 1) begin
       parked[ki] = 1'b0;
       for (kq = 0; kq < QUEUES; kq = kq + 1) begin
-        if (pend_valid_reg[kq] && (pend_slot_reg[kq] == ki[SLOT_W-1:0])
+        if (pend_valid_reg[kq] && !cancel_reg[kq] && (pend_slot_reg[kq] == ki[SLOT_W-1:0])
             && !(busy_reg && (run_queue_reg == kq[QUEUE_W-1:0]))) begin
           parked[ki] = 1'b1;
         end

@@ -11,6 +11,8 @@ module gb_param_load #(
     input  wire [      2:0] start_slot,
     input  wire             start_image,
     input  wire [    63:12] start_addr,
+    output wire             idle,
+    input  wire             cancel,
     // Image client of the DMA
     output wire             img_req_valid,
     input  wire             img_req_ready,
@@ -75,6 +77,7 @@ module gb_param_load #(
   reg         image_reg;
   reg [63:12] addr_reg;
   reg [  9:0] count_reg;
+  reg         drop_reg;
 
   // Registered beat
   reg         beat_valid_reg;
@@ -90,6 +93,7 @@ module gb_param_load #(
 
   assign img_req_valid = rst_n && (state_reg == StRequest);
   assign img_req_addr = {addr_reg, 12'd0};
+  assign idle = (state_reg == StIdle) && !beat_valid_reg;
   assign wr_slot = slot_reg;
   assign wr_image = image_reg;
 
@@ -106,11 +110,13 @@ module gb_param_load #(
       image_reg <= 1'b0;
       addr_reg <= 52'd0;
       count_reg <= 10'd0;
+      drop_reg <= 1'b0;
       beat_valid_reg <= 1'b0;
       beat_index_reg <= 10'd0;
       beat_resp_reg <= 2'd0;
     end else begin
       beat_valid_reg <= 1'b0;
+      if (cancel) drop_reg <= 1'b1;
       case (state_reg)
         StIdle: begin
           if (start_valid) begin
@@ -119,14 +125,17 @@ module gb_param_load #(
             image_reg <= start_image;
             addr_reg  <= start_addr;
             count_reg <= 10'd0;
+            drop_reg  <= 1'b0;
           end
         end
         StRequest: begin
           if (img_req_ready) state_reg <= StReceive;
         end
         default: begin
+          // A cancelled load still takes every beat of its read, so that the
+          // image client is free for the next load, but keeps none of them.
           if (img_beat_valid) begin
-            beat_valid_reg <= 1'b1;
+            beat_valid_reg <= !(cancel || drop_reg);
             beat_index_reg <= count_reg;
             beat_resp_reg <= img_beat_resp;
             count_reg <= count_reg + 1'b1;
@@ -307,7 +316,7 @@ module gb_param_load #(
         end
       end
       if (is_keydir && (entry_bad != 2'd0)) field_bad[FlagKeydir] <= 1'b1;
-      if (is_trailer) begin
+      if (is_trailer && !cancel) begin
         done_valid <= 1'b1;
         done_read_error <= read_error_reg || (beat_resp_reg != `GB_RESP_OKAY);
         done_resp <= read_error_reg ? resp_reg : beat_resp_reg;

@@ -7,6 +7,9 @@ module gb_param_ctrl_fv (
     input logic                load_valid,
     input logic                load_queue,
     input logic                load_slot,
+    input logic                abort_valid,
+    input logic                abort_queue,
+    input logic                drain_end,
     input logic                fin_valid,
     input logic [`GB_ST_W-1:0] fin_status,
     input logic [        31:0] fin_detail,
@@ -32,7 +35,9 @@ module gb_param_ctrl_fv (
   logic                start_queue;
   logic                start_slot;
   logic                start_image;
+  logic                start_ready;
   logic                busy;
+  logic                cancel_valid;
   logic                load_done_valid;
   logic                load_done_queue;
   logic [`GB_ST_W-1:0] load_done_status;
@@ -64,11 +69,15 @@ module gb_param_ctrl_fv (
       .load_ready(load_ready),
       .load_queue(load_queue),
       .load_slot(load_slot),
+      .abort_valid(abort_valid),
+      .abort_queue(abort_queue),
       .start_valid(start_valid),
       .start_queue(start_queue),
       .start_slot(start_slot),
       .start_image(start_image),
+      .start_ready(start_ready),
       .busy(busy),
+      .cancel_valid(cancel_valid),
       .fin_valid(fin_valid),
       .fin_status(fin_status),
       .fin_detail(fin_detail),
@@ -89,6 +98,25 @@ module gb_param_ctrl_fv (
       .slot_state(slot_state)
   );
 
+  // Loader: runs one load, finishes only while running, drains after a cancel
+  logic loader_run_reg;
+  logic loader_drain_reg;
+  assign start_ready = !loader_run_reg && !loader_drain_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loader_run_reg   <= 1'b0;
+      loader_drain_reg <= 1'b0;
+    end else begin
+      if (start_valid) loader_run_reg <= 1'b1;
+      if (fin_valid) loader_run_reg <= 1'b0;
+      if (cancel_valid) begin
+        loader_run_reg   <= 1'b0;
+        loader_drain_reg <= 1'b1;
+      end
+      if (loader_drain_reg && drain_end) loader_drain_reg <= 1'b0;
+    end
+  end
+
   // Start in reset
   logic init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
@@ -99,8 +127,12 @@ module gb_param_ctrl_fv (
   logic [  GenW-1:0] img_gen_reg   [0:2*Slots-1];
   logic              img_dirty_reg [0:2*Slots-1];
 
-  // Loads accepted and not yet done, and the running one
+  // Loads accepted and not yet done, aborted ones, and the running one
   logic [Queues-1:0] pend_reg;
+  logic [Queues-1:0] hit_reg;
+  logic [Queues-1:0] hit_old_reg;
+  logic [       2:0] hit_age_reg   [ 0:Queues-1];
+  logic [Queues-1:0] committed_reg;
   logic              pend_slot_reg [ 0:Queues-1];
   logic              fin_seen_reg;
   logic              fin_queue_reg;
@@ -127,8 +159,9 @@ module gb_param_ctrl_fv (
   always_comb begin
     if (rst_n && acq_valid) assume (ctx_state_reg[acq_ctx] == CtxFree);
     if (rst_n && rel_valid) assume (ctx_state_reg[rel_ctx] == CtxHolding);
-    if (rst_n && fin_valid) assume (busy);
-    if (!rst_n) assume (!acq_valid && !rel_valid && !fin_valid && !load_valid);
+    if (rst_n && fin_valid) assume (loader_run_reg);
+    if (rst_n && fin_valid) assume (fin_status != `GB_ST_ABORTED);
+    if (!rst_n) assume (!acq_valid && !rel_valid && !fin_valid && !load_valid && !abort_valid);
   end
 
   always_ff @(posedge clk) begin
@@ -163,6 +196,10 @@ module gb_param_ctrl_fv (
         img_dirty_reg[i] <= 1'b0;
       end
       pend_reg      <= '0;
+      hit_reg       <= '0;
+      hit_old_reg   <= '0;
+      committed_reg <= '0;
+      for (int q = 0; q < Queues; q++) hit_age_reg[q] <= '0;
       fin_seen_reg  <= 1'b0;
       fin_queue_reg <= 1'b0;
       for (int q = 0; q < Queues; q++) pend_slot_reg[q] <= 1'b0;
@@ -172,7 +209,25 @@ module gb_param_ctrl_fv (
     end else begin
       fin_seen_reg  <= fin_valid;
       fin_queue_reg <= run_queue_reg;
-      if (fin_valid) pend_reg[run_queue_reg] <= 1'b0;
+      for (int q = 0; q < Queues; q++) begin
+        hit_old_reg[q] <= hit_reg[q];
+        if (hit_reg[q]) hit_age_reg[q] <= hit_age_reg[q] + 1'b1;
+      end
+      if (fin_valid && (fin_status == `GB_ST_OK)) committed_reg[run_queue_reg] <= 1'b1;
+
+      if (load_done_valid) begin
+        pend_reg[load_done_queue] <= 1'b0;
+        hit_reg[load_done_queue] <= 1'b0;
+        hit_old_reg[load_done_queue] <= 1'b0;
+        hit_age_reg[load_done_queue] <= '0;
+        committed_reg[load_done_queue] <= 1'b0;
+      end
+
+      // An abort hits the queue's load unless that load finishes in the same cycle
+      if (abort_valid && ((pend_reg[abort_queue] && !(fin_valid && (run_queue_reg == abort_queue))
+                           && !(load_done_valid && (load_done_queue == abort_queue)))
+                          || (load_valid && load_ready && (load_queue == abort_queue))))
+        hit_reg[abort_queue] <= 1'b1;
       if (load_valid && load_ready) begin
         pend_reg[load_queue] <= 1'b1;
         pend_slot_reg[load_queue] <= load_slot;
@@ -237,9 +292,25 @@ module gb_param_ctrl_fv (
       end
 
       // Finish every accepted load exactly once, committed loads as active
-      if (fin_valid) a_fin_pending : assert (pend_reg[run_queue_reg]);
-      a_done_once : assert (load_done_valid == fin_seen_reg);
-      if (load_done_valid) a_done_queue : assert (load_done_queue == fin_queue_reg);
+      if (fin_valid) a_fin_pending : assert (pend_reg[run_queue_reg] && busy);
+      if (start_valid) a_start_ready : assert (start_ready);
+      if (load_done_valid) a_done_pending : assert (pend_reg[load_done_queue]);
+      if (fin_seen_reg) a_done_fin : assert (load_done_valid && (load_done_queue == fin_queue_reg));
+      if (load_done_valid && !fin_seen_reg) a_done_aborted : assert (load_done_status == `GB_ST_ABORTED);
+
+      // Cancel an aborted load within a few cycles; it never commits
+      for (int q = 0; q < Queues; q++) begin
+        assert (hit_age_reg[q] < 3'd4);
+        if (hit_reg[q]) assert (pend_reg[q]);
+      end
+      if (load_done_valid && (load_done_status == `GB_ST_ABORTED)) begin
+        a_aborted_hit : assert (hit_reg[load_done_queue]);
+        a_aborted_uncommitted : assert (!committed_reg[load_done_queue]);
+        a_aborted_gen : assert (load_done_gen == slot_gen[load_done_slot]);
+      end
+      if (fin_valid && (fin_status == `GB_ST_OK)) a_cancelled_no_commit : assert (!hit_old_reg[run_queue_reg]);
+      if (start_valid) a_aborted_no_start : assert (!hit_reg[start_queue]);
+      if (cancel_valid) a_cancel_aborted : assert (hit_reg[run_queue_reg] && busy);
       if (load_done_valid && (load_done_status == `GB_ST_OK)) begin
         a_commit_active :
         assert (slot_valid[load_done_slot] && (slot_active[load_done_slot] == run_image_reg));
@@ -247,13 +318,14 @@ module gb_param_ctrl_fv (
       end
       if (busy) a_running_pending : assert (pend_reg[run_queue_reg]);
       for (int q = 0; q < Queues; q++) begin
-        assert ((load_queue != q) || (load_ready == !pend_reg[q]));
+        if ((load_queue == q) && !(load_done_valid && (load_done_queue == q)))
+          assert (load_ready == !pend_reg[q]);
       end
 
       // Start a free load whenever the loader is idle
-      if (!busy && (pend_reg != '0)) begin
+      if (!busy && start_ready) begin
         for (int q = 0; q < Queues; q++) begin
-          if (pend_reg[q]) begin
+          if (pend_reg[q] && !hit_reg[q] && !(load_done_valid && (load_done_queue == q))) begin
             assert (start_valid || (slot_ref[{pend_slot_reg[q], ~slot_active[pend_slot_reg[q]]}] != '0));
           end
         end

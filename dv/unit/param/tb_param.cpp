@@ -105,6 +105,8 @@ class Bench {
     m->clk = 0;
     m->rst_n = 0;
     m->load_valid = 0;
+    m->abort_valid = 0;
+    m->abort_queue = 0;
     m->acq_valid = 0;
     m->rel_valid = 0;
     m->seq_prd_req_valid = 0;
