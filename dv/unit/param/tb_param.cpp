@@ -20,7 +20,7 @@
 namespace {
 
 constexpr int kBeats = 520;
-constexpr uint8_t kStOk = 0x00, kStCrc = 0x0C, kStIllegal = 0x0D, kStRead = 0x0E;
+constexpr uint8_t kStOk = 0x00, kStAborted = 0x01, kStCrc = 0x0C, kStIllegal = 0x0D, kStRead = 0x0E;
 constexpr int kPrdQ = 0, kPrdKeydir = 9;
 constexpr int kLatency = 2;
 
@@ -139,6 +139,10 @@ class Bench {
   uint64_t img_addr = 0;
   uint64_t img_requests = 0;
   int beat_gap_percent = 20;
+  bool steady = false;
+
+  // Queue aborts, by cycle
+  std::map<uint64_t, int> aborts;
 
   // Load driver
   struct LoadReq {
@@ -200,6 +204,8 @@ class Bench {
     load_queue.clear();
     acqs.clear();
     releases.clear();
+    aborts.clear();
+    steady = false;
   }
 
   void tick() {
@@ -222,8 +228,12 @@ class Bench {
       m->load_addr = load_queue.front().addr | rand(4096);
     }
     // Image client
-    m->img_req_ready = run && !img_busy && chance(60);
-    m->img_beat_valid = run && img_busy && !chance(beat_gap_percent);
+    m->img_req_ready = run && !img_busy && (steady || chance(60));
+    m->img_beat_valid = run && img_busy && (steady || !chance(beat_gap_percent));
+    // Queue abort
+    auto abort = aborts.find(cycle);
+    m->abort_valid = run && abort != aborts.end();
+    m->abort_queue = abort != aborts.end() ? abort->second : 0;
     if (m->img_beat_valid) {
       auto it = memory.find(img_addr);
       const Line& line = man.data[it == memory.end() ? std::string("base_ok") : it->second][img_beat];
@@ -388,6 +398,24 @@ class Bench {
       tick();
     }
     return false;
+  }
+
+  // Count the records of one queue
+  int dones_of(int queue, size_t from) {
+    int n = 0;
+    for (size_t i = from; i < dones.size(); ++i) n += dones[i].queue == queue;
+    return n;
+  }
+
+  // Hold one reference on the active image of a slot
+  Acq hold_active(int slot) {
+    acq_every_cycle = true;
+    acq_every_slot = slot;
+    tick();
+    acq_every_cycle = false;
+    acqs.back().hold = true;
+    idle(2);
+    return acqs.back();
   }
 
   uint64_t slot_state(int s) { return (uint64_t(m->slot_state[2 * s + 1]) << 32) | m->slot_state[2 * s]; }
@@ -572,6 +600,194 @@ void test_reset(Bench& b) {
   b.check(b.dones.back().status == kStOk && b.dones.back().gen == 1, "load after reset commits generation 1");
 }
 
+
+void test_abort_parked(Bench& b) {
+  std::printf("abort of a queue whose load is parked\n");
+  b.reset();
+  b.load(0, 3, "small_a");
+  b.check(b.run_loads(1), "first load");
+  const auto held = b.hold_active(3);
+  b.load(1, 3, "small_b");
+  b.check(b.run_loads(1), "second load commits");
+  b.check(b.slots[3].gen == 2 && (b.slots[3].active ^ 1) == held.image, "held reference is on the inactive image");
+  uint64_t requests = b.img_requests;
+  size_t first = b.dones.size();
+  b.load(2, 3, "mid");
+  b.idle(100);
+  b.check((b.slot_state(3) & 8) != 0, "load parked behind the reference", b.slot_state(3));
+  b.aborts[b.cycle + 5] = 2;
+  b.idle(40);
+  b.check(b.dones_of(2, first) == 1, "one record for the aborted load", b.dones_of(2, first), 1);
+  if (b.dones.size() > first) {
+    const Done& d = b.dones.back();
+    b.check(d.status == kStAborted && d.slot == 3 && d.gen == 2, "parked load reports ABORTED with the slot generation",
+            (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | 2);
+  }
+  b.check((b.slot_state(3) & 8) == 0, "nothing parked after the abort", b.slot_state(3));
+  b.releases.push_back({3, held.image});
+  b.idle(3000);
+  b.check(b.dones.size() == first + 1, "aborted load never runs after the release", b.dones.size() - first, 1);
+  b.check(b.img_requests == requests, "aborted load reads nothing", b.img_requests - requests, 0);
+  b.check((b.slot_state(3) >> 32) == 2, "generation kept", b.slot_state(3) >> 32, 2);
+  b.read_constants(3, b.slots[3].active, "small_b");
+  b.check(b.drain_reads(), "old image readable");
+  // The queue takes a new load after its record
+  b.load(2, 3, "small_a");
+  b.check(b.run_loads(1), "new load of the aborted queue");
+  b.check(b.dones.back().status == kStOk && b.dones.back().gen == 3, "new load commits", b.dones.back().gen, 3);
+}
+
+void test_abort_running(Bench& b) {
+  std::printf("abort of a queue whose load is running\n");
+  b.reset();
+  b.load(0, 5, "small_a");
+  b.check(b.run_loads(1), "first load");
+  // Beat reached at the abort, or past the last beat the cycles into the checks
+  const int offsets[] = {-1, 0, 60, 300, 519, 520 + 1, 520 + 150, 520 + 2500};
+  for (int beat : offsets) {
+    size_t first = b.dones.size();
+    uint64_t requests = b.img_requests;
+    uint32_t gen = b.slots[5].gen;
+    int active = b.slots[5].active;
+    std::string name = b.slots[5].name[active];
+    b.load(1, 5, "full");
+    // Abort before the image read is taken, or after some beats arrived
+    if (beat < 0) {
+      int guard = 0;
+      while (!b.m->img_req_valid && guard++ < 100) b.tick();
+    } else if (beat < kBeats) {
+      int guard = 0;
+      while (!(b.img_busy && b.img_beat >= beat) && guard++ < 20000) b.tick();
+    } else {
+      int guard = 0;
+      while (!(b.img_busy && b.img_beat == kBeats - 1) && guard++ < 20000) b.tick();
+      while (b.img_busy && guard++ < 20000) b.tick();
+      b.idle(beat - kBeats);
+    }
+    b.check((b.slot_state(5) & 4) != 0, "load running at the abort", b.slot_state(5));
+    b.aborts[b.cycle] = 1;
+    b.idle(8);
+    b.check(b.dones_of(1, first) == 1, "one record for the aborted load", b.dones_of(1, first), 1);
+    if (b.dones.size() > first) {
+      const Done& d = b.dones.back();
+      b.check(d.status == kStAborted && d.gen == gen, "running load reports ABORTED at beat " + std::to_string(beat),
+              (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
+    }
+    b.check((b.slot_state(5) & 0xC) == 0, "slot free after the abort", b.slot_state(5));
+    // Another queue's load to the same slot follows the drain of the old read
+    b.load(3, 5, "small_b");
+    b.check(b.run_loads(1), "next load after the abort");
+    b.check(b.dones.back().queue == 3 && b.dones.back().status == kStOk && b.dones.back().gen == gen + 1,
+            "next load commits", b.dones.back().gen, gen + 1);
+    b.check(b.img_requests == requests + 2, "aborted read drained, one more read", b.img_requests - requests, 2);
+    b.check(b.dones_of(1, first) == 1, "aborted load never commits", b.dones_of(1, first), 1);
+    b.read_constants(5, b.slots[5].active, "small_b", 80);
+    b.read_constants(5, active, name, 40);
+    b.check(b.drain_reads(), "new and previous images readable");
+  }
+}
+
+void test_abort_commit_window(Bench& b) {
+  std::printf("abort swept over the commit cycle\n");
+  b.reset();
+  b.steady = true;
+  b.load(0, 7, "small_a");
+  b.check(b.run_loads(1), "first load");
+  // Time both images with a steady image client
+  std::map<std::string, int> spans;
+  for (std::string name : {"small_b", "small_a"}) {
+    b.idle(5);
+    uint64_t start = b.cycle;
+    b.load(1, 7, name);
+    b.check(b.run_loads(1), "timed load");
+    spans[name] = int(b.dones.back().cycle - start);
+    std::printf("  %s: record %d cycles after the load is offered\n", name.c_str(), spans[name]);
+  }
+  int aborted = 0, committed = 0;
+  size_t window = b.dones.size();
+  for (int step = -12; step <= 2; ++step) {
+    b.idle(5);
+    size_t first = b.dones.size();
+    uint32_t gen = b.slots[7].gen;
+    int active = b.slots[7].active;
+    std::string old_name = b.slots[7].name[active];
+    std::string new_name = old_name == "small_a" ? "small_b" : "small_a";
+    int span = spans[new_name];
+    int offset = span + step;
+    uint64_t offered = b.cycle;
+    b.load(2, 7, new_name);
+    b.aborts[offered + offset] = 2;
+    b.idle(span + 40);
+    b.check(b.dones_of(2, first) == 1, "one record at offset " + std::to_string(offset - span),
+            b.dones_of(2, first), 1);
+    if (b.dones.size() <= first) continue;
+    const Done& d = b.dones.back();
+    uint64_t state = b.slot_state(7);
+    std::printf("  abort %+d cycles from the timed record: %s, record after %d cycles\n", offset - span,
+                d.status == kStOk ? "OK" : "ABORTED", int(d.cycle - offered));
+    if (d.status == kStOk) {
+      ++committed;
+      b.check(d.gen == gen + 1 && (state >> 32) == gen + 1 && ((state >> 1) & 1) == uint64_t(active ^ 1),
+              "OK record committed the new image", state >> 32, gen + 1);
+      b.read_constants(7, active ^ 1, new_name, 40);
+    } else {
+      ++aborted;
+      b.check(d.status == kStAborted, "record is OK or ABORTED", d.status, kStAborted);
+      b.check(d.gen == gen && (state >> 32) == gen && ((state >> 1) & 1) == uint64_t(active),
+              "ABORTED record keeps the image and generation", state >> 32, gen);
+      b.read_constants(7, active, old_name, 40);
+    }
+    // An abort that came after the record cannot cancel the load
+    if (offered + offset > d.cycle) b.check(d.status == kStOk, "abort after the record leaves it OK", d.status, kStOk);
+    if (step <= -8) b.check(d.status == kStAborted, "abort well before the commit cancels", d.status);
+    b.check(b.drain_reads(), "constants after the window case");
+  }
+  std::printf("  %d aborted, %d committed\n", aborted, committed);
+  b.check(aborted > 0 && committed > 0, "both outcomes seen in the window");
+  b.idle(2000);
+  b.check(b.dones_of(2, window) == 15, "no late record", b.dones_of(2, window), 15);
+  b.steady = false;
+}
+
+void test_abort_reassign(Bench& b) {
+  std::printf("slot handed to another queue after an abort of its parked load\n");
+  b.reset();
+  // A job holds the image that becomes inactive
+  b.load(0, 3, "small_a");
+  b.check(b.run_loads(1), "queue 0 load");
+  const auto held = b.hold_active(3);
+  b.load(0, 3, "small_b");
+  b.check(b.run_loads(1), "queue 0 second load");
+  size_t first = b.dones.size();
+  uint64_t requests = b.img_requests;
+  // Queue 2's load parks; the host aborts queue 2 and gives the slot to queue 1
+  b.load(2, 3, "full");
+  b.idle(50);
+  b.check((b.slot_state(3) & 8) != 0, "queue 2 load parked", b.slot_state(3));
+  b.aborts[b.cycle + 2] = 2;
+  b.idle(20);
+  b.check(b.dones_of(2, first) == 1 && b.dones.back().status == kStAborted, "queue 2 load aborted");
+  b.load(1, 3, "mid");
+  b.idle(50);
+  b.check((b.slot_state(3) & 8) != 0, "queue 1 load parked behind the job", b.slot_state(3));
+  // The job ends and queue 1's load runs
+  b.releases.push_back({3, held.image});
+  b.check(b.run_loads(1), "queue 1 load finishes");
+  b.check(b.dones.back().queue == 1 && b.dones.back().status == kStOk && b.dones.back().gen == 3,
+          "queue 1 load commits", b.dones.back().gen, 3);
+  // Jobs of queue 1 see its image, and queue 2's never lands
+  b.idle(20000);
+  b.check(b.dones.size() == first + 2, "no record after queue 1's commit", b.dones.size() - first, 2);
+  b.check(b.img_requests == requests + 1, "only queue 1's image was read", b.img_requests - requests, 1);
+  b.check((b.slot_state(3) >> 32) == 3, "generation of queue 1's commit", b.slot_state(3) >> 32, 3);
+  const auto job = b.hold_active(3);
+  b.check(job.ok && job.gen == 3 && job.image == b.slots[3].active, "launch gets queue 1's image", job.gen, 3);
+  b.read_constants(3, job.image, "mid");
+  b.check(b.drain_reads(), "queue 1's constants");
+  b.releases.push_back({3, job.image});
+  b.idle(5);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -600,6 +816,14 @@ int main(int argc, char** argv) {
   test_contention(b);
   std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
   test_reset(b);
+  std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
+  test_abort_parked(b);
+  std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
+  test_abort_running(b);
+  std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
+  test_abort_commit_window(b);
+  std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
+  test_abort_reassign(b);
   std::printf("constants checked: %llu\n", (unsigned long long)b.prd_checked);
   std::printf("%d passed, %d failed\n", b.passed, b.failed);
   return b.failed ? 1 : 0;
