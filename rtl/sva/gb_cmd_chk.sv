@@ -25,9 +25,15 @@ module gb_cmd_chk (
     input logic                         ctx_free,
     input logic [   `GB_NUM_QUEUES-1:0] queue_busy,
     input logic                         load_valid,
+    input logic                         load_ready,
     input logic [                  1:0] load_queue,
+    input logic                         load_done_valid,
+    input logic [                  1:0] load_done_queue,
+    input logic                         abort_valid,
+    input logic [                  1:0] abort_queue,
     input logic [   `GB_NUM_QUEUES-1:0] launch_fire,
-    input logic [`GB_NUM_QUEUES*32-1:0] q_cons
+    input logic [`GB_NUM_QUEUES*32-1:0] q_cons,
+    input logic [ `GB_NUM_QUEUES*5-1:0] q_status
 );
 
   localparam integer Queues = `GB_NUM_QUEUES;
@@ -51,6 +57,48 @@ module gb_cmd_chk (
       next_index_reg[32*rec_queue+:32] <= rec_index + 1'b1;
     end
   end
+
+  // Follow each queue's load from its launch to its record
+  logic [Queues-1:0] load_open_reg;
+  logic [Queues-1:0] load_done_reg;
+  logic [Queues-1:0] aborting_reg;
+  wire               rec_load = rec_fire && (stat_req_data[`GB_REC_OPCODE] == `GB_OP_PARAM_LOAD)
+      && (rec_status != `GB_ST_DESC_ERROR);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_open_reg <= '0;
+      load_done_reg <= '0;
+      aborting_reg  <= '0;
+    end else begin
+      for (int q = 0; q < Queues; q++) aborting_reg[q] <= q_status[5*q+3];
+      if (load_valid && load_ready) load_open_reg[load_queue] <= 1'b1;
+      if (load_done_valid) load_done_reg[load_done_queue] <= 1'b1;
+      if (rec_load) begin
+        load_open_reg[rec_queue] <= 1'b0;
+        load_done_reg[rec_queue] <= 1'b0;
+      end
+    end
+  end
+
+  // Write a load's record only after its done, and end an abort only after that record
+  a_load_record_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !rec_load || load_done_reg[rec_queue]);
+
+  a_load_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !load_done_valid || (load_open_reg[load_done_queue] && !load_done_reg[load_done_queue]));
+
+  for (genvar gq = 0; gq < Queues; gq++) begin : g_abort
+    a_abort_waits_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(aborting_reg[gq] && !q_status[5*gq+3]) || !load_open_reg[gq]);
+  end
+
+  // Tell the parameter unit of an abort only on entry to ABORTING
+  a_abort_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !abort_valid || (q_status[5*abort_queue+3] && !aborting_reg[abort_queue]));
 
   // Write the records of a queue in descriptor order
   a_record_order :
@@ -169,7 +217,13 @@ bind gb_cmd gb_cmd_chk u_gb_cmd_chk (
     .ctx_free(ctx_free),
     .queue_busy(queue_busy),
     .load_valid(load_valid),
+    .load_ready(load_ready),
     .load_queue(load_queue),
+    .load_done_valid(load_done_valid),
+    .load_done_queue(load_done_queue),
+    .abort_valid(abort_valid),
+    .abort_queue(abort_queue),
     .launch_fire(launch_fire),
-    .q_cons(q_cons)
+    .q_cons(q_cons),
+    .q_status(q_status)
 );

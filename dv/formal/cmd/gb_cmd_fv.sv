@@ -300,8 +300,20 @@ module gb_cmd_fv (
     end
   end
 
+  // Abort completion of each queue
+  logic abort_done[0:Queues-1];
+  assign abort_done[0] = dut.g_queue[0].u_queue.abort_done;
+  assign abort_done[1] = dut.g_queue[1].u_queue.abort_done;
+  assign abort_done[2] = dut.g_queue[2].u_queue.abort_done;
+  assign abort_done[3] = dut.g_queue[3].u_queue.abort_done;
+
   always_comb begin
     if (rst_n && past_rst_n_reg) begin
+      // End an abort only after the queue's load is done and recorded
+      for (int q = 0; q < Queues; q++) begin
+        if (abort_done[q]) assert (!load_open_reg[q] && (own_state[q] == 2'd0));
+      end
+
       // Keep the owed records in descriptor order
       for (int q = 0; q < Queues; q++) begin
         if (writer_holds[q]) assert (writer_index == next_index_reg[q]);

@@ -102,6 +102,7 @@ struct Job {
 
 struct Load {
   bool valid = false;
+  bool aborted = false;
   uint64_t done_time = 0;
   uint8_t slot = 0;
   uint64_t addr = 0;
@@ -146,6 +147,10 @@ class Bench {
   bool stat_write_error = false;
   std::set<uint64_t> error_addrs;
   std::set<uint64_t> bad_images;
+  int load_min = 3, load_span = 40;
+  int abort_delay = 6;
+  uint64_t abort_seen = 0;
+  std::vector<std::pair<uint64_t, int>> load_dones;
 
   std::map<uint64_t, Line> mem;
   uint64_t cycle_ = 0;
@@ -296,13 +301,14 @@ class Bench {
     if (load_done_now) {
       Load& l = loads[load_done_queue];
       bool ok = !bad_images.count(l.addr);
-      if (ok) ++slot_gen[l.slot];
+      uint8_t status = l.aborted ? kStAborted : ok ? kStOk : kStParamCrc;
+      if (status == kStOk) ++slot_gen[l.slot];
       m_->load_done_queue = load_done_queue;
-      m_->load_done_status = ok ? kStOk : kStParamCrc;
+      m_->load_done_status = status;
       m_->load_done_detail = 0;
       m_->load_done_slot = l.slot;
       m_->load_done_gen = slot_gen[l.slot];
-      qref[load_done_queue].load_outcomes.push_back(ok ? kStOk : kStParamCrc);
+      qref[load_done_queue].load_outcomes.push_back(status);
       qref[load_done_queue].load_gens.push_back(slot_gen[l.slot]);
     }
 
@@ -350,6 +356,15 @@ class Bench {
       launches.push_back({cycle_, q});
     }
     if (m_->abort_valid) {
+      abort_seen = cycle_;
+      // The parameter unit cancels the queue's load unless it finishes now; one
+      // that would finish in the next cycle may still commit
+      Load& l = loads[m_->abort_queue];
+      bool finishing = load_done_now && load_done_queue == m_->abort_queue;
+      if (l.valid && !finishing && !(l.done_time <= cycle_ + 1 && chance(50))) {
+        l.aborted = true;
+        l.done_time = std::min<uint64_t>(l.done_time, cycle_ + 1 + rand(abort_delay));
+      }
       for (auto& j : jobs) {
         if (j.queue == m_->abort_queue && !(cpl_offer && &j == &jobs[cpl_job])) {
           j.aborted = true;
@@ -367,11 +382,15 @@ class Bench {
       check(!loads[q].valid, "one load per queue");
       check(!(queue_busy_mask() >> q & 1), "load waits for its queue");
       loads[q].valid = true;
+      loads[q].aborted = false;
       loads[q].slot = m_->load_slot;
       loads[q].addr = m_->load_addr;
-      loads[q].done_time = cycle_ + 3 + rand(40);
+      loads[q].done_time = cycle_ + load_min + rand(load_span);
     }
-    if (load_done_now) loads[load_done_queue].valid = false;
+    if (load_done_now) {
+      loads[load_done_queue].valid = false;
+      load_dones.push_back({cycle_, load_done_queue});
+    }
     // Descriptor and status clients
     if (desc_busy && m_->desc_rsp_valid) desc_busy = false;
     if (m_->desc_req_valid && desc_ready_now) {
@@ -502,6 +521,34 @@ class Bench {
     set_bits(d, 64, 64, opcode == kOpLoad ? (chance(30) ? 0x5000'0000ull : 0x4000'0000ull) : 0x1000ull * rand(64));
     set_bits(d, 384, 32, (uint32_t(q) << 24) | index);
     return d;
+  }
+
+  // Submit one PARAM_LOAD for a given slot
+  void submit_load(int q, int slot, bool ring = true) {
+    QueueRef& r = qref[q];
+    uint32_t index = r.prod;
+    Line d = make_desc(kOpLoad, q, index);
+    set_bits(d, 8, 3, uint64_t(slot));
+    set_bits(d, 64, 64, 0x4000'0000ull + 0x1000ull * uint64_t(q));
+    r.descs[index] = d;
+    mem[r.base + uint64_t(index % (1u << r.size)) * 64] = d;
+    r.prod += 1;
+    if (ring) write(qreg(q, kQProd), r.prod);
+  }
+
+  // Find the record of one descriptor in the status ring
+  bool find_record(int q, uint32_t index, Line& out) {
+    uint32_t entries = 1u << s_size;
+    for (uint32_t i = 0; i < entries; ++i) {
+      auto it = mem.find(kStatBase + uint64_t(i) * 64);
+      if (it == mem.end()) continue;
+      if (int(get_bits(it->second, 8, 2)) == q && uint32_t(get_bits(it->second, 256, 32)) == index &&
+          uint8_t(get_bits(it->second, 16, 8)) == kOpLoad) {
+        out = it->second;
+        return true;
+      }
+    }
+    return false;
   }
 
   uint8_t random_opcode() {
@@ -942,6 +989,145 @@ void test_abort_launch_race(Bench& b) {
   b.check(launched > 0 && left > 0, "offsets straddle the launch", launched, left);
 }
 
+
+// Abort the queue and wait for PAUSED, checking it stays ABORTING while its load is out
+bool abort_and_wait(Bench& b, int q, int budget = 400) {
+  b.write(b.qreg(q, kQCtrl), kAbort);
+  for (int i = 0; i < budget; ++i) {
+    b.idle(10);
+    b.consume_records();
+    uint32_t status = b.read(b.qreg(q, kQStatus));
+    if (status & kStAborting) {
+      b.check(true, "aborting");
+      continue;
+    }
+    b.check(!b.loads[q].valid, "abort ends only after the load's done");
+    b.consume_records();
+    return status == kStPaused;
+  }
+  return false;
+}
+
+void test_abort_parked_load(Bench& b) {
+  std::printf("abort of a queue whose parameter load is parked\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(2, 0x3000'0000ull, 3);
+  b.write(b.qreg(2, kQCtrl), kRun);
+  // The load stays parked until the abort
+  b.load_min = 100000;
+  b.load_span = 1;
+  uint32_t index = b.qref[2].prod;
+  b.submit_load(2, 3);
+  b.submit(2, 2, true, kOpKs);
+  b.idle(200);
+  b.check(b.loads[2].valid, "load taken and parked");
+  b.check(b.read(b.qreg(2, kQCons)) == index + 1, "queue holds the descriptors after the load");
+  uint32_t gen = b.slot_gen[3];
+  // Report the cancel late, so the queue visibly waits for it
+  b.abort_delay = 300;
+  b.check(abort_and_wait(b, 2), "abort ends paused");
+  b.abort_delay = 6;
+  b.load_min = 3;
+  b.load_span = 40;
+  Line rec{};
+  b.check(b.find_record(2, index, rec), "record of the aborted load");
+  b.check(get_bits(rec, 0, 8) == kStAborted && get_bits(rec, 64, 32) == gen && get_bits(rec, 10, 3) == 3,
+          "ABORTED record with the slot generation", get_bits(rec, 0, 8), kStAborted);
+  b.check(b.read(b.qreg(2, kQCons)) == index + 1, "descriptors after the load stay in the ring");
+  b.check(b.qref[2].next_record == index + 1, "one record for the load", b.qref[2].next_record, index + 1);
+  b.write(b.qreg(2, kQCtrl), kRun);
+  b.check(b.settle(), "queue runs again");
+  b.check(b.all_recorded(), "every descriptor recorded after the abort");
+}
+
+void test_abort_running_load(Bench& b) {
+  std::printf("abort swept over a running parameter load and its commit\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(1, 0x2000'0000ull, 3);
+  int outcome[2] = {0, 0};
+  for (int offset = 0; offset < 40; ++offset) {
+    b.write(b.qreg(1, kQCtrl), kRun);
+    b.load_min = 30;
+    b.load_span = 1;
+    uint32_t index = b.qref[1].prod;
+    uint32_t gen = b.slot_gen[5];
+    size_t dones = b.load_dones.size();
+    b.submit_load(1, 5);
+    b.submit(1, 1, true, kOpKs);
+    b.idle(offset);
+    bool paused = abort_and_wait(b, 1);
+    b.check(paused, "abort ends paused", uint64_t(offset));
+    b.load_min = 3;
+    b.load_span = 40;
+    int count = 0;
+    for (size_t i = dones; i < b.load_dones.size(); ++i) count += b.load_dones[i].second == 1;
+    uint32_t after = b.read(b.qreg(1, kQCons));
+    if (after == index) {
+      b.check(count == 0, "no load when the descriptor stayed in the ring", uint64_t(count));
+    } else {
+      b.check(count == 1, "one done for the load", uint64_t(count), 1);
+      Line rec{};
+      b.check(b.find_record(1, index, rec), "record of the load", uint64_t(offset));
+      uint8_t status = uint8_t(get_bits(rec, 0, 8));
+      uint32_t rec_gen = uint32_t(get_bits(rec, 64, 32));
+      if (status == kStOk) {
+        ++outcome[0];
+        b.check(rec_gen == gen + 1 && b.slot_gen[5] == gen + 1, "OK load committed", rec_gen, gen + 1);
+      } else {
+        ++outcome[1];
+        b.check(status == kStAborted, "load record OK or ABORTED", status, kStAborted);
+        b.check(rec_gen == gen && b.slot_gen[5] == gen, "ABORTED load keeps the generation", rec_gen, gen);
+      }
+    }
+    b.check(b.qref[1].next_record == after, "one record per launched descriptor", b.qref[1].next_record, after);
+    b.write(b.qreg(1, kQCtrl), kRun);
+    b.check(b.settle(), "queue settles after the abort", uint64_t(offset));
+    b.check(b.all_recorded(), "every descriptor recorded", uint64_t(offset));
+  }
+  std::printf("  %d committed, %d aborted\n", outcome[0], outcome[1]);
+  b.check(outcome[0] > 0 && outcome[1] > 0, "offsets straddle the commit", outcome[0], outcome[1]);
+}
+
+void test_abort_reassign(Bench& b) {
+  std::printf("slot handed to another queue after an abort of its parked load\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(1, 0x2000'0000ull, 3);
+  b.setup_queue(2, 0x3000'0000ull, 3);
+  b.write(b.qreg(1, kQCtrl), kRun);
+  b.write(b.qreg(2, kQCtrl), kRun);
+  // Queue 2's load to slot 3 is parked behind a running job
+  b.load_min = 100000;
+  b.load_span = 1;
+  uint32_t index2 = b.qref[2].prod;
+  b.submit_load(2, 3);
+  b.idle(150);
+  b.check(b.loads[2].valid, "queue 2 load parked");
+  uint32_t gen = b.slot_gen[3];
+  b.check(abort_and_wait(b, 2), "queue 2 aborted");
+  // Queue 1 loads its own image into slot 3 and submits jobs
+  b.load_min = 20;
+  b.load_span = 20;
+  uint32_t index1 = b.qref[1].prod;
+  b.submit_load(1, 3);
+  b.submit(1, 4, true, kOpKs);
+  b.check(b.settle(), "queue 1 runs");
+  b.load_min = 3;
+  b.load_span = 40;
+  Line rec2{}, rec1{};
+  b.check(b.find_record(2, index2, rec2) && get_bits(rec2, 0, 8) == kStAborted && get_bits(rec2, 64, 32) == gen,
+          "queue 2 load ABORTED with the old generation");
+  b.check(b.find_record(1, index1, rec1) && get_bits(rec1, 0, 8) == kStOk && get_bits(rec1, 64, 32) == gen + 1,
+          "queue 1 load commits the next generation");
+  b.idle(2000);
+  b.consume_records();
+  b.check(b.slot_gen[3] == gen + 1, "slot 3 committed once", b.slot_gen[3], gen + 1);
+  b.check(b.qref[2].next_record == index2 + 1, "no further record of queue 2", b.qref[2].next_record, index2 + 1);
+  b.check(b.all_recorded(), "every descriptor recorded");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -962,6 +1148,12 @@ int main(int argc, char** argv) {
   test_reset_midtraffic(bench);
   std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
   test_abort_launch_race(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_abort_parked_load(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_abort_running_load(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_abort_reassign(bench);
   std::printf("records checked: %llu\n", (unsigned long long)bench.records_checked);
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
   return bench.failed ? 1 : 0;
