@@ -86,11 +86,15 @@ points below are specific to this implementation.
 
 * ABORT pulses ``abort_valid`` in the cycle after the register write and
   drops the prefetched descriptor. A fetch that is still outstanding has its
-  response discarded.
+  response discarded. The pulse goes to gb_seq and to gb_param, which cancels
+  the queue's PARAM_LOAD if it has not committed.
 * ABORTING ends when ``queue_busy`` is low, no fetch is outstanding, the
   queue has no own record or pending fetch error, and the record stage holds
   no record of the queue. The check starts one cycle after the abort, so a
   job taken in the same cycle as the register write is seen as busy.
+* A PARAM_LOAD keeps the queue's own record register waiting until
+  ``load_done_valid``, so an abort completes only after the load's record
+  (OK, a failure code or ABORTED) has been written.
 * A drain completes under the same conditions once ``Q_CONS`` equals the
   latched target.
 
@@ -105,9 +109,9 @@ gb_param is split into five modules.
    * - module
      - contents
    * - ``gb_param_ctrl``
-     - pending loads, load scheduling, active image, generation and
-       reference counts of every slot, ``acq_*``, ``rel_*`` and
-       ``slot_state``
+     - pending loads, load scheduling, cancellation on abort, active image,
+       generation and reference counts of every slot, ``acq_*``, ``rel_*``
+       and ``slot_state``
    * - ``gb_param_load``
      - image client, CRC-32, field checks on the arriving beats, image writes
    * - ``gb_param_check``
@@ -153,6 +157,39 @@ fixed at the start as the inverse of the slot's active index.
 
 A failing load reports its cause and changes neither the active image nor the
 generation. The image it wrote is the inactive one, which has no references.
+
+Aborts
+~~~~~~
+
+``gb_param_ctrl`` registers ``abort_valid`` and ``abort_queue``, and the abort
+takes effect in the next cycle. The queue's load is cancelled there if it is
+parked, or if it is running and the loader does not finish in that cycle. A
+running load that finishes in that cycle keeps its own outcome, so a commit in
+that cycle wins over the abort. A load accepted in the cycle of
+``abort_valid`` is cancelled as well.
+
+A cancelled load is reported with ``load_done_valid``, status ABORTED, DETAIL
+zero and the slot's generation at that moment. The report uses the first cycle
+in which no finishing load is reported, lowest queue first, so it follows
+``abort_valid`` by three cycles, or four when a finish of another queue's load
+takes the cycle. Every accepted load therefore gets exactly one
+``load_done_valid``.
+
+A cancelled running load is cut from the loader at once:
+
+* ``gb_param_load`` still takes every remaining beat of the image read,
+  because the image client returns exactly ``GB_IMG_BEATS`` beats for each
+  request. The beats are dropped without a RAM write, a CRC update or a field
+  check, and no result is reported.
+* ``gb_param_check`` stops issuing, waits until its multiplications and the
+  Barrett pipeline are empty, and returns to idle without a result.
+
+The slot is free for the next load in the cycle after the cancel, and
+``slot_state`` shows it neither running nor parked. The next load starts when
+both the loader and the checker are idle, so the next load waits for the rest
+of the cancelled read or for the checker's multiplications in flight. The target image of the cancelled load is
+the inactive one, which no job can reference, so the partial contents it holds
+are never read.
 
 Check order
 ~~~~~~~~~~~
@@ -245,31 +282,45 @@ Verification
        ``ctx_free`` and completions out of order across queues, full status
        ring, pause, drain with a doorbell during the drain, abort, fetch
        error and retry, reset in mid-traffic, an abort written 0 to 39
-       cycles after the doorbells of its own queue and another queue, with
-       ``gb_axil_chk`` and ``gb_cmd_chk`` bound
-     - 3,115 checks passed, 287 records checked
+       cycles after the doorbells of its own queue and another queue, an
+       abort of a queue with a parked PARAM_LOAD, an abort written 0 to 39
+       cycles after a PARAM_LOAD so that it lands before, at and after the
+       load's done, and a slot handed to another queue after an abort of its
+       parked load, with ``gb_axil_chk`` and ``gb_cmd_chk`` bound
+     - 4,370 checks passed, 376 records checked
    * - ``make test-param``
      - legal images from a Python generator (Miller-Rabin primes, zlib CRC), every
        legality code, CRC mismatch, read error, two loads to one slot from two
        queues, a load parked behind a reference, an acquire in the commit
-       cycle, contended constant reads, reset in mid-load, with
+       cycle, contended constant reads, reset in mid-load, an abort of a
+       parked load, an abort of a running load before its read is taken,
+       at five beats and at three points of the checks, an abort swept from
+       12 cycles before to 2 cycles after the commit, and a slot handed to
+       another queue after an abort of its parked load, with
        ``gb_param_chk`` bound
-     - 6,459 checks passed, 2,473 constants compared
+     - 10,603 checks passed, 4,327 constants compared
    * - ``make formal-param``
      - ``gb_param_ctrl`` with 2 queues, 2 slots, 2-bit reference counts,
-       4-bit generations and two job contexts, by ``abc pdr``
+       4-bit generations, two job contexts and a loader that stops at a
+       cancel and then drains for any number of cycles, by ``abc pdr``
      - unbounded proof: no mixed generation, no reference-count underflow,
        every accepted load done exactly once, a committed load active with
-       the next generation at its done, and a free load started whenever
-       the loader is idle
+       the next generation at its done, a free load started whenever the
+       loader is idle, an aborted load reported within four cycles, ABORTED
+       only after an abort and with the slot's generation, and a cancelled
+       load never started or committed afterwards
    * - ``make formal-cmd``
      - ``gb_cmd`` with four queues and a sequencer of two contexts that
        retires in order within a queue, by k-induction at depth 4
      - unbounded proof: records of a queue are written in descriptor order,
-       and every descriptor that left the ring is held in exactly one place
-       until its record is written
+       every descriptor that left the ring is held in exactly one place
+       until its record is written, and an abort completes only after the
+       queue's load is done and recorded
 
 The expected values of both testbenches come from their own reference code,
-written from the interface specification. The proofs use immediate
+written from the interface specification. ``gb_param_chk`` also carries the
+cover point ``c_acquire_at_commit``, a launch on the slot of a commit in the
+same cycle. ``make test-param`` is built without coverage, so the cover point
+is counted only in a test built with ``--coverage-user``. The proofs use immediate
 assertions over auxiliary state, and ``gb_param_chk`` and ``gb_cmd_chk``
 carry the same properties as clocked assertions for simulation.
