@@ -50,14 +50,14 @@ module gb_param_chk #(
     gen = slot_state[64*slot+32+:GEN_W];
   endfunction
 
-  wire commit = busy_reg && fin_valid && (fin_status == `GB_ST_OK);
+  wire               commit = busy_reg && fin_valid && (fin_status == `GB_ST_OK);
 
   // Follow every accepted load to its record, and the aborts that hit it
   logic [QUEUES-1:0] open_reg;
   logic [QUEUES-1:0] hit_reg;
   logic [QUEUES-1:0] hit_old_reg;
   logic [QUEUES-1:0] committed_reg;
-  logic [       2:0] hit_age_reg   [QUEUES];
+  logic [       2:0] hit_age_reg                                                 [QUEUES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -183,9 +183,10 @@ module gb_param_chk #(
   a_aborted_keeps :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(load_done_valid && (load_done_status == `GB_ST_ABORTED))
-      || ((gen(load_done_slot) == load_done_gen)
-          && (valid_reg[load_done_slot] == past_valid_reg[load_done_slot])
-          && (active_reg[load_done_slot] == past_active_reg[load_done_slot])));
+      || ((gen(
+      load_done_slot
+  ) == load_done_gen) && (valid_reg[load_done_slot] == past_valid_reg[load_done_slot]) &&
+      (active_reg[load_done_slot] == past_active_reg[load_done_slot])));
 
   // Launch on the slot of the commit, in the same cycle
   c_acquire_at_commit :

@@ -192,20 +192,20 @@ module gb_param_check #(
   assign priv_rd_en = issue;
 
   // Stage 1 registers
-  reg        s1_valid_reg;
-  reg  [2:0] s1_op_reg;
-  reg  [5:0] s1_index_reg;
-  reg  [5:0] s1_row_reg;
-  reg        s1_first_reg;
-  reg        s1_last_reg;
-  reg  [2:0] s1_lane_reg;
-  reg        s1_pass_reg;
+  reg       s1_valid_reg;
+  reg [2:0] s1_op_reg;
+  reg [5:0] s1_index_reg;
+  reg [5:0] s1_row_reg;
+  reg       s1_first_reg;
+  reg       s1_last_reg;
+  reg [2:0] s1_lane_reg;
+  reg       s1_pass_reg;
 
   assign idle = (phase_reg == PhIdle);
 
-  wire       bar_busy;
-  wire       quiet = !s1_valid_reg && (inflight_reg == 5'd0) && !bar_busy;
-  wire       loop_end = (col_next == basis);
+  wire bar_busy;
+  wire quiet = !s1_valid_reg && (inflight_reg == 5'd0) && !bar_busy;
+  wire loop_end = (col_next == basis);
 
   always @(posedge clk) begin
     if (!rst_n) begin

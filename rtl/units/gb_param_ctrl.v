@@ -53,33 +53,33 @@ module gb_param_ctrl #(
   localparam integer StateW = 64;
 
   // Pending loads, one per queue
-  reg     [ QUEUES-1:0] pend_valid_reg;
-  reg     [ SLOT_W-1:0] pend_slot_reg                                   [0:QUEUES-1];
+  reg [QUEUES-1:0] pend_valid_reg;
+  reg [SLOT_W-1:0] pend_slot_reg[0:QUEUES-1];
 
   // Aborts seen, and cancelled loads waiting for their record
-  reg     [ QUEUES-1:0] abort_hit_reg;
-  reg     [ QUEUES-1:0] cancel_reg;
+  reg [QUEUES-1:0] abort_hit_reg;
+  reg [QUEUES-1:0] cancel_reg;
 
   // Running load
-  reg                   busy_reg;
-  reg     [QUEUE_W-1:0] run_queue_reg;
-  reg     [ SLOT_W-1:0] run_slot_reg;
-  reg                   run_image_reg;
-  reg     [QUEUE_W-1:0] rr_reg;
+  reg busy_reg;
+  reg [QUEUE_W-1:0] run_queue_reg;
+  reg [SLOT_W-1:0] run_slot_reg;
+  reg run_image_reg;
+  reg [QUEUE_W-1:0] rr_reg;
 
   // Slots
-  reg     [  SLOTS-1:0] valid_reg;
-  reg     [  SLOTS-1:0] active_reg;
-  reg     [  GEN_W-1:0] gen_reg                                         [ 0:SLOTS-1];
-  reg     [  REF_W-1:0] ref0_reg                                        [ 0:SLOTS-1];
-  reg     [  REF_W-1:0] ref1_reg                                        [ 0:SLOTS-1];
+  reg [SLOTS-1:0] valid_reg;
+  reg [SLOTS-1:0] active_reg;
+  reg [GEN_W-1:0] gen_reg[0:SLOTS-1];
+  reg [REF_W-1:0] ref0_reg[0:SLOTS-1];
+  reg [REF_W-1:0] ref1_reg[0:SLOTS-1];
 
-  wire                  fin_done = busy_reg && fin_valid;
-  wire                  commit = fin_done && (fin_status == `GB_ST_OK);
-  wire    [  GEN_W-1:0] run_gen = gen_reg[run_slot_reg];
+  wire fin_done = busy_reg && fin_valid;
+  wire commit = fin_done && (fin_status == `GB_ST_OK);
+  wire [GEN_W-1:0] run_gen = gen_reg[run_slot_reg];
 
   // Cancel the running load unless it finishes in this cycle
-  wire                  run_cancel = busy_reg && abort_hit_reg[run_queue_reg] && !fin_valid;
+  wire run_cancel = busy_reg && abort_hit_reg[run_queue_reg] && !fin_valid;
   assign cancel_valid = run_cancel;
 
   // Pick the cancelled load to report next
@@ -96,11 +96,11 @@ module gb_param_ctrl #(
       end
     end
   end
-  wire report_cancel = report_found && !fin_done;
+  wire                 report_cancel = report_found && !fin_done;
 
   // Find loads whose target image is free
-  reg     [ QUEUES-1:0] startable;
-  integer               qi;
+  reg     [QUEUES-1:0] startable;
+  integer              qi;
   always @(*) begin
     for (qi = 0; qi < QUEUES; qi = qi + 1) begin
       startable[qi] = pend_valid_reg[qi] && !cancel_reg[qi] && !abort_hit_reg[qi] &&

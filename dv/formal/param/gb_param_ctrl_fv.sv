@@ -296,7 +296,8 @@ module gb_param_ctrl_fv (
       if (start_valid) a_start_ready : assert (start_ready);
       if (load_done_valid) a_done_pending : assert (pend_reg[load_done_queue]);
       if (fin_seen_reg) a_done_fin : assert (load_done_valid && (load_done_queue == fin_queue_reg));
-      if (load_done_valid && !fin_seen_reg) a_done_aborted : assert (load_done_status == `GB_ST_ABORTED);
+      if (load_done_valid && !fin_seen_reg)
+        a_done_aborted : assert (load_done_status == `GB_ST_ABORTED);
 
       // Cancel an aborted load within a few cycles; it never commits
       for (int q = 0; q < Queues; q++) begin
@@ -308,7 +309,8 @@ module gb_param_ctrl_fv (
         a_aborted_uncommitted : assert (!committed_reg[load_done_queue]);
         a_aborted_gen : assert (load_done_gen == slot_gen[load_done_slot]);
       end
-      if (fin_valid && (fin_status == `GB_ST_OK)) a_cancelled_no_commit : assert (!hit_old_reg[run_queue_reg]);
+      if (fin_valid && (fin_status == `GB_ST_OK))
+        a_cancelled_no_commit : assert (!hit_old_reg[run_queue_reg]);
       if (start_valid) a_aborted_no_start : assert (!hit_reg[start_queue]);
       if (cancel_valid) a_cancel_aborted : assert (hit_reg[run_queue_reg] && busy);
       if (load_done_valid && (load_done_status == `GB_ST_OK)) begin
