@@ -294,11 +294,12 @@ Verification
        queues, a load parked behind a reference, an acquire in the commit
        cycle, contended constant reads, reset in mid-load, an abort of a
        parked load, an abort of a running load before its read is taken,
-       at five beats and at three points of the checks, an abort swept from
+       at five beats, in each of the five cycles after the last beat and at
+       two points of the checks, an abort swept from
        12 cycles before to 2 cycles after the commit, and a slot handed to
        another queue after an abort of its parked load, with
        ``gb_param_chk`` bound
-     - 10,603 checks passed, 4,327 constants compared
+     - 11,639 checks passed, 4,807 constants compared
    * - ``make formal-param``
      - ``gb_param_ctrl`` with 2 queues, 2 slots, 2-bit reference counts,
        4-bit generations, two job contexts and a loader that stops at a

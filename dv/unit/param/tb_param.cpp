@@ -643,7 +643,7 @@ void test_abort_running(Bench& b) {
   b.load(0, 5, "small_a");
   b.check(b.run_loads(1), "first load");
   // Beat reached at the abort, or past the last beat the cycles into the checks
-  const int offsets[] = {-1, 0, 60, 300, 519, 520 + 1, 520 + 150, 520 + 2500};
+  const int offsets[] = {-1, 0, 60, 300, 519, 520, 521, 522, 523, 524, 520 + 150, 520 + 2500};
   for (int beat : offsets) {
     size_t first = b.dones.size();
     uint64_t requests = b.img_requests;
