@@ -175,7 +175,7 @@ in which no finishing load is reported, lowest queue first, so it follows
 takes the cycle. Every accepted load therefore gets exactly one
 ``load_done_valid``.
 
-A cancelled running load is cut from the loader at once:
+A cancelled running load stops in both stages at once:
 
 * ``gb_param_load`` still takes every remaining beat of the image read,
   because the image client returns exactly ``GB_IMG_BEATS`` beats for each
@@ -186,10 +186,10 @@ A cancelled running load is cut from the loader at once:
 
 The slot is free for the next load in the cycle after the cancel, and
 ``slot_state`` shows it neither running nor parked. The next load starts when
-both the loader and the checker are idle, so the next load waits for the rest
-of the cancelled read or for the checker's multiplications in flight. The target image of the cancelled load is
-the inactive one, which no job can reference, so the partial contents it holds
-are never read.
+both the loader and the checker are idle, so it waits for the rest of the
+cancelled read or for the multiplications in flight. The target image of the
+cancelled load is the inactive one, which no job can reference, so the partial
+contents it holds are never read.
 
 Check order
 ~~~~~~~~~~~
