@@ -321,7 +321,8 @@ Verification
 The expected values of both testbenches come from their own reference code,
 written from the interface specification. ``gb_param_chk`` also carries the
 cover point ``c_acquire_at_commit``, a launch on the slot of a commit in the
-same cycle. ``make test-param`` is built without coverage, so the cover point
-is counted only in a test built with ``--coverage-user``. The proofs use immediate
+same cycle. ``make test-param`` is built without coverage. The same testbench
+built with ``--coverage-user`` writes ``coverage.dat``, and there the point is
+hit once, in the case of an acquire in the commit cycle. The proofs use immediate
 assertions over auxiliary state, and ``gb_param_chk`` and ``gb_cmd_chk``
 carry the same properties as clocked assertions for simulation.
