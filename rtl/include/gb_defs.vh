@@ -180,6 +180,9 @@
 `define GB_IMGK_GALOIS     63:32
 `define GB_IMGK_BBASE      127:64
 `define GB_IMGK_W          256
+// the Galois element below 2N and the page bits of the key b base
+`define GB_IMGK_GALOIS_LOW 48:32
+`define GB_IMGK_BBASE_PAGE 127:76
 // trailer beat 519, CRC-32 of every earlier byte in bytes 60..63
 `define GB_IMG_TRAILER_BEAT 519
 `define GB_IMGT_CRC        511:480
@@ -287,6 +290,9 @@
 `define GB_AUC_GALOIS      33:17
 `define GB_AUC_SRC_SLOT    49:34
 `define GB_AUC_DST_SLOT    65:50
+`define GB_GALOIS_W        17
+// gb_seq's copy of a key set: Galois element, then key b base bits 63:12
+`define GB_KEY_INFO_W      69
 
 // gb_dma: one limb between memory and the scratchpad
 `define GB_DMC_W           100

@@ -46,6 +46,9 @@ module gb_seq_chk (
     input logic                      dma_done_valid,
     input logic [     `GB_TAG_W-1:0] dma_done_tag,
     input logic [               1:0] dma_done_resp,
+    input logic                      auto_cmd_valid,
+    input logic                      auto_cmd_ready,
+    input logic [     `GB_AUC_W-1:0] auto_cmd_data,
     input logic [               1:0] accept
 );
 
@@ -63,6 +66,8 @@ module gb_seq_chk (
   logic                  kexp_wait_reg;
   logic [ `GB_KXC_W-1:0] kexp_data_reg;
   logic                  dma_wait_reg;
+  logic                  auto_wait_reg;
+  logic [ `GB_AUC_W-1:0] auto_data_reg;
   logic [ `GB_DMC_W-1:0] dma_data_reg;
   logic                  cpl_wait_reg;
   logic [`GB_DESC_W-1:0] cpl_data_reg;
@@ -82,6 +87,8 @@ module gb_seq_chk (
     kexp_data_reg  <= kexp_cmd_data;
     dma_wait_reg   <= rst_n && dma_cmd_valid && !dma_cmd_ready;
     dma_data_reg   <= dma_cmd_data;
+    auto_wait_reg  <= rst_n && auto_cmd_valid && !auto_cmd_ready;
+    auto_data_reg  <= auto_cmd_data;
     cpl_wait_reg   <= rst_n && cpl_valid && !cpl_ready;
     cpl_data_reg   <= cpl_record;
     prd_wait_reg   <= rst_n && prd_req_valid && !prd_req_ready;
@@ -112,6 +119,20 @@ module gb_seq_chk (
   a_dma_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       !dma_wait_reg || (dma_cmd_valid && (dma_cmd_data == dma_data_reg)));
+
+  a_auto_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !auto_wait_reg || (auto_cmd_valid && (auto_cmd_data == auto_data_reg)));
+
+  // A rotation source and destination never overlap, and k is odd
+  a_auto_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !auto_cmd_valid || (auto_cmd_data[`GB_AUC_SRC_SLOT] != auto_cmd_data[`GB_AUC_DST_SLOT]));
+
+  wire [`GB_GALOIS_W-1:0] auto_galois = auto_cmd_data[`GB_AUC_GALOIS];
+
+  a_auto_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) !auto_cmd_valid || auto_galois[0]);
 
   a_cpl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -344,5 +365,8 @@ bind gb_seq gb_seq_chk u_gb_seq_chk (
     .dma_done_valid (dma_done_valid),
     .dma_done_tag   (dma_done_tag),
     .dma_done_resp  (dma_done_resp),
+    .auto_cmd_valid (auto_cmd_valid),
+    .auto_cmd_ready (auto_cmd_ready),
+    .auto_cmd_data  (auto_cmd_data),
     .accept         (accept)
 );

@@ -1,14 +1,11 @@
 // Job sequencer
 `include "gb_defs.vh"
 
-// Rotation jobs get UNSUPPORTED in both builds, so KSR only names the build
-/* verilator lint_off UNUSEDPARAM */
 module gb_seq #(
     parameter integer KSR = 0,
     parameter integer SPAD_ROWS = `GB_SPAD_ROWS_FULL,
     parameter integer ONE_LIMB_RINGS = 0
 ) (
-    /* verilator lint_on UNUSEDPARAM */
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      job_valid,
@@ -74,7 +71,12 @@ module gb_seq #(
     output wire [     `GB_DMC_W-1:0] dma_cmd_data,
     input  wire                      dma_done_valid,
     input  wire [     `GB_TAG_W-1:0] dma_done_tag,
-    input  wire [               1:0] dma_done_resp
+    input  wire [               1:0] dma_done_resp,
+    output wire                      auto_cmd_valid,
+    input  wire                      auto_cmd_ready,
+    output wire [     `GB_AUC_W-1:0] auto_cmd_data,
+    input  wire                      auto_done_valid,
+    input  wire [     `GB_TAG_W-1:0] auto_done_tag
 );
 
   localparam integer SPAD_LINES = 12 * SPAD_ROWS;
@@ -140,6 +142,9 @@ module gb_seq #(
   wire [                 1:0] dma_valid;
   wire [     2*`GB_DMC_W-1:0] dma_data;
   wire [                 1:0] dma_fire;
+  wire [                 1:0] auto_valid;
+  wire [     2*`GB_AUC_W-1:0] auto_data;
+  wire [                 1:0] auto_fire;
 
   wire                        ntt_sel;
   wire                        bconv_sel;
@@ -147,6 +152,7 @@ module gb_seq #(
   wire                        mdown_sel;
   wire                        kexp_sel;
   wire                        dma_sel;
+  wire                        auto_sel;
   wire                        prd_sel;
   wire                        cpl_sel;
 
@@ -155,7 +161,9 @@ module gb_seq #(
   assign job_ready = rst_n && ctx_free;
   assign accept[0] = job_valid && job_ready && !busy[0];
   assign accept[1] = job_valid && job_ready && busy[0];
-  assign acq_valid = job_valid && job_ready && (job_desc[`GB_DESC_OPCODE] == `GB_OP_KS);
+  assign acq_valid = job_valid && job_ready && ((job_desc[`GB_DESC_OPCODE] == `GB_OP_KS) ||
+                                                ((KSR != 0) &&
+                                                 (job_desc[`GB_DESC_OPCODE] == `GB_OP_ROT)));
   assign acq_slot  = job_desc[`GB_DESC_SLOT];
 
   // Track which context holds the older job
@@ -437,6 +445,22 @@ module gb_seq #(
 
   assign dma_cmd_data = dma_sel ? dma_data[2*`GB_DMC_W-1:`GB_DMC_W] : dma_data[`GB_DMC_W-1:0];
 
+  gb_seq_pick u_auto_pick (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .older (older_reg),
+      .valid0(auto_valid[0]),
+      .valid1(auto_valid[1]),
+      .ready (auto_cmd_ready),
+      .valid (auto_cmd_valid),
+      .select(auto_sel),
+      .fire0 (auto_fire[0]),
+      .fire1 (auto_fire[1])
+  );
+
+  assign auto_cmd_data = auto_sel ? auto_data[2*`GB_AUC_W-1:`GB_AUC_W] :
+                                    auto_data[`GB_AUC_W-1:0];
+
   // Count NTT commands in flight for the idle counter
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -453,6 +477,7 @@ module gb_seq #(
   generate
     for (c = 0; c < 2; c = c + 1) begin : g_ctx
       gb_seq_ctx #(
+          .KSR           (KSR),
           .SPAD_ROWS     (SPAD_ROWS),
           .ONE_LIMB_RINGS(ONE_LIMB_RINGS),
           .CTX           (c)
@@ -527,7 +552,12 @@ module gb_seq #(
           .dma_issue       (dma_fire[c]),
           .dma_done_valid  (dma_done_valid && (dma_done_tag[TAG_CTX] == c)),
           .dma_done_tag    (dma_done_tag),
-          .dma_done_resp   (dma_done_resp)
+          .dma_done_resp   (dma_done_resp),
+          .auto_cmd_valid  (auto_valid[c]),
+          .auto_cmd_data   (auto_data[c*`GB_AUC_W+:`GB_AUC_W]),
+          .auto_issue      (auto_fire[c]),
+          .auto_done_valid (auto_done_valid && (auto_done_tag[TAG_CTX] == c)),
+          .auto_done_tag   (auto_done_tag)
       );
     end
   endgenerate

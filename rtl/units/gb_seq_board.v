@@ -5,6 +5,8 @@ module gb_seq_board (
     input  wire                 clk,
     input  wire                 rst_n,
     input  wire                 start,
+    input  wire                 pass_start,
+    input  wire                 rot,
     input  wire                 ntt_issue,
     input  wire                 bconv_issue,
     // Every unit gets the whole tag; each counter decodes only its own fields
@@ -16,6 +18,8 @@ module gb_seq_board (
     input  wire                 kexp_issue,
     input  wire                 dma_issue,
     input  wire                 dma_issue_write,
+    input  wire                 auto_issue,
+    input  wire [`GB_TAG_W-1:0] auto_issue_tag,
     input  wire                 ntt_done,
     input  wire [`GB_TAG_W-1:0] ntt_tag,
     input  wire                 bconv_done,
@@ -28,6 +32,8 @@ module gb_seq_board (
     input  wire [`GB_TAG_W-1:0] kexp_tag,
     input  wire                 dma_done,
     input  wire [`GB_TAG_W-1:0] dma_tag,
+    input  wire                 auto_done,
+    input  wire [`GB_TAG_W-1:0] auto_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [          1:0] dma_resp,
     output reg  [`GB_Q_MAX-1:0] in_ok,
@@ -44,9 +50,12 @@ module gb_seq_board (
     output reg  [          1:0] md_pre_done,
     output reg  [          9:0] comb_done,
     output reg  [          9:0] c_use_done,
+    output reg  [          9:0] ac_use_done,
     output reg  [          7:0] kb_full,
     output reg  [         31:0] ka_full,
     output reg  [          7:0] c_full,
+    output reg  [          7:0] x_full,
+    output reg  [          7:0] ac_full,
     output reg  [          9:0] rd_issued,
     output reg  [          9:0] rd_done,
     output reg  [          6:0] wr_done,
@@ -67,6 +76,7 @@ module gb_seq_board (
   reg [9:0] mdown_flight_reg;
   reg [9:0] kexp_flight_reg;
   reg [9:0] dma_flight_reg;
+  reg [9:0] auto_flight_reg;
 
   wire [3:0] ntt_kind = ntt_tag[10:7];
   wire [3:0] bconv_kind = bconv_tag[10:7];
@@ -79,10 +89,15 @@ module gb_seq_board (
   wire mdown_pre = mdown_done && mdown_tag[9];
   wire mdown_tr = mdown_done && mdown_tag[8];
   wire mdown_c = mdown_done && mdown_tag[7];
+  wire auto_c = auto_done && auto_tag[10];
+  wire auto_x = auto_done && !auto_tag[10];
+  wire auto_tr = auto_done && auto_tag[9];
+  wire next = start || pass_start;
 
   // Count the commands in flight
   always @(posedge clk) begin
-    if (!rst_n || start) begin
+    if (!rst_n || next) begin
+      auto_flight_reg  <= 10'd0;
       ntt_flight_reg   <= 10'd0;
       bconv_flight_reg <= 10'd0;
       kmac_flight_reg  <= 10'd0;
@@ -96,17 +111,27 @@ module gb_seq_board (
       mdown_flight_reg <= mdown_flight_reg + {9'd0, mdown_issue} - {9'd0, mdown_done};
       kexp_flight_reg  <= kexp_flight_reg + {9'd0, kexp_issue} - {9'd0, kexp_done};
       dma_flight_reg   <= dma_flight_reg + {9'd0, dma_issue} - {9'd0, dma_done};
+      auto_flight_reg  <= auto_flight_reg + {9'd0, auto_issue} - {9'd0, auto_done};
     end
   end
 
   assign units_idle = (ntt_flight_reg == 10'd0) && (bconv_flight_reg == 10'd0) &&
                       (kmac_flight_reg == 10'd0) && (mdown_flight_reg == 10'd0) &&
-                      (kexp_flight_reg == 10'd0) && (dma_flight_reg == 10'd0);
+                      (kexp_flight_reg == 10'd0) && (dma_flight_reg == 10'd0) &&
+                      (auto_flight_reg == 10'd0);
 
   // Mark buffers complete
+  // The input stays in the region for every pass of a rotation job
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      in_ok         <= {`GB_Q_MAX{1'b0}};
+      in_ok <= {`GB_Q_MAX{1'b0}};
+    end else if (dma_done && (dma_kind == DMA_IN)) begin
+      in_ok[dma_tag[5:0]] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || next) begin
       intt_up_done  <= 10'd0;
       ystep_up_done <= 10'd0;
       bc_digit_done <= 3'd0;
@@ -120,9 +145,12 @@ module gb_seq_board (
       md_pre_done   <= 2'd0;
       comb_done     <= 10'd0;
       c_use_done    <= 10'd0;
+      ac_use_done   <= 10'd0;
       kb_full       <= 8'd0;
       ka_full       <= 32'd0;
       c_full        <= 8'd0;
+      x_full        <= 8'd0;
+      ac_full       <= 8'd0;
       rd_issued     <= 10'd0;
       rd_done       <= 10'd0;
       wr_done       <= 7'd0;
@@ -154,15 +182,19 @@ module gb_seq_board (
       if (kmac_done_valid) begin
         kmac_done <= kmac_done + 10'd1;
       end
-      tr_use_done <= tr_use_done + {9'd0, kmac_tr} + {9'd0, mdown_tr};
+      tr_use_done <= tr_use_done + {9'd0, kmac_tr} + {9'd0, mdown_tr} + {9'd0, auto_tr};
       if (mdown_pre) begin
         md_pre_done <= md_pre_done + 2'd1;
       end
       if (mdown_tr) begin
         comb_done <= comb_done + 10'd1;
       end
-      if (mdown_c) begin
+      // A rotation job passes c0 through gb_auto, which then empties the c ring
+      if (rot ? auto_c : mdown_c) begin
         c_use_done <= c_use_done + 10'd1;
+      end
+      if (mdown_c) begin
+        ac_use_done <= ac_use_done + 10'd1;
       end
       if (dma_issue && !dma_issue_write) begin
         rd_issued <= rd_issued + 10'd1;
@@ -173,17 +205,29 @@ module gb_seq_board (
       if (dma_done && (dma_kind == DMA_WR)) begin
         wr_done <= wr_done + 7'd1;
       end
-      if (dma_done && (dma_kind == DMA_IN)) begin
-        in_ok[dma_tag[5:0]] <= 1'b1;
-      end
 
       // Consumers empty ring limbs at issue, producers fill them at completion
       if (kmac_issue) begin
         kb_full[kmac_issue_tag[7:5]] <= 1'b0;
         ka_full[kmac_issue_tag[4:0]] <= 1'b0;
       end
-      if (mdown_issue && mdown_issue_tag[7]) begin
+      if (kmac_issue && rot) begin
+        x_full[kmac_issue_tag[7:5]] <= 1'b0;
+      end
+      if (mdown_issue && mdown_issue_tag[7] && !rot) begin
         c_full[mdown_issue_tag[2:0]] <= 1'b0;
+      end
+      if (mdown_issue && mdown_issue_tag[7] && rot) begin
+        ac_full[mdown_issue_tag[2:0]] <= 1'b0;
+      end
+      if (auto_issue && auto_issue_tag[10]) begin
+        c_full[auto_issue_tag[2:0]] <= 1'b0;
+      end
+      if (auto_c) begin
+        ac_full[auto_tag[2:0]] <= 1'b1;
+      end
+      if (auto_x) begin
+        x_full[auto_tag[2:0]] <= 1'b1;
       end
       if (dma_done && (dma_kind == DMA_KB)) begin
         kb_full[dma_tag[2:0]] <= 1'b1;

@@ -10,6 +10,7 @@ module gb_seq_const (
     input  wire [               2:0] pslot,
     input  wire                      pimage,
     input  wire [               3:0] keyset,
+    input  wire [               3:0] keydirs,
     input  wire [   `GB_BASIS_W-1:0] limbs,
     input  wire [   `GB_BASIS_W-1:0] level,
     input  wire [   `GB_BASIS_W-1:0] nq,
@@ -26,6 +27,9 @@ module gb_seq_const (
     output wire                      hdr_done,
     output wire [`GB_PRD_DATA_W-1:0] hdr_data,
     output wire [`GB_PRD_DATA_W-1:0] keydir_data,
+    output wire                      keys_differ,
+    input  wire [               2:0] key_rd_index,
+    output wire [  `GB_KEY_INFO_W-1:0] key_rd_data,
     output wire                      const_ready,
     output wire                      quiet,
     input  wire [               4:0] lookup_req,
@@ -58,7 +62,8 @@ module gb_seq_const (
   localparam [2:0] FLD_TABLE = 3'd7;
 
   reg [1:0] mode_reg;
-  reg hdr_second_reg;
+  reg [3:0] hdr_step_reg;
+  reg keys_differ_reg;
   reg [`GB_BASIS_W-1:0] pos_reg;
   reg [2:0] field_reg;
   reg issued_all_reg;
@@ -70,6 +75,7 @@ module gb_seq_const (
   reg [`GB_BASIS_W-1:0] pipe_pos_reg[0:1];
   reg [1:0] pipe_last_reg;
   reg [1:0] pipe_hdr_reg;
+  reg [3:0] pipe_step_reg[0:1];
 
   reg [ROW_W-1:0] row_reg;
 
@@ -102,8 +108,14 @@ module gb_seq_const (
   assign prd_req_valid = hdr_req || load_req;
   assign prd_req_slot = pslot;
   assign prd_req_image = pimage;
-  assign prd_req_kind = hdr_req ? (hdr_second_reg ? `GB_PRD_KEYDIR : `GB_PRD_HEADER) : kind;
-  assign prd_req_index_a = hdr_req ? (hdr_second_reg ? {2'd0, keyset} : {`GB_BASIS_W{1'b0}}) :
+  // Read the header, then the key directory entry of every key set of the job
+  wire [3:0] hdr_entry = keyset + hdr_step_reg - 4'd1;
+  wire hdr_last = (hdr_step_reg == keydirs);
+
+  assign prd_req_kind = hdr_req ? ((hdr_step_reg != 4'd0) ? `GB_PRD_KEYDIR : `GB_PRD_HEADER) :
+                                  kind;
+  assign prd_req_index_a = hdr_req ? ((hdr_step_reg != 4'd0) ? {2'd0, hdr_entry} :
+                                                              {`GB_BASIS_W{1'b0}}) :
                            (field_reg == FLD_TABLE) ? level : basis;
   assign prd_req_index_b = (field_reg == FLD_TABLE) ? pos_reg : {`GB_BASIS_W{1'b0}};
 
@@ -111,13 +123,13 @@ module gb_seq_const (
   always @(posedge clk) begin
     if (!rst_n) begin
       mode_reg       <= MODE_IDLE;
-      hdr_second_reg <= 1'b0;
+      hdr_step_reg   <= 4'd0;
       pos_reg        <= {`GB_BASIS_W{1'b0}};
       field_reg      <= FLD_Q;
       issued_all_reg <= 1'b0;
     end else if (hdr_start) begin
       mode_reg       <= MODE_HDR;
-      hdr_second_reg <= 1'b0;
+      hdr_step_reg   <= 4'd0;
       issued_all_reg <= 1'b0;
     end else if (load_start) begin
       mode_reg       <= MODE_LOAD;
@@ -126,8 +138,8 @@ module gb_seq_const (
       issued_all_reg <= 1'b0;
     end else if (req_fire) begin
       if (hdr_req) begin
-        hdr_second_reg <= 1'b1;
-        issued_all_reg <= hdr_second_reg;
+        hdr_step_reg   <= hdr_step_reg + 4'd1;
+        issued_all_reg <= hdr_last;
       end else if (field_last) begin
         field_reg      <= FLD_Q;
         pos_reg        <= pos_reg + 1'b1;
@@ -147,8 +159,10 @@ module gb_seq_const (
     end
     pipe_field_reg[0] <= field_reg;
     pipe_pos_reg[0]   <= pos_reg;
-    pipe_last_reg[0]  <= hdr_req ? hdr_second_reg : field_last;
+    pipe_last_reg[0]  <= hdr_req ? hdr_last : field_last;
     pipe_hdr_reg[0]   <= hdr_req;
+    pipe_step_reg[0]  <= hdr_step_reg;
+    pipe_step_reg[1]  <= pipe_step_reg[0];
     pipe_field_reg[1] <= pipe_field_reg[0];
     pipe_pos_reg[1]   <= pipe_pos_reg[0];
     pipe_last_reg[1]  <= pipe_last_reg[0];
@@ -192,11 +206,15 @@ module gb_seq_const (
   end
 
   // Hold the header, the key directory entry and the row under construction
+  wire hdr_rsp = pipe_valid_reg[1] && pipe_hdr_reg[1];
+  wire key_rsp = hdr_rsp && (pipe_step_reg[1] != 4'd0);
+  wire [2:0] key_rsp_index = pipe_step_reg[1][2:0] - 3'd1;
+
   always @(posedge clk) begin
-    if (pipe_valid_reg[1] && pipe_hdr_reg[1]) begin
-      if (pipe_last_reg[1]) begin
+    if (hdr_rsp) begin
+      if (pipe_step_reg[1] == 4'd1) begin
         keydir_data_reg <= prd_rsp_data;
-      end else begin
+      end else if (pipe_step_reg[1] == 4'd0) begin
         hdr_data_reg <= prd_rsp_data;
       end
     end
@@ -205,6 +223,33 @@ module gb_seq_const (
                                                 row_next;
     end
   end
+
+  // Compare every further key set with the first in dnum and l_max
+  always @(posedge clk) begin
+    if (!rst_n || hdr_start) begin
+      keys_differ_reg <= 1'b0;
+    end else if (key_rsp && (pipe_step_reg[1] > 4'd1) &&
+                 (prd_rsp_data[15:0] != keydir_data_reg[15:0])) begin
+      keys_differ_reg <= 1'b1;
+    end
+  end
+
+  assign keys_differ = keys_differ_reg;
+
+  // Keep the Galois element and key b base of every key set of the job
+  gb_ram_1r1w #(
+      .WIDTH (`GB_KEY_INFO_W),
+      .DEPTH (`GB_ROT_MAX),
+      .ADDR_W(3)
+  ) u_keys (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(key_rd_index),
+      .rd_data(key_rd_data),
+      .wr_en  (key_rsp),
+      .wr_addr(key_rsp_index),
+      .wr_data({prd_rsp_data[`GB_IMGK_GALOIS_LOW], prd_rsp_data[`GB_IMGK_BBASE_PAGE]})
+  );
 
   // Grant one lookup per cycle
   wire [4:0] grant = lookup_req & ~(lookup_req - 5'd1);

@@ -2,6 +2,7 @@
 `include "gb_defs.vh"
 
 module gb_seq_ctx #(
+    parameter integer KSR = 0,
     parameter integer SPAD_ROWS = `GB_SPAD_ROWS_FULL,
     parameter integer ONE_LIMB_RINGS = 0,
     parameter [0:0] CTX = 1'b0
@@ -79,7 +80,12 @@ module gb_seq_ctx #(
     input  wire                      dma_issue,
     input  wire                      dma_done_valid,
     input  wire [     `GB_TAG_W-1:0] dma_done_tag,
-    input  wire [               1:0] dma_done_resp
+    input  wire [               1:0] dma_done_resp,
+    output wire                      auto_cmd_valid,
+    output wire [     `GB_AUC_W-1:0] auto_cmd_data,
+    input  wire                      auto_issue,
+    input  wire                      auto_done_valid,
+    input  wire [     `GB_TAG_W-1:0] auto_done_tag
 );
 
   localparam integer SPAD_LINES = 12 * SPAD_ROWS;
@@ -96,6 +102,7 @@ module gb_seq_ctx #(
   localparam [3:0] ST_DRAIN = 4'd6;
   localparam [3:0] ST_RELEASE = 4'd7;
   localparam [3:0] ST_CPL = 4'd8;
+  localparam [3:0] ST_NEXT = 4'd9;
 
   // Job registers
   reg [3:0] state_reg;
@@ -124,14 +131,29 @@ module gb_seq_ctx #(
   reg region_reg;
   reg rejected_reg;
 
+  // Rotation job registers
+  reg rot_reg;
+  reg [3:0] rots_reg;
+  reg rots_ok_reg;
+  reg [`GB_AXI_ADDR_W-1:0] stride_reg;
+  reg [2:0] pass_reg;
+  reg [3:0] rots_done_reg;
+  reg pass_pulse_reg;
+  reg next_wait_reg;
+  reg [`GB_AXI_ADDR_W-1:0] dest_pass_reg;
+  reg [`GB_AXI_ADDR_W-1:0] bbase_pass_reg;
+  reg [`GB_GALOIS_W-1:0] galois_reg;
+  wire [`GB_KEY_INFO_W-1:0] key_info;
+  wire keys_differ;
+
   // Launch results
+  wire job_op;
   wire launch_done;
   wire [`GB_ST_W-1:0] launch_status;
   wire [`GB_LOGN_W-1:0] logn;
   wire [3:0] shift;
   wire [`GB_BASIS_W-1:0] nq;
   wire [3:0] specials;
-  wire [`GB_AXI_ADDR_W-1:0] bbase;
   wire [`GB_BASIS_W-1:0] alpha;
   wire [2:0] digits;
   wire [`GB_BASIS_W-1:0] alpha_last;
@@ -155,6 +177,8 @@ module gb_seq_ctx #(
   reg [8:0] off_kb_reg;
   reg [8:0] off_ka_reg;
   reg [8:0] off_c_reg;
+  reg [8:0] off_x_reg;
+  reg [8:0] off_ac_reg;
   reg start_pulse_reg;
 
   wire [`GB_BASIS_W-1:0] limbs = level_reg + 1'b1;
@@ -189,6 +213,9 @@ module gb_seq_ctx #(
   wire [7:0] kb_full;
   wire [31:0] ka_full;
   wire [7:0] c_full;
+  wire [7:0] x_full;
+  wire [7:0] ac_full;
+  wire [9:0] ac_use_done;
   wire [9:0] rd_issued;
   wire [9:0] rd_done;
   wire [6:0] wr_done;
@@ -198,10 +225,17 @@ module gb_seq_ctx #(
   wire units_idle;
 
   wire running = (state_reg == ST_RUN);
-  wire stop = !running || start_pulse_reg || abort_reg || rd_error || wr_error;
+  wire gen_start = start_pulse_reg || pass_pulse_reg;
+  wire stop = !running || gen_start || abort_reg || rd_error || wr_error;
   wire                       any_cmd = ntt_cmd_valid || bconv_cmd_valid || kmac_cmd_valid ||
-                                       mdown_cmd_valid || kexp_cmd_valid || dma_cmd_valid;
-  wire                       write_ok = (rd_issued == rd_total) && (rd_done == rd_total) &&
+                                       mdown_cmd_valid || kexp_cmd_valid || dma_cmd_valid ||
+                                       auto_cmd_valid;
+
+  // Later passes of a rotation job do not fetch the input again
+  wire [9:0] rd_total_pass = (pass_reg != 3'd0) ? (rd_total - {4'd0, limbs}) : rd_total;
+  wire last_pass = !rot_reg || ({1'b0, pass_reg} == rots_reg - 4'd1);
+  wire                       write_ok = (rd_issued == rd_total_pass) &&
+                                        (rd_done == rd_total_pass) &&
                                         (comb_done == {3'd0, md_targets, 1'b0}) && !rd_error &&
                                         !wr_error && !order_block;
   wire writes_done = (wr_done == {out_limbs, 1'b0});
@@ -210,11 +244,12 @@ module gb_seq_ctx #(
   // unless the job alone takes more than half of the scratchpad
   wire [18:0] half_lines = SPAD_LINES[19:1];
   wire [18:0] lines_min = {10'd0, foot} << shift;
-  wire [18:0] lines_o0 = {10'd0, foot + 9'd52} << shift;
-  wire [18:0] lines_o1 = {10'd0, foot + 9'd24} << shift;
-  wire [18:0] lines_o2 = {10'd0, foot + 9'd18} << shift;
+  // A rotation job has six rings of depth D and a KS job four
+  wire [18:0] lines_o0 = {10'd0, foot + (rot_reg ? 9'd73 : 9'd52)} << shift;
+  wire [18:0] lines_o1 = {10'd0, foot + (rot_reg ? 9'd33 : 9'd24)} << shift;
+  wire [18:0] lines_o2 = {10'd0, foot + (rot_reg ? 9'd21 : 9'd18)} << shift;
   wire [18:0] lines_o3 = {10'd0, foot + 9'd15} << shift;
-  wire [18:0] lines_o4 = {10'd0, foot + 9'd10} << shift;
+  wire [18:0] lines_o4 = {10'd0, foot + (rot_reg ? 9'd13 : 9'd10)} << shift;
   wire [18:0] lines_o5 = {10'd0, foot + 9'd7} << shift;
   wire big_job = (lines_min > half_lines);
   wire deep_ok = (ONE_LIMB_RINGS == 0);
@@ -288,8 +323,16 @@ module gb_seq_ctx #(
       ka_mask_reg     <= 5'd0;
       ka_depth_reg    <= 6'd1;
       base_reg        <= {`GB_SLOT_W{1'b0}};
+      rot_reg         <= 1'b0;
+      rots_reg        <= 4'd1;
+      rots_ok_reg     <= 1'b0;
+      pass_reg        <= 3'd0;
+      rots_done_reg   <= 4'd0;
+      pass_pulse_reg  <= 1'b0;
+      next_wait_reg   <= 1'b0;
     end else begin
       start_pulse_reg <= 1'b0;
+      pass_pulse_reg  <= 1'b0;
       if (abort_valid && (abort_queue == queue_reg) && !decided_reg && (state_reg != ST_IDLE)) begin
         abort_reg <= 1'b1;
       end
@@ -302,7 +345,16 @@ module gb_seq_ctx #(
             keyset_reg   <= job_desc[`GB_DESC_KEYSET];
             level_reg    <= job_desc[`GB_DESC_LEVEL];
             rescale_reg  <= job_desc[`GB_DESC_RESCALE];
-            add_c1_reg   <= job_desc[`GB_DESC_ADD_C1];
+            add_c1_reg   <= job_desc[`GB_DESC_ADD_C1] && (job_desc[`GB_DESC_OPCODE] == `GB_OP_KS);
+            rot_reg      <= (KSR != 0) && (job_desc[`GB_DESC_OPCODE] == `GB_OP_ROT);
+            rots_reg     <= job_desc[`GB_DESC_ROTS];
+            rots_ok_reg  <= (job_desc[`GB_DESC_ROTS] != 4'd0) &&
+                            (job_desc[`GB_DESC_ROTS] <= `GB_ROT_MAX) &&
+                            (({1'b0, job_desc[`GB_DESC_KEYSET]} +
+                              {1'b0, job_desc[`GB_DESC_ROTS]}) <= `GB_KEYSETS);
+            stride_reg   <= job_desc[`GB_DESC_STRIDE] & PAGE_MASK;
+            pass_reg     <= 3'd0;
+            rots_done_reg <= 4'd0;
             irq_reg      <= job_desc[`GB_DESC_IRQ];
             input_reg    <= job_desc[`GB_DESC_INPUT] & PAGE_MASK;
             c0_reg       <= job_desc[`GB_DESC_C0] & PAGE_MASK;
@@ -324,7 +376,7 @@ module gb_seq_ctx #(
 
         // Opcode and slot checks
         ST_ACQ: begin
-          if (opcode_reg != `GB_OP_KS) begin
+          if (!job_op) begin
             status_reg   <= (opcode_reg == `GB_OP_ROT) ? `GB_ST_UNSUPPORTED : `GB_ST_BAD_OPCODE;
             decided_reg  <= 1'b1;
             rejected_reg <= 1'b1;
@@ -382,6 +434,11 @@ module gb_seq_ctx #(
             off_kb_reg      <= off_tr + {5'd0, depth};
             off_ka_reg      <= off_tr + {4'd0, depth, 1'b0};
             off_c_reg       <= off_tr + {4'd0, depth, 1'b0} + {3'd0, ka_depth};
+            off_x_reg       <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, ka_depth};
+            off_ac_reg      <= off_tr + {3'd0, depth, 2'b00} + {3'd0, ka_depth};
+            dest_pass_reg   <= dest_reg;
+            bbase_pass_reg  <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
+            galois_reg      <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
             start_pulse_reg <= 1'b1;
             state_reg       <= ST_RUN;
           end
@@ -389,7 +446,7 @@ module gb_seq_ctx #(
 
         // Run until written, failed or aborted
         ST_RUN: begin
-          if (!start_pulse_reg) begin
+          if (!gen_start) begin
             if (rd_error || wr_error) begin
               status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
               decided_reg <= 1'b1;
@@ -399,9 +456,32 @@ module gb_seq_ctx #(
               decided_reg <= 1'b1;
               state_reg   <= ST_DRAIN;
             end else if (writes_done) begin
-              decided_reg <= 1'b1;
-              state_reg   <= ST_DRAIN;
+              rots_done_reg <= rots_done_reg + 4'd1;
+              if (last_pass) begin
+                decided_reg <= 1'b1;
+                state_reg   <= ST_DRAIN;
+              end else begin
+                next_wait_reg <= 1'b1;
+                state_reg     <= ST_NEXT;
+              end
             end
+          end
+        end
+
+        // Start the next rotation once every unit has reported
+        ST_NEXT: begin
+          next_wait_reg <= 1'b0;
+          if (abort_reg) begin
+            status_reg  <= `GB_ST_ABORTED;
+            decided_reg <= 1'b1;
+            state_reg   <= ST_DRAIN;
+          end else if (!next_wait_reg && units_idle && !any_cmd) begin
+            pass_reg       <= pass_reg + 3'd1;
+            dest_pass_reg  <= dest_pass_reg + stride_reg;
+            bbase_pass_reg <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
+            galois_reg     <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            pass_pulse_reg <= 1'b1;
+            state_reg      <= ST_RUN;
           end
         end
 
@@ -439,6 +519,7 @@ module gb_seq_ctx #(
   end
 
   assign busy = (state_reg != ST_IDLE);
+  assign job_op = (opcode_reg == `GB_OP_KS) || ((KSR != 0) && (opcode_reg == `GB_OP_ROT));
   assign queue_id = queue_reg;
   assign alloc_wait = (state_reg == ST_ALLOC);
   assign alloc_req = (state_reg == ST_ALLOC) && !abort_reg && fit_min;
@@ -460,6 +541,7 @@ module gb_seq_ctx #(
     record[`GB_REC_QUEUE] = queue_reg;
     record[`GB_REC_SLOT] = pslot_reg;
     record[`GB_REC_OPCODE] = opcode_reg;
+    record[`GB_REC_ROTS_DONE] = rot_reg ? rots_done_reg : 4'd0;
     record[`GB_REC_HOST_TAG] = host_tag_reg;
     record[`GB_REC_GEN] = gen_reg;
     record[`GB_REC_DETAIL]     = ((status_reg == `GB_ST_MEM_ERROR) ||
@@ -474,12 +556,13 @@ module gb_seq_ctx #(
   gb_seq_const u_const (
       .clk            (clk),
       .rst_n          (rst_n),
-      .hdr_start      ((state_reg == ST_ACQ) && (opcode_reg == `GB_OP_KS) && acq_ok),
+      .hdr_start      ((state_reg == ST_ACQ) && job_op && acq_ok),
       .load_start     (start_pulse_reg),
       .stop           (stop),
       .pslot          (pslot_reg),
       .pimage         ((state_reg == ST_ACQ) ? acq_image : image_reg),
       .keyset         (keyset_reg),
+      .keydirs        ((rot_reg && rots_ok_reg) ? rots_reg : 4'd1),
       .limbs          (limbs),
       .level          (level_reg),
       .nq             (nq),
@@ -496,6 +579,9 @@ module gb_seq_ctx #(
       .hdr_done       (hdr_done),
       .hdr_data       (hdr_data),
       .keydir_data    (keydir_data),
+      .keys_differ    (keys_differ),
+      .key_rd_index   ((state_reg == ST_NEXT) ? (pass_reg + 3'd1) : 3'd0),
+      .key_rd_data    (key_info),
       .const_ready    (const_ready),
       .quiet          (const_quiet),
       .lookup_req     (lookup_req),
@@ -513,6 +599,15 @@ module gb_seq_ctx #(
       .level       (level_reg),
       .rescale     (rescale_reg),
       .add_c1      (add_c1_reg),
+      .rot         (rot_reg),
+      .rots        (rots_reg),
+      .rots_ok     (rots_ok_reg),
+      .keys_differ (keys_differ),
+      .out_limbs   (out_limbs),
+      .addr_input  (input_reg),
+      .addr_c0     (c0_reg),
+      .addr_dest   (dest_reg),
+      .addr_stride (stride_reg),
       .hdr_data    (hdr_data),
       .keydir_data (keydir_data),
       .done        (launch_done),
@@ -521,7 +616,6 @@ module gb_seq_ctx #(
       .shift       (shift),
       .nq          (nq),
       .specials    (specials),
-      .bbase       (bbase),
       .alpha       (alpha),
       .digits      (digits),
       .alpha_last  (alpha_last),
@@ -541,6 +635,8 @@ module gb_seq_ctx #(
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (start_pulse_reg),
+      .pass_start     (pass_pulse_reg),
+      .rot            (rot_reg),
       .ntt_issue      (ntt_issue),
       .bconv_issue    (bconv_issue),
       .kmac_issue     (kmac_issue),
@@ -550,6 +646,8 @@ module gb_seq_ctx #(
       .kexp_issue     (kexp_issue),
       .dma_issue      (dma_issue),
       .dma_issue_write(dma_cmd_data[`GB_DMC_OP] == `GB_DMOP_WRITE),
+      .auto_issue     (auto_issue),
+      .auto_issue_tag (auto_cmd_data[`GB_AUC_TAG]),
       .ntt_done       (ntt_done_valid),
       .ntt_tag        (ntt_done_tag),
       .bconv_done     (bconv_done_valid),
@@ -563,6 +661,8 @@ module gb_seq_ctx #(
       .dma_done       (dma_done_valid),
       .dma_tag        (dma_done_tag),
       .dma_resp       (dma_done_resp),
+      .auto_done      (auto_done_valid),
+      .auto_tag       (auto_done_tag),
       .in_ok          (in_ok),
       .intt_up_done   (intt_up_done),
       .ystep_up_done  (ystep_up_done),
@@ -577,9 +677,12 @@ module gb_seq_ctx #(
       .md_pre_done    (md_pre_done),
       .comb_done      (comb_done),
       .c_use_done     (c_use_done),
+      .ac_use_done    (ac_use_done),
       .kb_full        (kb_full),
       .ka_full        (ka_full),
       .c_full         (c_full),
+      .x_full         (x_full),
+      .ac_full        (ac_full),
       .rd_issued      (rd_issued),
       .rd_done        (rd_done),
       .wr_done        (wr_done),
@@ -594,7 +697,7 @@ module gb_seq_ctx #(
   ) u_ntt_gen (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (start_pulse_reg),
+      .start        (gen_start),
       .stop         (stop),
       .logn         (logn),
       .shift        (shift),
@@ -635,7 +738,7 @@ module gb_seq_ctx #(
   ) u_bconv_gen (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (start_pulse_reg),
+      .start        (gen_start),
       .stop         (stop),
       .logn         (logn),
       .shift        (shift),
@@ -676,7 +779,7 @@ module gb_seq_ctx #(
   ) u_mdown_gen (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (start_pulse_reg),
+      .start       (gen_start),
       .stop        (stop),
       .logn        (logn),
       .shift       (shift),
@@ -690,7 +793,7 @@ module gb_seq_ctx #(
       .off_acc1    (off_acc1),
       .off_md      (off_md),
       .off_tr      (off_tr),
-      .off_c       (off_c_reg),
+      .off_c       (rot_reg ? off_ac_reg : off_c_reg),
       .md_targets  (md_targets),
       .tr_md_start (tr_md_start),
       .kmac_total  (kmac_total),
@@ -704,7 +807,7 @@ module gb_seq_ctx #(
       .kmac_done   (kmac_done),
       .tr_ntt_done (tr_ntt_done),
       .md_pass_done(md_pass_done),
-      .c_full      (c_full),
+      .c_full      (rot_reg ? ac_full : c_full),
       .cmd_valid   (mdown_cmd_valid),
       .cmd_data    (mdown_cmd_data),
       .cmd_issue   (mdown_issue)
@@ -715,8 +818,9 @@ module gb_seq_ctx #(
   ) u_kmac_gen (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (start_pulse_reg),
+      .start       (gen_start),
       .stop        (stop),
+      .rot         (rot_reg),
       .logn        (logn),
       .shift       (shift),
       .base        (base_reg),
@@ -732,6 +836,7 @@ module gb_seq_ctx #(
       .off_tr      (off_tr),
       .off_kb      (off_kb_reg),
       .off_ka      (off_ka_reg),
+      .off_x       (off_x_reg),
       .const_ready (const_ready),
       .lookup_req  (lookup_req[3]),
       .lookup_pos  (lookup_pos[3*`GB_BASIS_W+:`GB_BASIS_W]),
@@ -742,6 +847,7 @@ module gb_seq_ctx #(
       .kmac_done   (kmac_done),
       .kb_full     (kb_full),
       .ka_full     (ka_full),
+      .x_full      (x_full),
       .cmd_valid   (kmac_cmd_valid),
       .cmd_data    (kmac_cmd_data),
       .cmd_issue   (kmac_issue)
@@ -752,12 +858,12 @@ module gb_seq_ctx #(
   ) u_kexp_gen (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (start_pulse_reg),
+      .start       (gen_start),
       .stop        (stop),
       .logn        (logn),
       .shift       (shift),
       .base        (base_reg),
-      .keyset      (keyset_reg),
+      .keyset      (keyset_reg + {1'b0, pass_reg}),
       .limbs       (limbs),
       .specials    (specials),
       .alpha       (alpha),
@@ -784,6 +890,7 @@ module gb_seq_ctx #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start_pulse_reg),
+      .pass_start(pass_pulse_reg),
       .stop      (stop),
       .logn      (logn),
       .shift     (shift),
@@ -807,14 +914,47 @@ module gb_seq_ctx #(
       .addr_input(input_reg),
       .addr_c0   (c0_reg),
       .addr_c1   (c1_reg),
-      .addr_dest (dest_reg),
-      .addr_bbase(bbase),
+      .addr_dest (dest_pass_reg),
+      .addr_bbase(bbase_pass_reg),
       .kmac_done (kmac_done),
       .c_use_done(c_use_done),
       .write_ok  (write_ok),
       .cmd_valid (dma_cmd_valid),
       .cmd_data  (dma_cmd_data),
       .cmd_issue (dma_issue)
+  );
+
+  gb_seq_auto_gen #(
+      .CTX(CTX)
+  ) u_auto_gen (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (gen_start),
+      .stop       (stop),
+      .rot        (rot_reg),
+      .logn       (logn),
+      .shift      (shift),
+      .base       (base_reg),
+      .galois     (galois_reg),
+      .limbs      (limbs),
+      .specials   (specials),
+      .alpha      (alpha),
+      .digits     (digits),
+      .alpha_last (alpha_last),
+      .ring_mask  (ring_mask_reg),
+      .ring_depth (ring_depth_reg),
+      .off_tr     (off_tr),
+      .off_c      (off_c_reg),
+      .off_x      (off_x_reg),
+      .off_ac     (off_ac_reg),
+      .in_ok      (in_ok),
+      .tr_ntt_done(tr_ntt_done),
+      .kmac_done  (kmac_done),
+      .c_full     (c_full),
+      .ac_use_done(ac_use_done),
+      .cmd_valid  (auto_cmd_valid),
+      .cmd_data   (auto_cmd_data),
+      .cmd_issue  (auto_issue)
   );
 
 endmodule

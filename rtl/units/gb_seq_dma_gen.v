@@ -7,6 +7,7 @@ module gb_seq_dma_gen #(
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      start,
+    input  wire                      pass_start,
     input  wire                      stop,
     input  wire [    `GB_LOGN_W-1:0] logn,
     input  wire [               3:0] shift,
@@ -72,6 +73,9 @@ module gb_seq_dma_gen #(
   reg in_done_reg;
   reg [9:0] kb_reg;
   reg [9:0] row_reg;
+  reg [9:0] kb_index_reg;
+  reg [`GB_AXI_ADDR_W-1:0] kb_bytes_reg;
+  reg [1:0] kb_prep_reg;
   reg [`GB_BASIS_W-1:0] c_index_reg;
   reg c_pass_reg;
   reg c_done_reg;
@@ -103,16 +107,18 @@ module gb_seq_dma_gen #(
   wire [`GB_BASIS_W-1:0] wr_limb = wr_acc1 ? (wr_reg[5:0] - out_limbs) : wr_reg[5:0];
 
   wire want_in = !in_done_reg;
-  wire want_kb = !walk_done && ((kmac_done + {6'd0, ring_depth}) > kb_reg);
+  wire want_kb = !walk_done && kb_prep_reg[1] && ((kmac_done + {6'd0, ring_depth}) > kb_reg);
   wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg);
   wire want_wr = !wr_done_reg && write_ok;
   wire build = !have_reg && !stop && (want_in || want_kb || want_c || want_wr);
+  wire kb_step = build && !want_in && want_kb;
+  wire next = start || pass_start;
 
   gb_seq_walk u_walk (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (start),
-      .step      (build && !want_in && want_kb),
+      .start     (next),
+      .step      (kb_step),
       .with_own  (1'b1),
       .limbs     (limbs),
       .specials  (specials),
@@ -126,11 +132,34 @@ module gb_seq_dma_gen #(
       .done      (walk_done)
   );
 
-  // Pick the next transfer and build it
+  // Form the key limb offset over two registered steps after each walker step
+  // The walker's basis mapping, the row add and the limb size multiply do not fit
+  // in the cycle that also adds the key set base, so a key fetch waits two cycles
+  // after the previous one. A limb transfer takes far longer than that.
+  always @(posedge clk) begin
+    if (!rst_n || next || kb_step) begin
+      kb_prep_reg <= 2'b00;
+    end else begin
+      kb_prep_reg <= {kb_prep_reg[0], 1'b1};
+    end
+    kb_index_reg <= row_reg + {4'd0, kb_basis};
+    kb_bytes_reg <= limb_bytes(kb_index_reg, logn);
+  end
+
+  // Fetch the input once per job
   always @(posedge clk) begin
     if (!rst_n || start) begin
       in_reg      <= {`GB_BASIS_W{1'b0}};
       in_done_reg <= 1'b0;
+    end else if (build && want_in) begin
+      in_reg      <= in_reg + 1'b1;
+      in_done_reg <= (in_reg == limbs - 1'b1);
+    end
+  end
+
+  // Pick the next transfer and build it
+  always @(posedge clk) begin
+    if (!rst_n || next) begin
       kb_reg      <= 10'd0;
       row_reg     <= 10'd0;
       c_index_reg <= {`GB_BASIS_W{1'b0}};
@@ -156,13 +185,11 @@ module gb_seq_dma_gen #(
           cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_IN, 1'b0, in_reg};
           cmd_reg[`GB_DMC_SLOT] <= slot_of({3'd0, in_reg}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= addr_input + limb_bytes({4'd0, in_reg}, logn);
-          in_reg                <= in_reg + 1'b1;
-          in_done_reg           <= (in_reg == limbs - 1'b1);
         end else if (want_kb) begin
           cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_KB, 3'd0, kb_reg[0], kb_slot};
           cmd_reg[`GB_DMC_PORT] <= kb_reg[0] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
           cmd_reg[`GB_DMC_SLOT] <= slot_of(off_kb + {6'd0, kb_slot}, shift, base);
-          cmd_reg[`GB_DMC_ADDR] <= addr_bbase + limb_bytes(row_reg + {4'd0, kb_basis}, logn);
+          cmd_reg[`GB_DMC_ADDR] <= addr_bbase + kb_bytes_reg;
           kb_reg                <= kb_reg + 10'd1;
           if (walk_end) begin
             row_reg <= row_reg + {4'd0, nq} + {6'd0, specials};

@@ -8,6 +8,7 @@ module gb_seq_kmac_gen #(
     input  wire                   rst_n,
     input  wire                   start,
     input  wire                   stop,
+    input  wire                   rot,
     input  wire [ `GB_LOGN_W-1:0] logn,
     input  wire [            3:0] shift,
     input  wire [ `GB_SLOT_W-1:0] base,
@@ -23,6 +24,7 @@ module gb_seq_kmac_gen #(
     input  wire [            8:0] off_tr,
     input  wire [            8:0] off_kb,
     input  wire [            8:0] off_ka,
+    input  wire [            8:0] off_x,
     input  wire                   const_ready,
     output wire                   lookup_req,
     output wire [`GB_BASIS_W-1:0] lookup_pos,
@@ -33,6 +35,7 @@ module gb_seq_kmac_gen #(
     input  wire [            9:0] kmac_done,
     input  wire [            7:0] kb_full,
     input  wire [           31:0] ka_full,
+    input  wire [            7:0] x_full,
     output wire                   cmd_valid,
     output wire [  `GB_KMC_W-1:0] cmd_data,
     input  wire                   cmd_issue
@@ -85,7 +88,9 @@ module gb_seq_kmac_gen #(
   wire [            2:0] ring_slot = count_reg[2:0] & ring_mask;
   wire [            4:0] ka_slot = count_reg[4:0] & ka_mask;
   wire [            8:0] tr_off = off_tr + {6'd0, tr_reg[2:0] & ring_mask};
-  wire [            8:0] x_off = walk_own ? {3'd0, walk_pos} : tr_off;
+  // A rotation job reads sigma_k of the limb from the automorphism ring
+  wire [            8:0] x_off = rot ? (off_x + {6'd0, ring_slot}) :
+                                 walk_own ? {3'd0, walk_pos} : tr_off;
   wire                   build = const_ready && !have_reg && !s1_valid_reg && !stop && !walk_done;
   wire                   build_fire = build && lookup_grant;
   wire                   ready;
@@ -122,7 +127,7 @@ module gb_seq_kmac_gen #(
       s1_valid_reg <= build_fire;
       if (build_fire) begin
         s1_cmd_reg                    <= {`GB_KMC_W{1'b0}};
-        s1_cmd_reg[`GB_KMC_TAG]       <= {CTX, 2'b00, !walk_own, ring_slot, ka_slot};
+        s1_cmd_reg[`GB_KMC_TAG]       <= {CTX, 2'b00, !walk_own && !rot, ring_slot, ka_slot};
         s1_cmd_reg[`GB_KMC_FIRST]     <= (walk_digit == 3'd0);
         s1_cmd_reg[`GB_KMC_LOGN]      <= logn;
         s1_cmd_reg[`GB_KMC_X_SLOT]    <= slot_of(x_off, shift, base);
@@ -130,7 +135,7 @@ module gb_seq_kmac_gen #(
         s1_cmd_reg[`GB_KMC_KA_SLOT]   <= slot_of(off_ka + {4'd0, ka_slot}, shift, base);
         s1_cmd_reg[`GB_KMC_ACC0_SLOT] <= slot_of(off_acc0 + {3'd0, walk_pos}, shift, base);
         s1_cmd_reg[`GB_KMC_ACC1_SLOT] <= slot_of(off_acc1 + {3'd0, walk_pos}, shift, base);
-        s1_own_reg                    <= walk_own;
+        s1_own_reg                    <= walk_own && !rot;
         s1_pos_reg                    <= walk_pos;
         s1_th_reg                     <= tr_reg + 10'd1;
         s1_ring_reg                   <= ring_slot;
@@ -174,7 +179,10 @@ module gb_seq_kmac_gen #(
   // Check the sources
   // Start a digit only after the previous digit's accumulations have completed, so that
   // no accumulator line is read while gb_kmac still writes it
-  assign ready = (own_reg ? in_ok[in_index_reg] : (tr_ntt_done >= th_reg)) &&
+  wire x_ok = rot ? x_full[ring_slot_reg] :
+              own_reg ? in_ok[in_index_reg] : (tr_ntt_done >= th_reg);
+
+  assign ready = x_ok &&
                  (kmac_done >= digit_th_reg) &&
                  kb_full[ring_slot_reg] && ka_full[ka_slot_reg];
 

@@ -10,6 +10,15 @@ module gb_seq_launch #(
     input  wire [   `GB_BASIS_W-1:0] level,
     input  wire                      rescale,
     input  wire                      add_c1,
+    input  wire                      rot,
+    input  wire [               3:0] rots,
+    input  wire                      rots_ok,
+    input  wire                      keys_differ,
+    input  wire [   `GB_BASIS_W-1:0] out_limbs,
+    input  wire [`GB_AXI_ADDR_W-1:0] addr_input,
+    input  wire [`GB_AXI_ADDR_W-1:0] addr_c0,
+    input  wire [`GB_AXI_ADDR_W-1:0] addr_dest,
+    input  wire [`GB_AXI_ADDR_W-1:0] addr_stride,
     // Only the count fields of the header and the KS fields of the entry are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`GB_PRD_DATA_W-1:0] hdr_data,
@@ -21,7 +30,6 @@ module gb_seq_launch #(
     output wire [               3:0] shift,
     output wire [   `GB_BASIS_W-1:0] nq,
     output wire [               3:0] specials,
-    output wire [`GB_AXI_ADDR_W-1:0] bbase,
     output wire [   `GB_BASIS_W-1:0] alpha,
     output wire [               2:0] digits,
     output wire [   `GB_BASIS_W-1:0] alpha_last,
@@ -43,7 +51,6 @@ module gb_seq_launch #(
   reg [               3:0] shift_reg;
   reg [   `GB_BASIS_W-1:0] nq_reg;
   reg [               3:0] specials_reg;
-  reg [`GB_AXI_ADDR_W-1:0] bbase_reg;
   reg [   `GB_BASIS_W-1:0] alpha_reg;
   reg [               2:0] digits_reg;
   reg [   `GB_BASIS_W-1:0] alpha_last_reg;
@@ -64,7 +71,6 @@ module gb_seq_launch #(
   assign shift = shift_reg;
   assign nq = nq_reg;
   assign specials = specials_reg;
-  assign bbase = bbase_reg;
   assign alpha = alpha_reg;
   assign digits = digits_reg;
   assign alpha_last = alpha_last_reg;
@@ -81,9 +87,6 @@ module gb_seq_launch #(
 
   localparam integer SPAD_LINES = 12 * SPAD_ROWS;
 
-  // Base addresses are 4 KiB aligned and their low bits are ignored
-  localparam [`GB_AXI_ADDR_W-1:0] PAGE_MASK = {{(`GB_AXI_ADDR_W - 12) {1'b1}}, 12'h000};
-
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ALPHA = 3'd1;
   localparam [2:0] ST_BETA = 3'd2;
@@ -98,6 +101,7 @@ module gb_seq_launch #(
   reg alpha_found_reg;
   reg amax_found_reg;
   reg [7:0] amax_reg;
+  reg overlap_done_reg;
 
   // Header and key directory fields
   // A committed image holds log N below 17 and K below 13
@@ -126,9 +130,40 @@ module gb_seq_launch #(
   wire [8:0] three_limbs = limbs_9 + limbs_9 + limbs_9;
   wire [8:0] two_alpha = {2'd0, alpha_reg, 1'b0};
   wire [8:0] specials_9 = {5'd0, specials_reg};
-  wire [8:0] foot_now = three_limbs + two_alpha + specials_9 + {specials_9[7:0], 1'b0} + 9'd5;
+  // A rotation job adds the two automorphism rings
+  wire [8:0] ring_limbs = rot ? 9'd7 : 9'd5;
+  wire [8:0] foot_now = three_limbs + two_alpha + specials_9 + {specials_9[7:0], 1'b0} + ring_limbs;
   wire [18:0] foot_lines = {10'd0, foot_reg} << shift_reg;
   wire [9:0] kmac_per_digit = {4'd0, limbs} + {6'd0, specials_reg};
+
+  wire overlap_done;
+  wire overlap;
+
+  // Outputs of a rotation job must not overlap its input or c0 when R > 1
+  gb_seq_overlap u_overlap (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .enable     (rot && rots_ok && (rots != 4'd1)),
+      .rots       (rots),
+      .logn       (hdr_logn[`GB_LOGN_W-1:0]),
+      .limbs      (limbs),
+      .out_limbs  (out_limbs),
+      .addr_input (addr_input),
+      .addr_c0    (addr_c0),
+      .addr_dest  (addr_dest),
+      .addr_stride(addr_stride),
+      .done       (overlap_done),
+      .overlap    (overlap)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      overlap_done_reg <= 1'b0;
+    end else if (overlap_done) begin
+      overlap_done_reg <= 1'b1;
+    end
+  end
 
   // Check the job against its key set and size
   always @(posedge clk) begin
@@ -145,7 +180,6 @@ module gb_seq_launch #(
             shift_reg       <= hdr_logn[3:0] - 4'd8;
             nq_reg          <= hdr_nq[`GB_BASIS_W-1:0];
             specials_reg    <= hdr_np[3:0];
-            bbase_reg       <= keydir_data[`GB_IMGK_BBASE] & PAGE_MASK;
             dnum_reg        <= key_dnum;
             lmax_reg        <= key_lmax;
             step_reg        <= 8'd1;
@@ -155,6 +189,9 @@ module gb_seq_launch #(
             status_reg      <= `GB_ST_OK;
             if (key_dnum == 8'd0) begin
               status_reg <= `GB_ST_BAD_KEYSET;
+              done_reg   <= 1'b1;
+            end else if (rot && !rots_ok) begin
+              status_reg <= `GB_ST_BAD_ROTS;
               done_reg   <= 1'b1;
             end else if (bad_level) begin
               status_reg <= `GB_ST_BAD_LEVEL;
@@ -214,10 +251,14 @@ module gb_seq_launch #(
           tr_md_start_reg <= kmac_total_reg - {4'd0, limbs};
           rd_total_reg     <= kmac_total_reg + {4'd0, limbs} +
                           (add_c1 ? {3'd0, limbs, 1'b0} : {4'd0, limbs});
-          done_reg <= 1'b1;
-          state_reg <= ST_IDLE;
-          if ({2'd0, alpha_reg} != amax_reg) begin
+          if (overlap_done_reg) begin
+            done_reg  <= 1'b1;
+            state_reg <= ST_IDLE;
+          end
+          if (({2'd0, alpha_reg} != amax_reg) || (rot && keys_differ)) begin
             status_reg <= `GB_ST_BAD_PARTITION;
+          end else if (overlap) begin
+            status_reg <= `GB_ST_OVERLAP;
           end else if (foot_lines > SPAD_LINES[18:0]) begin
             status_reg <= `GB_ST_TOO_LARGE;
           end

@@ -25,6 +25,9 @@
 #ifndef SEQ_PERF
 #define SEQ_PERF 0
 #endif
+#ifndef KSR
+#define KSR 0
+#endif
 
 namespace {
 
@@ -56,8 +59,8 @@ void set_bits(uint32_t* w, int lsb, int width, uint64_t v) {
   }
 }
 
-enum UnitId { U_NTT = 0, U_BCONV, U_KMAC, U_MDOWN, U_KEXP, U_DMA, U_COUNT };
-const char* kUnitName[U_COUNT] = {"ntt", "bconv", "kmac", "mdown", "kexp", "dma"};
+enum UnitId { U_NTT = 0, U_BCONV, U_KMAC, U_MDOWN, U_KEXP, U_AUTO, U_DMA, U_COUNT };
+const char* kUnitName[U_COUNT] = {"ntt", "bconv", "kmac", "mdown", "kexp", "auto", "dma"};
 
 struct Pending {
   std::vector<uint32_t> data;
@@ -163,7 +166,7 @@ struct Harness {
   }
 
   void set_perf_units() {
-    const size_t caps[U_COUNT] = {2, 2, 2, 2, 24, 32};
+    const size_t caps[U_COUNT] = {2, 2, 2, 2, 24, 8, 32};
     for (int u = 0; u < U_COUNT; u++) unit[u].capacity = caps[u];
   }
 
@@ -267,6 +270,12 @@ struct Harness {
       case U_KEXP:
         add_limb(wr, int(get_bits(d, 69, 16)), int(get_bits(d, 12, 5)));
         break;
+      case U_AUTO: {
+        int logn = int(get_bits(d, 12, 5));
+        add_limb(rd, int(get_bits(d, 34, 16)), logn);
+        add_limb(wr, int(get_bits(d, 50, 16)), logn);
+        break;
+      }
       default: {
         int logn = int(get_bits(d, 15, 5));
         if (get_bits(d, 0, 1)) {
@@ -338,6 +347,7 @@ struct Harness {
       case U_KMAC: logn = int(get_bits(d, 13, 5)); break;
       case U_MDOWN: logn = int(get_bits(d, 13, 5)); break;
       case U_KEXP: logn = int(get_bits(d, 12, 5)); break;
+      case U_AUTO: logn = int(get_bits(d, 12, 5)); break;
       default: logn = int(get_bits(d, 15, 5)); break;
     }
     uint64_t n = uint64_t(1) << logn;
@@ -353,6 +363,7 @@ struct Harness {
       case U_KMAC: return lines * 5;
       case U_MDOWN: return lines * 4;
       case U_KEXP: return n * 5 * 24 / 168;
+      case U_AUTO: return lines + 15;
       default: return n * 9 / 128;
     }
   }
@@ -453,6 +464,14 @@ struct Harness {
         write_limb(int(get_bits(d, 141, 16)), r);
         return 0;
       }
+      case U_AUTO: {
+        int logn = int(get_bits(d, 12, 5));
+        uint32_t k = uint32_t(get_bits(d, 17, 17));
+        if ((k & 1) == 0 || k >= (2u << logn)) fail("automorphism with an illegal Galois element");
+        write_limb(int(get_bits(d, 50, 16)),
+                   gbm::automorphism_ntt(read_limb(int(get_bits(d, 34, 16)), logn), logn, k));
+        return 0;
+      }
       case U_KEXP: {
         int logn = int(get_bits(d, 12, 5));
         uint64_t q = get_bits(d, 17, 36);
@@ -530,6 +549,7 @@ struct Harness {
       case U_KMAC: return top->kmac_cmd_valid;
       case U_MDOWN: return top->mdown_cmd_valid;
       case U_KEXP: return top->kexp_cmd_valid;
+      case U_AUTO: return top->auto_cmd_valid;
       default: return top->dma_cmd_valid;
     }
   }
@@ -543,6 +563,8 @@ struct Harness {
         return std::vector<uint32_t>(&top->mdown_cmd_data[0], &top->mdown_cmd_data[0] + 8);
       case U_KEXP:
         return std::vector<uint32_t>(&top->kexp_cmd_data[0], &top->kexp_cmd_data[0] + 11);
+      case U_AUTO:
+        return std::vector<uint32_t>(&top->auto_cmd_data[0], &top->auto_cmd_data[0] + 3);
       default: return std::vector<uint32_t>(&top->dma_cmd_data[0], &top->dma_cmd_data[0] + 4);
     }
   }
@@ -553,6 +575,7 @@ struct Harness {
       case U_KMAC: top->kmac_cmd_ready = r; break;
       case U_MDOWN: top->mdown_cmd_ready = r; break;
       case U_KEXP: top->kexp_cmd_ready = r; break;
+      case U_AUTO: top->auto_cmd_ready = r; break;
       default: top->dma_cmd_ready = r; break;
     }
   }
@@ -563,6 +586,7 @@ struct Harness {
       case U_KMAC: top->kmac_done_valid = v; top->kmac_done_tag = tag; break;
       case U_MDOWN: top->mdown_done_valid = v; top->mdown_done_tag = tag; break;
       case U_KEXP: top->kexp_done_valid = v; top->kexp_done_tag = tag; break;
+      case U_AUTO: top->auto_done_valid = v; top->auto_done_tag = tag; break;
       default: top->dma_done_valid = v; top->dma_done_tag = tag; break;
     }
   }
@@ -619,6 +643,7 @@ struct Harness {
         case U_KMAC: ready = top->kmac_cmd_ready; break;
         case U_MDOWN: ready = top->mdown_cmd_ready; break;
         case U_KEXP: ready = top->kexp_cmd_ready; break;
+        case U_AUTO: ready = top->auto_cmd_ready; break;
         default: ready = top->dma_cmd_ready; break;
       }
       if (!ready || !cmd_valid(u)) continue;
@@ -714,7 +739,7 @@ struct Harness {
 
     // Expected records and memory from the model, job by job in launch order
     gbm::Memory model_mem = mem;
-    gbm::Engine engine(false, SPAD_ROWS);
+    gbm::Engine engine(KSR != 0, SPAD_ROWS);
     engine.param_load(model_mem, 0, 0, kImageAddr);
     engine.param_load(model_mem, 0, 1, kImageAddrBig);
     std::vector<gbm::Record> expect;
@@ -904,6 +929,10 @@ struct Harness {
           ((e.detail >> 2) & 3) != 0 && ((g.detail >> 2) & 3) != 0) {
         g.detail = e.detail;
       }
+      // An aborted rotation job reports how many outputs it wrote before the abort
+      if (sc.jobs[k].expect_aborted && g.rots_done <= sc.jobs[k].desc.rots) {
+        g.rots_done = e.rots_done;
+      }
       if (!(g == e)) {
         fail(sc.jobs[k].name + ": record " + g.str() + " expected " + e.str());
       }
@@ -916,6 +945,21 @@ struct Harness {
         uint64_t dest = d.dest & gbm::kAddrMask;
         if (mem.read(dest, len) != model_mem.read(dest, len)) {
           fail(sc.jobs[k].name + ": destination differs from the model");
+        }
+      }
+      // Every output of a rotation job, written or untouched, matches the model. After a
+      // write error only the outputs before the failing one are defined.
+      if (sc.jobs[k].compare_dest && !sc.jobs[k].expect_aborted && d.opcode == gbm::OP_ROT &&
+          e.status != gbm::ST_UNSUPPORTED && image_of(d.slot) != nullptr) {
+        const gbm::Image& img = *image_of(d.slot);
+        int out = d.rescale ? d.level : d.level + 1;
+        uint64_t len = 2 * uint64_t(out) * gbm::limb_bytes(img.logn);
+        int defined = e.status == gbm::ST_WRITE_ERROR ? e.rots_done : d.rots;
+        for (int r = 0; r < defined && r < gbm::kRotMax; r++) {
+          uint64_t dest = (d.dest & gbm::kAddrMask) + uint64_t(r) * (d.stride & gbm::kAddrMask);
+          if (mem.read(dest, len) != model_mem.read(dest, len)) {
+            fail(sc.jobs[k].name + ": output " + std::to_string(r) + " differs from the model");
+          }
         }
       }
     }
@@ -955,7 +999,7 @@ struct World {
     spec.q_primes.assign(primes.begin(), primes.begin() + 8);
     spec.p_primes.assign(primes.begin() + 8, primes.begin() + 12);
     spec.seed_base = 99;
-    spec.keysets.resize(8);
+    spec.keysets.resize(16);
     auto key = [&](int e, int dnum, int lmax) {
       spec.keysets[e].dnum = uint8_t(dnum);
       spec.keysets[e].lmax = uint8_t(lmax);
@@ -968,10 +1012,23 @@ struct World {
     key(3, 2, 1);
     spec.keysets[3].b_base |= 0x5A0;
     key(5, 3, 5);
+    // Rotation key sets 8 to 15 share dnum and l_max, with k = 5^r
+    uint32_t galois = 1;
+    for (int e = 8; e < 16; e++) {
+      key(e, 2, 7);
+      galois = uint32_t((uint64_t(galois) * 5) % 8192);
+      spec.keysets[e].galois = galois;
+    }
     a = gbm::build_image(spec);
     gbm::IntPoly secret = rng.ternary(a.n(), gbm::kSecretWeight);
     gbm::IntPoly s2 = gbm::negacyclic_mul(secret, secret);
     for (int e : {0, 1, 2, 3, 5}) gbm::store_keyset(h.mem, a, e, secret, s2, rng);
+    if (KSR != 0) {
+      for (int e = 8; e < 16; e++) {
+        gbm::IntPoly rotated = gbm::automorphism_coeff(secret, a.keyset[e].galois);
+        gbm::store_keyset(h.mem, a, e, secret, rotated, rng);
+      }
+    }
     h.mem.write(kImageAddr, a.encode());
 
     gbm::ImageSpec big;
@@ -979,14 +1036,20 @@ struct World {
     std::vector<uint64_t> bp = gbm::find_ntt_primes(13, 32, uint64_t(1) << 36);
     big.q_primes.assign(bp.begin(), bp.begin() + 24);
     big.p_primes.assign(bp.begin() + 24, bp.end());
-    big.keysets.resize(1);
+    big.keysets.resize(2);
     big.keysets[0].dnum = 3;
     big.keysets[0].lmax = 23;
     big.keysets[0].galois = 5;
     big.keysets[0].b_base = kKeyBase + 0x10000000;
+    big.keysets[1] = big.keysets[0];
+    big.keysets[1].galois = 16383;
+    big.keysets[1].b_base = kKeyBase + 0x14000000;
     b = gbm::build_image(big);
     gbm::IntPoly secret_b = rng.ternary(b.n(), gbm::kSecretWeight);
     gbm::store_keyset(h.mem, b, 0, secret_b, gbm::negacyclic_mul(secret_b, secret_b), rng);
+    if (KSR != 0) {
+      gbm::store_keyset(h.mem, b, 1, secret_b, gbm::automorphism_coeff(secret_b, 16383), rng);
+    }
     h.mem.write(kImageAddrBig, b.encode());
     h.image_a = a;
     h.image_b = b;
@@ -1061,6 +1124,18 @@ struct World {
       }
     }
     d.host_tag = uint32_t(rng.next());
+    return d;
+  }
+
+  // A ROT descriptor with R outputs one page-rounded stride apart
+  gbm::Desc rot(Harness& h, int keyset, int rots, int level, bool rescale, int slot = 0) {
+    gbm::Desc d = ks(h, keyset, level, rescale, false, slot);
+    const gbm::Image& img = slot == 1 ? b : a;
+    d.opcode = gbm::OP_ROT;
+    d.rots = uint8_t(rots);
+    uint64_t out = 2 * gbm::limb_bytes(img.logn) * uint64_t(level + 1);
+    d.stride = (out + 0xFFF) & ~uint64_t(0xFFF);
+    d.dest = alloc(d.stride * uint64_t(std::max(rots, 1)));
     return d;
   }
 };
@@ -1302,6 +1377,115 @@ int main(int argc, char** argv) {
       sc.jobs.push_back(job("bad_partition", 3, index++, partition));
       sc.jobs.push_back(job("too_large", 3, index++, too_large));
       sc.jobs.push_back(job("accepted_after", 0, index++, w.ks(h, 0, 3, false, true)));
+      cases.push_back(sc);
+    }
+  }
+
+  if (!h.perf && KSR != 0) {
+    auto rot_single = [&](const std::string& name, int keyset, int rots, int level, bool rescale,
+                          int slot) {
+      Scenario sc;
+      sc.name = name;
+      sc.jobs.push_back(job(name, 1, index++, w.rot(h, keyset, rots, level, rescale, slot)));
+      cases.push_back(sc);
+    };
+    rot_single("rot_r1_rescale", 8, 1, 7, true, 0);
+    rot_single("rot_r2", 9, 2, 7, false, 0);
+    rot_single("rot_r8_short_rescale", 8, 8, 6, true, 0);
+    rot_single("rot_big_one_limb_rings", 0, 2, 21, true, 1);
+    cases.back().max_cycles = 12000000;
+    {
+      Scenario sc;
+      sc.name = "rot_key_error_fifth";
+      gbm::Desc d = w.rot(h, 8, 8, 7, true);
+      uint64_t lb = gbm::limb_bytes(12);
+      sc.errors.add_read(gbm::PORT_KEY0, w.a.keyset[12].b_base + (1 * uint64_t(w.a.basis()) + 2) * lb,
+                         lb, gbm::RESP_SLVERR);
+      sc.jobs.push_back(job("failing", 2, index++, d));
+      sc.jobs.push_back(job("next", 2, index++, w.rot(h, 10, 2, 7, false)));
+      cases.push_back(sc);
+    }
+    {
+      Scenario sc;
+      sc.name = "rot_c0_error";
+      gbm::Desc d = w.rot(h, 9, 3, 7, false);
+      uint64_t lb = gbm::limb_bytes(12);
+      sc.errors.add_read(gbm::PORT_CT, d.c0 + 6 * lb, lb, gbm::RESP_DECERR);
+      sc.jobs.push_back(job("failing", 0, index++, d));
+      sc.jobs.push_back(job("next", 0, index++, w.ks(h, 1, 7, true, true)));
+      cases.push_back(sc);
+    }
+    {
+      Scenario sc;
+      sc.name = "rot_write_error";
+      gbm::Desc d = w.rot(h, 8, 3, 7, true);
+      uint64_t lb = gbm::limb_bytes(12);
+      sc.errors.add_write(d.dest + d.stride + 3 * lb, lb, gbm::RESP_SLVERR);
+      sc.jobs.push_back(job("failing", 3, index++, d));
+      sc.jobs.push_back(job("next", 3, index++, w.rot(h, 11, 1, 7, false)));
+      cases.push_back(sc);
+    }
+    {
+      Scenario sc;
+      sc.name = "rot_two_contexts";
+      sc.jobs.push_back(job("rot_q0", 0, index++, w.rot(h, 8, 2, 7, true)));
+      sc.jobs.push_back(job("rot_q1", 1, index++, w.rot(h, 12, 3, 6, false)));
+      sc.jobs.push_back(job("ks_q0", 0, index++, w.ks(h, 2, 7, true, true)));
+      cases.push_back(sc);
+    }
+    {
+      Scenario sc;
+      sc.name = "rot_abort_mid_rotation";
+      sc.jobs.push_back(job("other_queue", 0, index++, w.ks(h, 1, 7, false, true)));
+      JobSpec victim = job("aborted", 3, index++, w.rot(h, 8, 8, 7, true));
+      victim.expect_aborted = true;
+      sc.jobs.push_back(victim);
+      JobSpec after = job("after_abort", 3, index++, w.rot(h, 9, 2, 7, false));
+      after.desc.fence = true;
+      sc.jobs.push_back(after);
+      sc.abort_queue = 3;
+      sc.abort_after = 9000;
+      cases.push_back(sc);
+    }
+    {
+      Scenario sc;
+      sc.name = "rot_launch_rejections";
+      gbm::Desc base = w.rot(h, 8, 2, 7, false);
+      gbm::Desc zero = base;
+      zero.rots = 0;
+      gbm::Desc nine = base;
+      nine.rots = 9;
+      gbm::Desc past_end = base;
+      past_end.keyset = 10;
+      past_end.rots = 7;
+      gbm::Desc mixed = base;
+      mixed.keyset = 5;
+      mixed.level = 5;
+      gbm::Desc partition = base;
+      partition.level = 5;
+      gbm::Desc level = base;
+      level.level = 8;
+      gbm::Desc over_c0 = base;
+      over_c0.dest = base.c0 - base.stride;
+      gbm::Desc over_input = base;
+      over_input.dest = base.input + 0x1000;
+      gbm::Desc one_over = base;
+      one_over.rots = 1;
+      one_over.dest = base.dest;
+      gbm::Desc too_large = w.rot(h, 0, 1, 22, true, 1);
+      gbm::Desc no_key = base;
+      no_key.keyset = 6;
+      sc.jobs.push_back(job("rots_zero", 0, index++, zero));
+      sc.jobs.push_back(job("rots_nine", 0, index++, nine));
+      sc.jobs.push_back(job("rots_past_keysets", 1, index++, past_end));
+      sc.jobs.push_back(job("keysets_differ", 1, index++, mixed));
+      sc.jobs.push_back(job("partition", 2, index++, partition));
+      sc.jobs.push_back(job("level", 2, index++, level));
+      sc.jobs.push_back(job("overlap_c0", 3, index++, over_c0));
+      sc.jobs.push_back(job("overlap_input", 3, index++, over_input));
+      sc.jobs.push_back(job("too_large", 0, index++, too_large));
+      sc.jobs.push_back(job("bad_keyset", 1, index++, no_key));
+      sc.jobs.push_back(job("accepted_after", 0, index++, one_over));
       cases.push_back(sc);
     }
   }

@@ -7,16 +7,23 @@ SEQ_CFLAGS := -CFLAGS "-I$(CURDIR)/dv/model -DSPAD_ROWS=304"
 
 .PHONY: test-seq seq-build
 seq-build:
-	@mkdir -p $(BUILD)/seq/rings $(BUILD)/seq/one
+	@mkdir -p $(BUILD)/seq/rings $(BUILD)/seq/one $(BUILD)/seq/ksr $(BUILD)/seq/ksrone
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) $(SEQ_CFLAGS) --top-module gb_seq \
 		-GSPAD_ROWS=304 -GONE_LIMB_RINGS=0 -Mdir $(BUILD)/seq/rings -o tb_seq \
 		$(SEQ_RTL) $(SEQ_SVA) $(CURDIR)/dv/unit/seq/tb_seq.cpp $(SEQ_MODEL)
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) $(SEQ_CFLAGS) -CFLAGS -DONE_LIMB_RINGS=1 \
 		--top-module gb_seq -GSPAD_ROWS=304 -GONE_LIMB_RINGS=1 -Mdir $(BUILD)/seq/one -o tb_seq \
 		$(SEQ_RTL) $(SEQ_SVA) $(CURDIR)/dv/unit/seq/tb_seq.cpp $(SEQ_MODEL)
+	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) $(SEQ_CFLAGS) -CFLAGS -DKSR=1 \
+		--top-module gb_seq -GKSR=1 -GSPAD_ROWS=304 -GONE_LIMB_RINGS=0 -Mdir $(BUILD)/seq/ksr \
+		-o tb_seq $(SEQ_RTL) $(SEQ_SVA) $(CURDIR)/dv/unit/seq/tb_seq.cpp $(SEQ_MODEL)
+	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) $(SEQ_CFLAGS) -CFLAGS "-DKSR=1 -DONE_LIMB_RINGS=1" \
+		--top-module gb_seq -GKSR=1 -GSPAD_ROWS=304 -GONE_LIMB_RINGS=1 -Mdir $(BUILD)/seq/ksrone \
+		-o tb_seq $(SEQ_RTL) $(SEQ_SVA) $(CURDIR)/dv/unit/seq/tb_seq.cpp $(SEQ_MODEL)
 
-# Three runs: deep rings with two seeds, then one-limb rings; a run without a summary counts as failed
-SEQ_RUNS := rings:12345 rings:2718 one:12345
+# KS build with deep rings and two seeds and with one-limb rings, then the KSR build with both;
+# a run without a summary counts as failed
+SEQ_RUNS := rings:12345 rings:2718 one:12345 ksr:12345 ksrone:2718
 
 test-seq: seq-build
 	@rm -f $(BUILD)/seq/run-*.log; status=0; \

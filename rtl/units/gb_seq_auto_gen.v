@@ -1,0 +1,155 @@
+// Sequencer automorphism command generator
+`include "gb_defs.vh"
+
+module gb_seq_auto_gen #(
+    parameter [0:0] CTX = 1'b0
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    start,
+    input  wire                    stop,
+    input  wire                    rot,
+    input  wire [  `GB_LOGN_W-1:0] logn,
+    input  wire [             3:0] shift,
+    input  wire [  `GB_SLOT_W-1:0] base,
+    input  wire [`GB_GALOIS_W-1:0] galois,
+    input  wire [ `GB_BASIS_W-1:0] limbs,
+    input  wire [             3:0] specials,
+    input  wire [ `GB_BASIS_W-1:0] alpha,
+    input  wire [             2:0] digits,
+    input  wire [ `GB_BASIS_W-1:0] alpha_last,
+    input  wire [             2:0] ring_mask,
+    input  wire [             3:0] ring_depth,
+    input  wire [             8:0] off_tr,
+    input  wire [             8:0] off_c,
+    input  wire [             8:0] off_x,
+    input  wire [             8:0] off_ac,
+    input  wire [   `GB_Q_MAX-1:0] in_ok,
+    input  wire [             9:0] tr_ntt_done,
+    input  wire [             9:0] kmac_done,
+    input  wire [             7:0] c_full,
+    input  wire [             9:0] ac_use_done,
+    output wire                    cmd_valid,
+    output wire [   `GB_AUC_W-1:0] cmd_data,
+    input  wire                    cmd_issue
+);
+
+  // Map a limb offset of the region to a line slot
+  function [`GB_SLOT_W-1:0] slot_of;
+    input [8:0] off;
+    input [3:0] sh;
+    input [`GB_SLOT_W-1:0] region;
+    reg [`GB_SLOT_W-1:0] lines;
+    begin
+      lines   = {{(`GB_SLOT_W - 9) {1'b0}}, off} << sh;
+      slot_of = region + lines;
+    end
+  endfunction
+
+  reg  [            9:0] x_reg;
+  reg  [            9:0] tr_reg;
+  reg  [            9:0] c_reg;
+  reg                    c_done_reg;
+
+  reg                    have_reg;
+  reg                    held_reg;
+  reg  [  `GB_AUC_W-1:0] cmd_reg;
+  reg                    is_c_reg;
+  reg                    own_reg;
+  reg  [`GB_BASIS_W-1:0] in_index_reg;
+  reg  [            9:0] tr_th_reg;
+  reg  [            9:0] free_th_reg;
+  reg  [            2:0] c_slot_reg;
+
+  wire [`GB_BASIS_W-1:0] walk_pos;
+  // Walker outputs this generator does not need
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            2:0] walk_digit;
+  wire                   walk_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   walk_own;
+  wire                   walk_done;
+
+  wire [            2:0] x_slot = x_reg[2:0] & ring_mask;
+  wire [            2:0] c_slot = c_reg[2:0] & ring_mask;
+  wire [            8:0] tr_off = off_tr + {6'd0, tr_reg[2:0] & ring_mask};
+  wire [            8:0] x_src = walk_own ? {3'd0, walk_pos} : tr_off;
+  wire                   want_x = !walk_done;
+  wire                   want_c = walk_done && !c_done_reg;
+  wire                   build = rot && !have_reg && !stop && (want_x || want_c);
+  wire                   ready;
+
+  gb_seq_walk u_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .step      (build && want_x),
+      .with_own  (1'b1),
+      .limbs     (limbs),
+      .specials  (specials),
+      .alpha     (alpha),
+      .digits    (digits),
+      .alpha_last(alpha_last),
+      .pos       (walk_pos),
+      .digit     (walk_digit),
+      .own       (walk_own),
+      .digit_end (walk_end),
+      .done      (walk_done)
+  );
+
+  // Walk the extended digits in key order, then the c0 ring in fetch order
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      x_reg      <= 10'd0;
+      tr_reg     <= 10'd0;
+      c_reg      <= 10'd0;
+      c_done_reg <= 1'b0;
+      have_reg   <= 1'b0;
+      held_reg   <= 1'b0;
+    end else begin
+      held_reg <= cmd_valid && !cmd_issue;
+      if (cmd_issue) begin
+        have_reg <= 1'b0;
+      end
+      if (build) begin
+        have_reg                 <= 1'b1;
+        cmd_reg                  <= {`GB_AUC_W{1'b0}};
+        cmd_reg[`GB_AUC_LOGN]    <= logn;
+        cmd_reg[`GB_AUC_GALOIS]  <= galois;
+        is_c_reg                 <= want_c;
+        own_reg                  <= walk_own;
+        in_index_reg             <= walk_pos;
+        tr_th_reg                <= tr_reg + 10'd1;
+        c_slot_reg               <= c_slot;
+        if (want_x) begin
+          cmd_reg[`GB_AUC_TAG]      <= {CTX, 1'b0, !walk_own, 6'd0, x_slot};
+          cmd_reg[`GB_AUC_SRC_SLOT] <= slot_of(x_src, shift, base);
+          cmd_reg[`GB_AUC_DST_SLOT] <= slot_of(off_x + {6'd0, x_slot}, shift, base);
+          free_th_reg               <= x_reg;
+          x_reg                     <= x_reg + 10'd1;
+          if (!walk_own) begin
+            tr_reg <= tr_reg + 10'd1;
+          end
+        end else begin
+          cmd_reg[`GB_AUC_TAG]      <= {CTX, 1'b1, 1'b0, 6'd0, c_slot};
+          cmd_reg[`GB_AUC_SRC_SLOT] <= slot_of(off_c + {6'd0, c_slot}, shift, base);
+          cmd_reg[`GB_AUC_DST_SLOT] <= slot_of(off_ac + {6'd0, c_slot}, shift, base);
+          free_th_reg               <= c_reg;
+          c_reg                     <= c_reg + 10'd1;
+          c_done_reg                <= (c_reg[`GB_BASIS_W-1:0] == limbs - 1'b1);
+        end
+      end
+    end
+  end
+
+  // Check the source and that the ring limb written is free
+  wire x_src_ok = own_reg ? in_ok[in_index_reg] : (tr_ntt_done >= tr_th_reg);
+  wire x_free = (kmac_done + {6'd0, ring_depth}) > free_th_reg;
+  wire c_free = (ac_use_done + {6'd0, ring_depth}) > free_th_reg;
+
+  assign ready = is_c_reg ? (c_full[c_slot_reg] && c_free) : (x_src_ok && x_free);
+
+  assign cmd_valid = have_reg && (held_reg || (ready && !stop));
+  assign cmd_data = cmd_reg;
+
+endmodule
