@@ -350,7 +350,7 @@ Checks
 ``make test-model`` builds the model and its command line tool, runs the C++
 self-test and then ``dv/py/check_model.py``, which checks the model against
 Python integers, ``hashlib.shake_128`` and ``zlib.crc32``. It takes about
-40 seconds on one core and ends with 162 passed, 0 failed. It covers:
+40 seconds on one core and ends with 175 passed, 0 failed. It covers:
 
 * Barrett reduction against division for the largest primes of every ring
   degree, with ``(q-1)^2`` among the inputs;
@@ -372,6 +372,11 @@ Python integers, ``hashlib.shake_128`` and ``zlib.crc32``. It takes about
 * bit-exact Python recomputation of the fused job at K = 12 with a short last
   digit, the level-1 rescale, a plain job with a short digit and a
   two-rotation job;
+* rotations of an encrypted message (c0 = -c1*s + 2^56*m + e) that decrypt
+  within the error bound to sigma_k of the message and decode to it exactly,
+  plain and fused;
+* the footprint of rotation jobs, the same for every R, with the largest
+  rotation job fitting the full scratchpad;
 * every launch check in order, read and write errors, and rotation outputs
   written before a key error.
 

@@ -522,9 +522,10 @@ Poly moddown(const Image& img, int l, const Poly& acc, const Poly* c, bool fused
 }
 
 // Footprint in limbs of N/256 lines
-int64_t footprint_limbs(bool rot, int l, int alpha, int k, int rots) {
+// A rotation job is sized for one accumulator pair and a ModUp per rotation, whatever R
+int64_t footprint_limbs(bool rot, int l, int alpha, int k, int /*rots*/) {
   if (!rot) return 3 * int64_t(l + 1) + 2 * alpha + 3 * k + 5;
-  return int64_t(l + 1) + 2 * alpha + 2 * int64_t(std::min(rots, 2)) * (l + 1 + k) + k + 7;
+  return int64_t(l + 1) + 2 * alpha + 2 * int64_t(l + 1 + k) + k + 7;
 }
 
 bool too_large(bool rot, int l, int alpha, int k, int rots, int logn, int spad_rows) {

@@ -316,7 +316,7 @@ Limb ql_prestep(const Image& img, int l, const Limb& acc_ql, const Limb& c_ql);
 // or nullptr when no c term is added. Plain: l+1 output limbs; fused: l.
 Poly moddown(const Image& img, int l, const Poly& acc, const Poly* c, bool fused);
 
-// Footprint in limbs and the launch limit
+// Footprint in limbs and the launch limit; a rotation job's does not depend on rots
 int64_t footprint_limbs(bool rot, int l, int alpha, int k, int rots);
 bool too_large(bool rot, int l, int alpha, int k, int rots, int logn, int spad_rows);
 

@@ -663,6 +663,19 @@ void test_engine() {
   check("footprint limit of the layout configuration",
         too_large(false, 7, 3, 4, 1, 16, kSpadRowsPnr) && !too_large(false, 7, 3, 4, 1, 12, kSpadRowsPnr));
 
+  // The largest rotation job fits at R = 1 and R = 8 with one accumulator pair
+  check("footprint of the largest ROT job fits at R = 1 and 8",
+        footprint_limbs(true, 47, 12, 12, 1) == 211 && footprint_limbs(true, 47, 12, 12, 8) == 211 &&
+            !too_large(true, 47, 12, 12, 1, 16, kSpadRowsFull) &&
+            !too_large(true, 47, 12, 12, 8, 16, kSpadRowsFull));
+  check("ROT footprint is the same for every R",
+        footprint_limbs(true, 23, 8, 8, 1) == 119 && footprint_limbs(true, 23, 8, 8, 2) == 119 &&
+            footprint_limbs(true, 23, 8, 8, 8) == 119);
+  check("ROT footprint limit of the layout configuration",
+        !too_large(true, 23, 8, 8, 8, 12, kSpadRowsPnr) && too_large(true, 23, 8, 8, 1, 13, kSpadRowsPnr) &&
+            !too_large(true, 47, 12, 12, 8, 12, kSpadRowsPnr) &&
+            too_large(true, 47, 12, 12, 1, 16, kSpadRowsPnr));
+
   // Failed loads keep the old image and generation
   std::vector<uint8_t> image = img.encode();
   image[kImgCrcOffset] ^= 0xFF;

@@ -46,6 +46,14 @@ JOBS = [
     ("rot R=2 l=5 rescale", gbref.OP_ROT, 4, 2, 5, True, False, True),
 ]
 
+# name, key set, R, level, rescale: rotations of an encrypted message
+MESSAGE_JOBS = [
+    ("rot message R=2 l=5 rescale", 4, 2, 5, True),
+    ("rot message R=2 l=5 plain", 4, 2, 5, False),
+]
+MESSAGE_SCALE = 1 << 56
+MESSAGE_MAX = 255
+
 
 class Results:
     def __init__(self):
@@ -115,6 +123,29 @@ def crt_error(img, level, rescale, secret, galois, x, c0, c1, out0, out1):
         diff = gbref.centered(big0[i] + phase[i] - expected[i], crt_out.modulus)
         worst = max(worst, abs(diff))
     return worst
+
+
+def decrypt(img, out_limbs, secret, out0, out1):
+    """c0' + c1'*s over the output basis, centered."""
+    crt = gbref.Crt(img.primes[:out_limbs])
+    coeff0 = [gbref.intt(out0[i], img.primes[i], img.psi[i], img.logn) for i in range(out_limbs)]
+    coeff1 = [gbref.intt(out1[i], img.primes[i], img.psi[i], img.logn) for i in range(out_limbs)]
+    phase = gbref.mul_sparse(crt.combine(coeff1), secret)
+    return [gbref.centered(a + b, crt.modulus) for a, b in zip(crt.combine(coeff0), phase)], \
+        crt.modulus
+
+
+def message_error(img, level, rescale, secret, galois, plain, message, out0, out1):
+    """Largest distance of the decrypted output from sigma_k(scale*m + e), divided by q_l
+    when fused, and whether rounding it back recovers sigma_k(m)."""
+    out_limbs = level if rescale else level + 1
+    got, modulus = decrypt(img, out_limbs, secret, out0, out1)
+    rotated = gbref.automorphism_coeff(plain, galois)
+    divisor = img.primes[level] if rescale else 1
+    expected = [(2 * v + divisor) // (2 * divisor) for v in rotated]
+    worst = max(abs(gbref.centered(g - e, modulus)) for g, e in zip(got, expected))
+    decoded = [(2 * g * divisor + MESSAGE_SCALE) // (2 * MESSAGE_SCALE) for g in got]
+    return worst, decoded == gbref.automorphism_coeff(message, galois)
 
 
 def run_selftest(res, command):
@@ -260,6 +291,32 @@ def cross_check(args, res):
             dest = addrs["dest"] + r * ROT_STRIDE
             script.append("mem-save %s %d %d" % (os.path.join(args.work, "job%d_%d.seg" % (index, r)),
                                                  dest, 2 * out_limbs * size))
+
+    # Rotations of an encrypted message, c0 = -c1*s + scale*m + e
+    message_data = []
+    for index, (name, keyset, rots, level, rescale) in enumerate(MESSAGE_JOBS):
+        base = JOB_BASE + (len(JOBS) + index) * JOB_STRIDE
+        addrs = {"input": base, "c0": base + 0x400000, "dest": base + 0xC00000}
+        message = [rng.randint(-MESSAGE_MAX, MESSAGE_MAX) for _ in range(img.n)]
+        plain = [MESSAGE_SCALE * m + e for m, e in zip(message, gbref.binomial(rng, img.n))]
+        c1 = gen_params.random_poly(rng, img, level + 1)
+        c0 = []
+        for i in range(level + 1):
+            q = img.primes[i]
+            mask = gbref.mul_sparse(c1[i], secret, q)
+            c0.append([(p - x) % q for p, x in zip(plain, mask)])
+        mem.write_poly(addrs["input"], gen_params.to_ntt(img, c1))
+        mem.write_poly(addrs["c0"], gen_params.to_ntt(img, c0))
+        message_data.append((message, plain, addrs))
+        raw = gbref.descriptor(gbref.OP_ROT, slot=SLOT, keyset=keyset, rots=rots, level=level,
+                               rescale=rescale, input_addr=addrs["input"], c0=addrs["c0"],
+                               dest=addrs["dest"], stride=ROT_STRIDE, host_tag=200 + index)
+        add_desc(raw, expect_record(name + " status", gbref.ST["OK"], gen=1, rots=rots))
+        out_limbs = level if rescale else level + 1
+        for r in range(rots):
+            script.append("mem-save %s %d %d" % (os.path.join(args.work, "msg%d_%d.seg" % (index, r)),
+                                                 addrs["dest"] + r * ROT_STRIDE,
+                                                 2 * out_limbs * size))
 
     # Launch rejections and a key read error
     job1 = job_data[1][6]
@@ -492,6 +549,25 @@ def cross_check(args, res):
                                         keys, rescale)
             res.check("%s bit-exact to the python recomputation" % name, expected == outputs)
         print("job %d checked after %.1f s" % (index, time.time() - start), flush=True)
+
+    # Each rotation decrypts to the rotated message times the scale
+    for index, (name, keyset, rots, level, rescale) in enumerate(MESSAGE_JOBS):
+        message, plain, _ = message_data[index]
+        out_limbs = level if rescale else level + 1
+        limit = bound(img, level, img.keysets[keyset][0], rescale)
+        for r in range(rots):
+            data = gbref.read_segments(os.path.join(args.work, "msg%d_%d.seg" % (index, r)))[0][1]
+            out0 = gbref.poly_from(data, img.logn, out_limbs)
+            out1 = gbref.poly_from(data[out_limbs * size:], img.logn, out_limbs)
+            galois = img.keysets[keyset + r][2]
+            worst, decoded = message_error(img, level, rescale, secret, galois, plain, message,
+                                           out0, out1)
+            res.check("%s output %d decrypts to sigma_%d of the message within the bound" %
+                      (name, r, galois), worst <= limit,
+                      "error %d, bound %.1f" % (worst, float(limit)))
+            res.check("%s output %d decodes to sigma_%d of the message" % (name, r, galois),
+                      decoded)
+        print("message job %d checked after %.1f s" % (index, time.time() - start), flush=True)
 
 
 if __name__ == "__main__":
