@@ -1,4 +1,6 @@
 // Top-level tests of rotation jobs
+#include <algorithm>
+#include <cstdio>
 #include <random>
 
 #include "top_util.h"
@@ -7,46 +9,487 @@ namespace gbtb {
 
 namespace {
 
-// Hoisted rotations and the overlap rule (KSR build)
+constexpr double kUc6CycleShare = 0.55;
+constexpr uint8_t kFill = 0x5A;
+
+// Galois elements of up to eight rotations: 5^(2^r) mod 2N, then 2N-1
+std::vector<uint32_t> galois_elements(int logn, int count) {
+  const uint64_t two_n = uint64_t(2) << logn;
+  std::vector<uint32_t> k;
+  uint64_t power = 5;
+  for (int r = 0; r < count; r++) {
+    k.push_back(r == 7 ? uint32_t(two_n - 1) : uint32_t(power));
+    power = power * power % two_n;
+  }
+  return k;
+}
+
+// Image whose first key sets are rotation keys for the Galois elements given, each with
+// the target sigma_k(s); key sets in `extra` follow without stored keys
+gbm::Image rot_image(Env& env, int logn, int nq, int np, int dnum, int lmax,
+                     const std::vector<uint32_t>& galois, uint64_t seed,
+                     const std::vector<KeyDef>& extra = {}) {
+  std::vector<KeyDef> keys(galois.size(), KeyDef{dnum, lmax});
+  keys.insert(keys.end(), extra.begin(), extra.end());
+  gbm::Image img = make_image(env, logn, nq, np, keys, seed, false);
+  gbm::Rng rng(seed * 31 + 7);
+  gbm::IntPoly s = rng.ternary(img.n(), gbm::kSecretWeight);
+  uint64_t lb = gbm::limb_bytes(logn);
+  for (size_t r = 0; r < galois.size(); r++) {
+    img.keyset[r].galois = galois[r];
+    gbm::store_keyset(env.model_mem, img, int(r), s, gbm::automorphism_coeff(s, galois[r]), rng);
+    env.sync_to_design(img.keyset[r].b_base, uint64_t(dnum) * img.basis() * lb);
+  }
+  return img;
+}
+
+// Distance between successive outputs, and the destination of R outputs filled with kFill
+uint64_t rot_stride(const gbm::Image& img, int l) {
+  return (2 * uint64_t(l + 1) * gbm::limb_bytes(img.logn) + 0xFFF) & ~0xFFFull;
+}
+
+gbm::Desc rot_desc(Env& env, const gbm::Image& img, int slot, int keyset, int rots, int l,
+                   bool rescale, uint32_t tag, std::mt19937_64& rng) {
+  gbm::Desc d;
+  d.opcode = gbm::OP_ROT;
+  d.slot = uint8_t(slot);
+  d.keyset = uint8_t(keyset);
+  d.rots = uint8_t(rots);
+  d.level = uint8_t(l);
+  d.rescale = rescale;
+  d.input = make_poly(env, img, l + 1, rng);
+  d.c0 = make_poly(env, img, l + 1, rng);
+  d.stride = rot_stride(img, l);
+  d.dest = env.alloc(d.stride * std::max(rots, 1));
+  env.host_write(d.dest, std::vector<uint8_t>(d.stride * std::max(rots, 1), kFill));
+  d.host_tag = tag;
+  return d;
+}
+
+// Check that outputs from `first` on still hold the fill pattern
+void expect_untouched(Env& env, const gbm::Desc& d, int first, const std::string& what) {
+  uint64_t lb = gbm::limb_bytes(env.engine.image(d.slot).logn);
+  uint64_t out_bytes = 2 * uint64_t(d.rescale ? d.level : d.level + 1) * lb;
+  for (int r = first; r < d.rots; r++) {
+    std::vector<uint8_t> got(out_bytes);
+    env.mem.read(d.dest + r * d.stride, got.data(), out_bytes);
+    bool fill = std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kFill; });
+    expect(env, fill, what + ": output " + std::to_string(r) + " is not the fill pattern");
+  }
+}
+
+// Submit one job, wait for its record and report the cycles it took
+SeenRecord run_one(Env& env, int q, const gbm::Desc& d, const char* what) {
+  size_t n = env.records.size();
+  uint64_t c = env.cycle;
+  env.submit(q, d);
+  env.wait_records(n + 1);
+  SeenRecord s = env.records.back();
+  std::printf("  %s: status %u, ROTS_DONE %u, %llu cycles launch to record, %llu in the test\n",
+              what, s.rec.status, s.rec.rots_done, (unsigned long long)(s.end - s.start),
+              (unsigned long long)(env.cycle - c));
+  std::fflush(stdout);
+  return s;
+}
+
+// R = 1, 2 and 8 at N = 2^12 with and without rescale, bit-exact, and the overlap rule
 void test_rot(Env& env) {
-  env.set_deadline(kQuickBudget);
+  env.set_deadline(3 * kQuickBudget);
   std::mt19937_64 rng(env.seed + 11);
   standard_setup(env);
-  std::vector<KeyDef> keys = {{2, 3}, {2, 3}, {2, 3}};
-  gbm::Image img = make_image(env, 12, 4, 2, keys, 91, false);
-  img.keyset[0].galois = 5;
-  img.keyset[1].galois = 25;
-  img.keyset[2].galois = 2 * img.n() - 1;
-  gbm::Rng krng(91);
-  gbm::IntPoly s = krng.ternary(img.n(), gbm::kSecretWeight);
-  for (int k = 0; k < 3; k++) {
-    gbm::store_keyset(env.model_mem, img, k, s, gbm::automorphism_coeff(s, img.keyset[k].galois),
-                      krng);
-    env.sync_to_design(img.keyset[k].b_base, 2ull * img.basis() * gbm::limb_bytes(img.logn));
-  }
+  const int l = 3;
+  progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
+  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 91);
   load(env, 0, 0, img, 0xC0);
 
-  uint64_t lb = gbm::limb_bytes(img.logn);
-  auto rot = [&](int rots, bool rescale, uint32_t tag) {
-    gbm::Desc d = ks_desc(env, img, 0, 0, 3, rescale, false, tag, rng);
-    d.opcode = gbm::OP_ROT;
-    d.rots = uint8_t(rots);
-    d.stride = (8 * lb + 0xFFF) & ~0xFFFull;
-    d.dest = env.alloc(d.stride * rots);
-    env.host_write(d.dest, std::vector<uint8_t>(d.stride * rots, 0x5A));
-    return d;
-  };
-  size_t n = env.records.size();
-  env.submit(0, rot(3, true, 0xC1));
-  env.submit(0, rot(1, false, 0xC2));
-  gbm::Desc in_place = rot(1, true, 0xC3);
+  uint32_t tag = 0xC1;
+  for (int rots : {1, 2, 8}) {
+    for (bool rescale : {true, false}) {
+      gbm::Desc d = rot_desc(env, img, 0, 0, rots, l, rescale, tag++, rng);
+      char what[80];
+      std::snprintf(what, sizeof what, "R = %d %s rescale", rots, rescale ? "with" : "without");
+      run_one(env, 0, d, what);
+    }
+  }
+
+  // ADD_C1 and C1 are ignored: C1 points at memory that answers DECERR
+  gbm::Desc ignored = rot_desc(env, img, 0, 2, 3, l, true, tag++, rng);
+  ignored.add_c1 = true;
+  ignored.c1 = env.alloc(4 * gbm::limb_bytes(img.logn));
+  env.ct.add_error({ignored.c1, ignored.c1 + 4 * gbm::limb_bytes(img.logn), GB_RESP_DECERR, true,
+                    false, -1});
+  run_one(env, 0, ignored, "R = 3 from key set 2 with ADD_C1 and an unreadable C1");
+
+  // One rotation may write over its own c0
+  gbm::Desc in_place = rot_desc(env, img, 0, 5, 1, l, true, tag++, rng);
   in_place.dest = in_place.c0;
-  env.submit(0, in_place);
-  gbm::Desc overlap = rot(2, true, 0xC4);
-  overlap.dest = overlap.c0;
-  env.submit(0, overlap);
-  env.wait_records(n + 4);
-  expect_eq(env, env.records[n + 3].rec.status, gbm::ST_OVERLAP, "R = 2 with DEST on c0");
+  run_one(env, 0, in_place, "R = 1 with DEST on c0");
+}
+
+// R = 2 at N = 2^13, which fits the 4 MiB scratchpad at l = 3 and K = 2
+void test_rot_n13(Env& env) {
+  env.set_deadline(2 * kQuickBudget);
+  std::mt19937_64 rng(env.seed + 12);
+  standard_setup(env);
+  progress("building two rotation key sets (N = 2^13, l = 3, K = 2, dnum = 2)");
+  gbm::Image img = rot_image(env, 13, 4, 2, 2, 3, galois_elements(13, 2), 92);
+  load(env, 0, 0, img, 0xD0);
+  run_one(env, 1, rot_desc(env, img, 0, 0, 2, 3, true, 0xD1, rng), "R = 2 at N = 2^13 with rescale");
+}
+
+// Launch checks that only rotation jobs have, in the launch-check table's order
+void test_rot_checks(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 13);
+  standard_setup(env);
+  // Key sets 0..3 rotate (dnum 2, l_max 3); 4 has l_max 2 (the same alpha), 5 has dnum 1,
+  // 6 is empty, and 7..15 are valid without keys so that KEYSET + R can pass 16
+  std::vector<KeyDef> extra = {{2, 2}, {1, 3}, {0, 0}, {2, 3}, {2, 3}, {2, 3}, {2, 3}, {2, 3},
+                               {2, 3}, {2, 3}, {2, 3}, {2, 3}};
+  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 4), 93, extra);
+  load(env, 0, 0, img, 0xE0);
+  const uint64_t lb = gbm::limb_bytes(img.logn);
+
+  struct Case {
+    const char* name;
+    gbm::Desc d;
+    uint8_t status;
+  };
+  std::vector<Case> cases;
+  const gbm::Desc base = rot_desc(env, img, 0, 0, 2, 3, true, 0, rng);
+  gbm::Desc d = base;
+  d.dest = d.c0;
+  cases.push_back({"R = 2 with DEST on c0", d, gbm::ST_OVERLAP});
+  d = base;
+  d.dest = d.input;
+  cases.push_back({"R = 2 with DEST on the input", d, gbm::ST_OVERLAP});
+  d = base;
+  d.dest = d.c0 - d.stride;
+  cases.push_back({"R = 2 with output 1 on c0", d, gbm::ST_OVERLAP});
+  d = base;
+  d.dest = d.c0 - 6 * lb;
+  d.rescale = false;
+  cases.push_back({"R = 2 with output 0 ending inside c0", d, gbm::ST_OVERLAP});
+  d = base;
+  d.keyset = 3;
+  cases.push_back({"key sets of the same dnum and alpha but mixed l_max", d, gbm::ST_BAD_PARTITION});
+  d = base;
+  d.keyset = 2;
+  d.rots = 4;
+  cases.push_back({"the third of four key sets of another l_max", d, gbm::ST_BAD_PARTITION});
+  d = base;
+  d.keyset = 4;
+  d.level = 2;
+  cases.push_back({"key sets of mixed dnum", d, gbm::ST_BAD_PARTITION});
+  d = base;
+  d.keyset = 5;
+  cases.push_back({"a later key set with dnum 0", d, gbm::ST_BAD_PARTITION});
+  d = base;
+  d.keyset = 5;
+  d.rots = 1;
+  d.level = 2;
+  cases.push_back({"job alpha differs from the key set's", d, gbm::ST_BAD_PARTITION});
+  d = base;
+  d.keyset = 4;
+  d.rots = 1;
+  cases.push_back({"level above l_max of the first key set", d, gbm::ST_BAD_LEVEL});
+  d = base;
+  d.rots = 0;
+  cases.push_back({"R = 0", d, gbm::ST_BAD_ROTS});
+  d = base;
+  d.rots = 9;
+  cases.push_back({"R = 9", d, gbm::ST_BAD_ROTS});
+  d = base;
+  d.rots = 15;
+  cases.push_back({"R = 15", d, gbm::ST_BAD_ROTS});
+  d = base;
+  d.keyset = 12;
+  d.rots = 5;
+  cases.push_back({"KEYSET + R = 17", d, gbm::ST_BAD_ROTS});
+  d = base;
+  d.keyset = 6;
+  d.rots = 9;
+  cases.push_back({"R = 9 from a key set with dnum 0", d, gbm::ST_BAD_KEYSET});
+  d = base;
+  d.rots = 9;
+  d.level = 4;
+  cases.push_back({"R = 9 at a level above L", d, gbm::ST_BAD_ROTS});
+  d = base;
+  d.dest = d.c0;
+  d.keyset = 4;
+  d.level = 2;
+  cases.push_back({"overlap and mixed dnum", d, gbm::ST_BAD_PARTITION});
+
+  size_t n = env.records.size();
+  uint64_t beats = env.ct.write_beats;
+  for (size_t i = 0; i < cases.size(); i++) {
+    cases[i].d.host_tag = 0xE1 + uint32_t(i);
+    uint32_t index = env.enqueue(0, cases[i].d);
+    expect(env, env.expected(0, index).rec.status == cases[i].status,
+           std::string("model disagrees with the launch-check table on '") + cases[i].name + "'");
+  }
+  env.doorbell(0);
+  env.wait_records(n + cases.size());
+  for (size_t i = 0; i < cases.size(); i++) {
+    const gbm::Record& r = env.records[n + i].rec;
+    expect(env, r.status == cases[i].status,
+           std::string("case '") + cases[i].name + "': status " + std::to_string(r.status) +
+               ", spec says " + std::to_string(cases[i].status));
+  }
+  expect_eq(env, env.ct.write_beats - beats, uint64_t(cases.size()),
+            "write beats other than status records");
+}
+
+// SLVERR, then DECERR, on a key read of the fifth of eight rotations, then an exact job
+void test_rot_key_error(Env& env) {
+  env.set_deadline(3 * kQuickBudget);
+  std::mt19937_64 rng(env.seed + 14);
+  standard_setup(env);
+  progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
+  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 94);
+  load(env, 0, 0, img, 0xF0);
+  const uint64_t lb = gbm::limb_bytes(img.logn);
+
+  // Key set 4, digit 1, basis limb 2
+  const uint64_t bad = img.keyset[4].b_base + (1 * uint64_t(img.basis()) + 2) * lb;
+  uint32_t tag = 0xF1;
+  for (uint32_t resp : {GB_RESP_SLVERR, GB_RESP_DECERR}) {
+    env.key0.clear_errors();
+    env.key1.clear_errors();
+    env.emap.clear();
+    env.key0.add_error({bad, bad + lb, resp, true, false, -1});
+    env.key1.add_error({bad, bad + lb, resp, true, false, -1});
+    env.emap.add_read(gbm::PORT_KEY0, bad, lb, uint8_t(resp));
+    uint64_t errors = env.key0.error_bursts + env.key1.error_bursts;
+    gbm::Desc d = rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng);
+    uint32_t index = env.enqueue(0, d);
+    expect_eq(env, env.expected(0, index).rec.rots_done, 4, "model ROTS_DONE");
+    env.doorbell(0);
+    size_t n = env.records.size();
+    env.wait_records(n + 1);
+    const gbm::Record& r = env.records.back().rec;
+    std::printf("  key %s in rotation 4: status %u ROTS_DONE %u DETAIL %#x\n",
+                resp == GB_RESP_SLVERR ? "SLVERR" : "DECERR", r.status, r.rots_done, r.detail);
+    expect_eq(env, r.status, gbm::ST_MEM_ERROR, "status");
+    expect_eq(env, r.rots_done, 4, "ROTS_DONE");
+    expect_eq(env, r.detail & 3, resp, "DETAIL response");
+    expect(env, ((r.detail >> 2) & 3) == 1 || ((r.detail >> 2) & 3) == 2, "DETAIL port is not a key port");
+    expect(env, env.key0.error_bursts + env.key1.error_bursts > errors, "no error was injected");
+    expect_untouched(env, d, 4, "after the key error");
+  }
+
+  env.key0.clear_errors();
+  env.key1.clear_errors();
+  env.emap.clear();
+  SeenRecord s = run_one(env, 0, rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng),
+                                "the next job on the queue");
+  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the next job");
+}
+
+// Abort mid-rotation on one queue beside a KS job on another, then a job that needs the
+// whole scratchpad
+void test_rot_abort(Env& env) {
+  env.set_deadline(3 * kQuickBudget);
+  std::mt19937_64 rng(env.seed + 15);
+  standard_setup(env);
+  progress("building eight rotation key sets and a relinearization key");
+  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 95);
+  load(env, 0, 0, img, 0x100);
+  gbm::Image relin = make_image(env, 12, 4, 2, {{2, 3}}, 96);
+  load(env, 1, 1, relin, 0x101);
+
+  size_t n = env.records.size();
+  gbm::Desc victim_desc = rot_desc(env, img, 0, 0, 8, 3, true, 0x102, rng);
+  uint32_t victim = env.submit(0, victim_desc);
+  env.expected(0, victim).check_fields = false;
+  env.submit(1, ks_desc(env, relin, 1, 0, 3, true, true, 0x103, rng));
+
+  // Abort once the first rotation's output has started to land
+  size_t watch = env.ct.add_watch(victim_desc.dest, victim_desc.dest + 8 * victim_desc.stride);
+  auto victim_done = [&] {
+    for (size_t i = n; i < env.records.size(); i++)
+      if (env.records[i].rec.queue == 0) return true;
+    return false;
+  };
+  while (env.ct.watch(watch).beats == 0 && !victim_done()) env.step();
+  expect(env, !victim_done(), "the rotation job finished before the abort");
+  env.queue_ctrl(0, GB_QCTRL_ABORT);
+  progress("abort written at cycle %llu, %llu output beats of the rotation job written",
+           env.cycle, env.ct.watch(watch).beats);
+  env.wait_records(n + 2);
+  for (size_t i = n; i < n + 2; i++) {
+    const gbm::Record& r = env.records[i].rec;
+    if (r.queue != 0) continue;
+    std::printf("  aborted job: status %u ROTS_DONE %u\n", r.status, r.rots_done);
+    expect_eq(env, r.status, gbm::ST_ABORTED, "status of the aborted job");
+    expect_eq(env, r.host_tag, 0x102, "HOST_TAG of the aborted job");
+    expect(env, r.rots_done < 8, "ROTS_DONE of the aborted job counts every output");
+    // Outputs that the record counts as written are whole
+    uint64_t out_bytes = 6 * gbm::limb_bytes(img.logn);
+    for (int k = 0; k < r.rots_done && k < 8; k++) {
+      std::string why;
+      if (!env.compare_range(victim_desc.dest + k * victim_desc.stride, out_bytes, &why))
+        env.fail("aborted job output " + std::to_string(k) + " counted in ROTS_DONE: " + why);
+    }
+  }
+  while ((env.csr_read(GB_REG_Q(0, GB_Q_STATUS)) & GB_QST_STATE_MASK) != GB_QST_PAUSED) env.step(50);
+  uint32_t st = env.csr_read(GB_REG_P(0, GB_P_STATE));
+  expect_eq(env, st & (GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK), 0,
+            "slot references left after the abort");
+
+  // N = 2^13, l+1 = 20, K = 8, dnum = 3 leaves less room than the aborted job's minimum
+  const int64_t big_lines = gbm::footprint_limbs(false, 19, 7, 8, 1) * 32;
+  const int64_t victim_lines = gbm::footprint_limbs(true, 3, 2, 2, 8) * 16;
+  const int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
+  progress("large job takes %llu of %llu lines, the aborted one at least %llu", big_lines,
+           capacity, victim_lines);
+  expect(env, big_lines <= capacity && big_lines + victim_lines > capacity,
+         "the large job does not need the aborted job's region");
+  progress("building a relinearization key for the large job");
+  gbm::Image big = make_image(env, 13, 20, 8, {{3, 19}}, 97);
+  load(env, 2, 2, big, 0x104);
+  SeenRecord s = run_one(env, 2, ks_desc(env, big, 2, 0, 19, true, true, 0x105, rng),
+                         "whole-scratchpad job after the abort");
+  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
+}
+
+// A rotation job that cannot keep its extended digits: N = 2^12, l+1 = 48, K = 12 on the
+// 4 MiB build takes 211 of 228 limbs, and its kept digits would need 192 more
+void test_rot_recompute(Env& env) {
+  env.set_deadline(4000000);
+  std::mt19937_64 rng(env.seed + 16);
+  standard_setup(env);
+  progress("building three rotation key sets (N = 2^12, l+1 = 48, K = 12, dnum = 4)");
+  gbm::Image img = rot_image(env, 12, 48, 12, 4, 47, galois_elements(12, 3), 98);
+  load(env, 0, 0, img, 0x110);
+  int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows / 16;
+  int64_t keep = 4 * (48 + 12) - 48;
+  progress("footprint %llu limbs, kept digits %llu more, scratchpad %llu",
+           gbm::footprint_limbs(true, 47, 12, 12, 3), keep, capacity);
+  expect(env, gbm::footprint_limbs(true, 47, 12, 12, 3) + keep > capacity,
+         "the digits fit, so the recompute path is not forced");
+  SeenRecord s = run_one(env, 0, rot_desc(env, img, 0, 0, 3, 47, true, 0x111, rng),
+                                "R = 3, l+1 = 48, K = 12 with rescale");
+  expect_eq(env, s.rec.status, gbm::ST_OK, "status");
+}
+
+// The largest rotation job: N = 2^16, l+1 = 48, K = 12, dnum = 4
+void rot_n16(Env& env, int rots) {
+  env.set_deadline(uint64_t(rots) * 4000000 + 2000000);
+  std::mt19937_64 rng(env.seed + 17 + rots);
+  standard_setup(env);
+  progress("building %llu rotation key sets (N = 2^16, l+1 = 48, K = 12, dnum = 4)", rots);
+  gbm::Image img = rot_image(env, 16, 48, 12, 4, 47, galois_elements(16, rots), 99);
+  load(env, 0, 0, img, 0x120);
+  progress("running the model");
+  gbm::Desc d = rot_desc(env, img, 0, 0, rots, 47, true, 0x121, rng);
+  SeenRecord s = run_one(env, 0, d, "N = 2^16, l+1 = 48, K = 12 with rescale");
+  expect_eq(env, s.rec.status, gbm::ST_OK, "status");
+}
+
+[[maybe_unused]] void test_rot_n16_r1(Env& env) { rot_n16(env, 1); }
+[[maybe_unused]] void test_rot_n16_r8(Env& env) { rot_n16(env, 8); }
+
+// Use case 6: eight hoisted rotations against eight separate key switches
+[[maybe_unused]] void test_uc6(Env& env) {
+  std::mt19937_64 rng(env.seed + 18);
+  MemoryTiming timing(env);
+  timing.fixed_latency(300);
+  env.set_deadline(4000000);
+  standard_setup(env, 6, 4);
+  const int logn = 13, nq = 24, np = 8, dnum = 3, l = nq - 1, rots = 8;
+  progress("memory latency %llu cycles on every port, random backpressure", 300);
+  progress("building eight rotation key sets (N = 2^%llu, %llu Q and %llu P primes)", logn, nq, np);
+  gbm::Image img = rot_image(env, logn, nq, np, dnum, l, galois_elements(logn, rots), 141);
+  load(env, 0, 0, img, 0x130);
+
+  // Eight hoisted rotations in one job
+  gbm::Desc hoisted = rot_desc(env, img, 0, 0, rots, l, true, 0x131, rng);
+  progress("running the model on the hoisted job");
+  SeenRecord h = run_one(env, 0, hoisted, "eight hoisted rotations");
+  expect_eq(env, h.rec.status, gbm::ST_OK, "status of the hoisted job");
+  const uint64_t hoisted_cycles = h.end - h.start;
+
+  // The same rotations as eight KS jobs on the rotated c1 and c0, two queues
+  const gbm::Poly c1 = env.model_mem.load_poly(hoisted.input, logn, l + 1);
+  const gbm::Poly c0 = env.model_mem.load_poly(hoisted.c0, logn, l + 1);
+  const uint64_t lb = gbm::limb_bytes(logn);
+  size_t n = env.records.size();
+  for (int r = 0; r < rots; r++) {
+    gbm::Desc d;
+    d.opcode = gbm::OP_KS;
+    d.keyset = uint8_t(r);
+    d.level = uint8_t(l);
+    d.rescale = true;
+    gbm::Poly rc1(l + 1), rc0(l + 1);
+    for (int i = 0; i <= l; i++) {
+      rc1[i] = gbm::automorphism_ntt(c1[i], logn, img.keyset[r].galois);
+      rc0[i] = gbm::automorphism_ntt(c0[i], logn, img.keyset[r].galois);
+    }
+    d.input = env.alloc((l + 1) * lb);
+    d.c0 = env.alloc((l + 1) * lb);
+    env.model_mem.store_poly(d.input, rc1);
+    env.model_mem.store_poly(d.c0, rc0);
+    env.sync_to_design(d.input, (l + 1) * lb);
+    env.sync_to_design(d.c0, (l + 1) * lb);
+    d.dest = make_dest(env, img, l);
+    d.host_tag = 0x140 + uint32_t(r);
+    env.enqueue(r % 2, d);
+    progress("key switch %llu queued", r);
+  }
+  env.doorbell(0);
+  env.doorbell(1);
+  env.wait_records(n + rots);
+  uint64_t first = ~0ull, last = 0;
+  for (size_t i = n; i < env.records.size(); i++) {
+    first = std::min(first, env.records[i].start);
+    last = std::max(last, env.records[i].end);
+    expect_eq(env, env.records[i].rec.status, gbm::ST_OK, "status of a separate key switch");
+  }
+  const uint64_t separate_cycles = last - first;
+  double share = double(hoisted_cycles) / double(separate_cycles);
+  std::printf("  eight hoisted rotations: %llu cycles; eight separate key switches: %llu cycles "
+              "(%llu per switch); share %.1f %% (target at most %.0f %%)\n",
+              (unsigned long long)hoisted_cycles, (unsigned long long)separate_cycles,
+              (unsigned long long)(separate_cycles / rots), 100 * share, 100 * kUc6CycleShare);
+  std::fflush(stdout);
+  if (share > kUc6CycleShare) {
+    char buf[160];
+    std::snprintf(buf, sizeof buf, "use case 6: hoisted rotations take %.1f %% of eight separate "
+                  "key switches, target at most %.0f %%", 100 * share, 100 * kUc6CycleShare);
+    env.fail(buf);
+  }
+}
+
+// A KS build answers every rotation job with UNSUPPORTED, ahead of the later checks
+[[maybe_unused]] void test_rot_unsupported(Env& env) {
+  env.set_deadline(kQuickBudget);
+  std::mt19937_64 rng(env.seed + 19);
+  standard_setup(env);
+  gbm::Image img = make_image(env, 12, 4, 2, {{2, 3}, {2, 3}}, 90);
+  load(env, 0, 0, img, 0xB8);
+  size_t n = env.records.size();
+  uint64_t beats = env.ct.write_beats;
+  std::vector<gbm::Desc> cases;
+  for (int rots : {1, 2, 8, 0, 9}) cases.push_back(rot_desc(env, img, 0, 0, rots, 3, true, 0, rng));
+  gbm::Desc d = cases[0];
+  d.slot = 5;
+  cases.push_back(d);
+  d = cases[1];
+  d.dest = d.c0;
+  cases.push_back(d);
+  for (size_t i = 0; i < cases.size(); i++) {
+    cases[i].host_tag = 0xB9 + uint32_t(i);
+    env.enqueue(0, cases[i]);
+  }
+  env.doorbell(0);
+  env.wait_records(n + cases.size());
+  for (size_t i = n; i < env.records.size(); i++) {
+    expect_eq(env, env.records[i].rec.status, gbm::ST_UNSUPPORTED, "status of a rotation job");
+    expect_eq(env, env.records[i].rec.generation, 0, "GEN of an UNSUPPORTED record");
+  }
+  expect_eq(env, env.ct.write_beats - beats, uint64_t(cases.size()),
+            "write beats other than status records");
 }
 
 }  // namespace
@@ -54,6 +497,20 @@ void test_rot(Env& env) {
 const std::vector<TestDef>& rot_tests() {
   static const std::vector<TestDef> tests = {
       {"top_rot", test_rot, false, true},
+      {"top_rot_n13", test_rot_n13, false, true},
+      {"top_rot_checks", test_rot_checks, false, true},
+      {"top_rot_key_error", test_rot_key_error, false, true},
+      {"top_rot_abort", test_rot_abort, false, true},
+      {"top_rot_recompute", test_rot_recompute, true, true},
+#if GB_TB_SPAD_ROWS >= 4864
+      // These need the full scratchpad, so only its build lists them
+      {"top_rot_n16_r1", test_rot_n16_r1, true, true},
+      {"top_rot_n16_r8", test_rot_n16_r8, true, true},
+      {"top_uc6", test_uc6, true, true},
+#endif
+#if !GB_TB_KSR
+      {"top_rot_unsupported", test_rot_unsupported, false},
+#endif
   };
   return tests;
 }
