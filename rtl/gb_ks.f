@@ -39,6 +39,7 @@ rtl/units/gb_param_ctrl.v
 rtl/units/gb_param_load.v
 rtl/units/gb_param_store.v
 rtl/units/gb_seq.v
+rtl/units/gb_seq_auto_gen.v
 rtl/units/gb_seq_bconv_gen.v
 rtl/units/gb_seq_board.v
 rtl/units/gb_seq_const.v
@@ -49,6 +50,7 @@ rtl/units/gb_seq_kmac_gen.v
 rtl/units/gb_seq_launch.v
 rtl/units/gb_seq_mdown_gen.v
 rtl/units/gb_seq_ntt_gen.v
+rtl/units/gb_seq_overlap.v
 rtl/units/gb_seq_pick.v
 rtl/units/gb_seq_walk.v
 rtl/units/gb_spad.v

@@ -100,7 +100,7 @@ module gb_top #(
   wire [           `GB_SPAD_NUM_REQ-1:0] spad_req_write;
   wire [`GB_SPAD_NUM_REQ*`GB_SLOT_W-1:0] spad_req_slot;
   wire [`GB_SPAD_NUM_REQ*`GB_LINE_W-1:0] spad_req_wdata;
-  // Write requesters get no read data, and the automorphism requesters are idle here
+  // Write requesters get no read data, and the automorphism requesters are idle in the KS build
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           `GB_SPAD_NUM_REQ-1:0] spad_req_ready;
   wire [           `GB_SPAD_NUM_REQ-1:0] spad_rsp_valid;
@@ -138,6 +138,14 @@ module gb_top #(
   wire [                  `GB_DMC_W-1:0] dma_cmd_data;
   wire                                   dma_done_valid;
   wire [                  `GB_TAG_W-1:0] dma_done_tag;
+  // The KS build has no automorphism unit to take these
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                   auto_cmd_valid;
+  wire [                  `GB_AUC_W-1:0] auto_cmd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                   auto_cmd_ready;
+  wire                                   auto_done_valid;
+  wire [                  `GB_TAG_W-1:0] auto_done_tag;
   wire [                            1:0] dma_done_resp;
 
   // Control between gb_cmd, gb_seq and gb_param
@@ -235,12 +243,38 @@ module gb_top #(
   assign spad_req_wdata[`GB_SREQ_DMA_RD*`GB_LINE_W+:`GB_LINE_W] = LINE_ZERO;
   assign spad_req_wdata[`GB_SREQ_AUTO_RD*`GB_LINE_W+:`GB_LINE_W] = LINE_ZERO;
 
-  // Tie off the automorphism requesters of the KSR build
-  assign spad_req_valid[`GB_SREQ_AUTO_RD] = 1'b0;
-  assign spad_req_slot[`GB_SREQ_AUTO_RD*`GB_SLOT_W+:`GB_SLOT_W] = {`GB_SLOT_W{1'b0}};
-  assign spad_req_valid[`GB_SREQ_AUTO_WR] = 1'b0;
-  assign spad_req_slot[`GB_SREQ_AUTO_WR*`GB_SLOT_W+:`GB_SLOT_W] = {`GB_SLOT_W{1'b0}};
-  assign spad_req_wdata[`GB_SREQ_AUTO_WR*`GB_LINE_W+:`GB_LINE_W] = LINE_ZERO;
+  // Automorphism unit of the KSR build
+  generate
+    if (KSR != 0) begin : g_auto
+      gb_auto u_auto (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .cmd_valid        (auto_cmd_valid),
+          .cmd_ready        (auto_cmd_ready),
+          .cmd_data         (auto_cmd_data),
+          .done_valid       (auto_done_valid),
+          .done_tag         (auto_done_tag),
+          .spad_rd_req_valid(spad_req_valid[`GB_SREQ_AUTO_RD]),
+          .spad_rd_req_ready(spad_req_ready[`GB_SREQ_AUTO_RD]),
+          .spad_rd_req_slot (spad_req_slot[`GB_SREQ_AUTO_RD*`GB_SLOT_W+:`GB_SLOT_W]),
+          .spad_rd_rsp_valid(spad_rsp_valid[`GB_SREQ_AUTO_RD]),
+          .spad_rd_rsp_data (spad_rsp_data[`GB_SREQ_AUTO_RD*`GB_LINE_W+:`GB_LINE_W]),
+          .spad_wr_req_valid(spad_req_valid[`GB_SREQ_AUTO_WR]),
+          .spad_wr_req_ready(spad_req_ready[`GB_SREQ_AUTO_WR]),
+          .spad_wr_req_slot (spad_req_slot[`GB_SREQ_AUTO_WR*`GB_SLOT_W+:`GB_SLOT_W]),
+          .spad_wr_req_wdata(spad_req_wdata[`GB_SREQ_AUTO_WR*`GB_LINE_W+:`GB_LINE_W])
+      );
+    end else begin : g_no_auto
+      assign auto_cmd_ready = 1'b0;
+      assign auto_done_valid = 1'b0;
+      assign auto_done_tag = {`GB_TAG_W{1'b0}};
+      assign spad_req_valid[`GB_SREQ_AUTO_RD] = 1'b0;
+      assign spad_req_slot[`GB_SREQ_AUTO_RD*`GB_SLOT_W+:`GB_SLOT_W] = {`GB_SLOT_W{1'b0}};
+      assign spad_req_valid[`GB_SREQ_AUTO_WR] = 1'b0;
+      assign spad_req_slot[`GB_SREQ_AUTO_WR*`GB_SLOT_W+:`GB_SLOT_W] = {`GB_SLOT_W{1'b0}};
+      assign spad_req_wdata[`GB_SREQ_AUTO_WR*`GB_LINE_W+:`GB_LINE_W] = LINE_ZERO;
+    end
+  endgenerate
 
   gb_cmd #(
       .KSR      (KSR),
@@ -431,7 +465,12 @@ module gb_top #(
       .dma_cmd_data(dma_cmd_data),
       .dma_done_valid(dma_done_valid),
       .dma_done_tag(dma_done_tag),
-      .dma_done_resp(dma_done_resp)
+      .dma_done_resp(dma_done_resp),
+      .auto_cmd_valid(auto_cmd_valid),
+      .auto_cmd_ready(auto_cmd_ready),
+      .auto_cmd_data(auto_cmd_data),
+      .auto_done_valid(auto_done_valid),
+      .auto_done_tag(auto_done_tag)
   );
 
   gb_ntt u_ntt (
