@@ -74,10 +74,11 @@ accumulator pair, the ModDown source buffer of ``K+1`` limbs and one limb
 for each ring (targets, key b, key a and the c ring, plus two automorphism
 rings for a rotation job). A job with ``F*N/256 > 12*SPAD_ROWS`` is rejected
 at launch with TOO_LARGE. gb_seq may give a job more ring space than the
-minimum when the scratchpad has room. A rotation job additionally keeps its
-extended digits (``beta*(l+1+K) - (l+1)`` limbs) and a second accumulator
-pair (``2*(l+1+K)`` limbs, when ``R > 1``) when they fit; the sequencer
-chapter gives the order in which these are chosen.
+minimum when the scratchpad has room. A rotation job with ``R > 1``
+additionally keeps its extended digits (``beta*(l+1+K) - (l+1)`` limbs) when
+they fit, and the sequencer chapter gives the rule. The second accumulator
+pair (``2*(l+1+K)`` limbs) is not used yet, so a rotation job always runs with
+one pair.
 
 Scratchpad requesters
 ---------------------
@@ -296,8 +297,9 @@ target.
        side of every gb_cmd job, completion and abort signal; ``cycle``
        (in); ``dp_idle`` (out); ``acq_*``, ``rel_*`` and the constant read
        port ``prd``; one command and done port per unit, prefixed
-       ``ntt_``, ``bconv_``, ``kmac_``, ``mdown_``, ``kexp_`` and ``dma_``
-       (with ``dma_done_resp``), and ``auto_`` in the KSR build
+       ``ntt_``, ``bconv_``, ``kmac_``, ``mdown_``, ``kexp_``, ``dma_``
+       (with ``dma_done_resp``) and ``auto_``, which stays idle in the KS
+       build
 
 gb_param's ``slot_state`` holds, for slot ``s`` at ``[64*s +: 64]``: bit 0
 valid (the slot has an active image), bit 1 the active image, bit 2 a load

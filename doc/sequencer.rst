@@ -4,7 +4,8 @@ Sequencer
 gb_seq decides everything that runs in the datapath. It holds two job
 contexts, checks each job at launch, takes a reference on the job's parameter
 slot, places the job's buffers in a region of the scratchpad, and then drives
-gb_ntt, gb_bconv, gb_kmac, gb_mdown, gb_kexp and gb_dma with limb commands.
+gb_ntt, gb_bconv, gb_kmac, gb_mdown, gb_kexp, gb_dma and, in the KSR build,
+gb_auto with limb commands.
 Each command is issued only when the lines it reads are complete and the lines
 it writes are free, so a unit never waits for data once it has taken a
 command. The ports and command layouts are those of the Microarchitecture
@@ -25,14 +26,18 @@ The sequencer is built from these modules.
      - one job from launch to record: job registers, ring depths, the
        life-cycle state machine and the record
    * - ``gb_seq_launch``
-     - launch checks 4, 6, 7 and 9 of the interface specification, the digit
+     - launch checks 4 to 9 of the interface specification, the digit
        partition and the buffer plan
+   * - ``gb_seq_overlap``
+     - the OVERLAP check of a rotation job, one output every three cycles
    * - ``gb_seq_const``
-     - the header and key directory reads and the job's constant table
+     - the header and key directory reads, the job's constant table and the
+       Galois element and key b base of every key set of a rotation job
    * - ``gb_seq_board``
      - the scoreboard: completion counters, ring state, reads and errors
    * - ``gb_seq_ntt_gen``, ``gb_seq_bconv_gen``, ``gb_seq_kmac_gen``,
-       ``gb_seq_mdown_gen``, ``gb_seq_kexp_gen``, ``gb_seq_dma_gen``
+       ``gb_seq_mdown_gen``, ``gb_seq_kexp_gen``, ``gb_seq_dma_gen``,
+       ``gb_seq_auto_gen``
      - one command generator per unit
    * - ``gb_seq_walk``
      - the extended-digit order shared by the generators
@@ -45,7 +50,9 @@ The sequencer is built from these modules.
    * - parameter
      - meaning
    * - ``KSR``
-     - names the build. Both builds answer ROT with UNSUPPORTED.
+     - 1 accepts ROT jobs and drives the ``auto_`` port. With 0 a ROT job
+       gets UNSUPPORTED, the ``auto_`` port stays idle and the rotation logic
+       is constant.
    * - ``SPAD_ROWS``
      - scratchpad rows per bank. The scratchpad holds ``12*SPAD_ROWS`` lines.
    * - ``ONE_LIMB_RINGS``
@@ -58,17 +65,24 @@ gb_seq takes a job from gb_cmd whenever a context is free (``ctx_free``). The
 job moves through the steps below. A job that fails a check at launch is
 answered with a record and does no work.
 
-#. The opcode is checked. ROT gets UNSUPPORTED, and any opcode other than KS
-   gets BAD_OPCODE.
+#. The opcode is checked. ROT gets UNSUPPORTED in the KS build, and any
+   other opcode that is not KS gets BAD_OPCODE.
 #. A reference on the slot is requested with ``acq_valid``. If ``acq_ok`` is
    low in the next cycle the job gets BAD_SLOT and holds no reference.
 #. The image header and the key directory entry of KEYSET are read through
-   the constant port. Then dnum = 0 gives BAD_KEYSET, and l > L, l > l_max or
-   l = 0 with RESCALE gives BAD_LEVEL.
+   the constant port, followed for a ROT job with a legal R by the entries of
+   KEYSET + 1 to KEYSET + R - 1. Then dnum = 0 gives BAD_KEYSET, an R outside
+   1 to 8 or KEYSET + R > 16 gives BAD_ROTS, and l > L, l > l_max or l = 0
+   with RESCALE gives BAD_LEVEL.
 #. alpha = ceil((l+1)/dnum) and alpha_max = ceil((l_max+1)/dnum) are found by
    adding dnum until the sum reaches l+1 and l_max+1, one step per cycle, and
-   beta by adding alpha in the same way. alpha != alpha_max gives
-   BAD_PARTITION.
+   beta by adding alpha in the same way. alpha != alpha_max, or a ROT key set
+   that differs from the first in dnum or l_max, gives BAD_PARTITION.
+#. For a ROT job with R > 1, each output range is compared with the input and
+   c0 ranges, and an overlap gives OVERLAP. ``gb_seq_overlap`` forms the
+   range ends and each output base with one 64-bit adder per cycle and
+   registers the four compares, so an R = 8 check takes 26 cycles and runs
+   beside the partition search.
 #. A footprint above ``12*SPAD_ROWS`` lines gives TOO_LARGE.
 #. The job waits until its region fits, older job first, and is then placed.
 #. The constant table is loaded while the first input limbs are fetched, and
@@ -125,9 +139,30 @@ follow each other, in limbs of N/256 lines.
      - D
      - c0 and c1 limbs for gb_mdown
 
-With D = D_a = 1 this is the footprint of the Microarchitecture guide,
-3(l+1) + 2*alpha + 3K + 5 limbs. The ring depths are chosen when the region
-is placed, from the first of these choices of (D, D_a) that fits:
+A ROT job adds two rings after the c ring, and possibly the kept digits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - limbs
+     - contents
+   * - x ring
+     - D
+     - sigma_k of each extended-digit limb, read by gb_kmac
+   * - automorphism c ring
+     - D
+     - sigma_k of each c0 limb, read by gb_mdown
+   * - kept digits
+     - beta*(l+1+K) - (l+1)
+     - the transformed targets of every digit in key order, when kept
+
+With D = D_a = 1 and no kept digits this is the footprint of the
+Microarchitecture guide, 3(l+1) + 2*alpha + 3K + 5 limbs for a KS job and
+two more for a ROT job. The ring depths are chosen when the region is placed,
+from the first of these choices of (D, D_a) that fits. A ROT job has five
+rings of depth D, so its figures in the last column are 66, 30, 20, 15, 12, 7
+and 0.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +194,12 @@ is placed, from the first of these choices of (D, D_a) that fits:
 
 A deeper choice must fit the free space and, unless the footprint alone is
 more than half of the scratchpad, take at most half of it, so that a second
-job can still be placed. The key a ring gets most of the room because gb_kexp
+job can still be placed. A ROT job with R > 1 first decides whether it keeps
+its extended digits: it keeps them when the footprint plus the kept digits
+fits the free space under the same half rule, and the ring depths are then
+chosen on top of that. The decision is registered, and the job requests its
+region from the second cycle of the wait, so the plan never changes in the
+grant cycle. An R = 1 job never keeps its digits. The key a ring gets most of the room because gb_kexp
 starts one lane per free limb and has 24 lanes. ``ONE_LIMB_RINGS = 1`` always
 takes (1, 1).
 
@@ -208,6 +248,9 @@ order its consumer reads it.
        key port 0 and 1), then the c0 limbs and, with ADD_C1, the c1 limbs
        (q_l first when fused), then the write-back. Each stream advances
        independently, in that priority.
+   * - gb_auto
+     - ROT only: every extended-digit limb in the key order into the x ring,
+       then every c ring limb in fetch order into the automorphism c ring
 
 The commands carry the constants of the table row of their basis position.
 The PRE command carries SCALE_A = [P] mod q_l. A COMBINE carries SCALE_A =
@@ -247,6 +290,8 @@ tag tells the scoreboard which count or ring limb the completion updates.
        carries its limb in 5:0, a key b read the key port 1 flag in 3 and
        its ring limb in 2:0, a c read its ring limb in 2:0, and a write-back
        its output limb in 6:0.
+   * - gb_auto
+     - 10 c limb, 9 reads the target ring, 2:0 ring limb
 
 The scoreboard keeps a completion bit per input limb, a full bit per ring
 limb of the out-of-order producers (gb_dma and gb_kexp), and completion
@@ -288,8 +333,15 @@ when the counts reach thresholds computed with the command.
    * - c fetch
      - the c ring has a free limb
    * - write-back
-     - every read of the job has completed OKAY, every COMBINE has completed,
-       and no older job of the same queue is still in a context
+     - every read of the job (of the rotation, for a ROT job) has completed
+       OKAY, every COMBINE has completed, and no older job of the same queue
+       is still in a context
+   * - automorphism of a digit limb
+     - its source is complete (input limb, transformed target, or a kept
+       target) and the kmac that read the x ring limb before has completed
+   * - automorphism of a c limb
+     - the c ring limb is full and the COMBINE or PRE that read the
+       automorphism c ring limb before has completed
 
 No command relies on the order in which a unit executes its own commands.
 Every consumer waits for its producer's completion, and a key inner product
@@ -311,6 +363,38 @@ while queue q has a job in a context, and ``ctx_free`` while a context is
 idle. ``dp_idle`` is high when gb_ntt has no command offered and none in
 flight.
 
+Rotation jobs
+-------------
+
+A ROT job runs its R rotations one after another, as passes of the key
+switch above. Pass r uses key set KEYSET + r for its key b limbs, key a
+expansion and Galois element k, and writes its output to DEST + r*STRIDE
+with ADD_C1 clear. gb_auto sits between the extended digits and gb_kmac:
+each digit limb, own or target, goes through sigma_k into the x ring, and
+gb_kmac reads x from there. Each c0 limb is fetched into the c ring and goes
+through sigma_k into the automorphism c ring, which gb_mdown reads in place
+of the c ring. No full copy of a permuted polynomial is ever made.
+
+The input is fetched once, in pass 0, and stays in the region. When the job
+keeps its digits, pass 0 writes each transformed target to its own limb of
+the kept buffer instead of the target ring, and later passes skip the ModUp
+(INTT, conversion and NTT) and start at the ModDown. Otherwise every pass
+recomputes the ModUp from the kept input, which gives the same bits. A pass
+ends when its last output limb is written. The context then waits until
+every unit has reported every command, reads the next key set's Galois
+element and key b base from its copy of the key directory, and restarts the
+generators and the scoreboard counters for the next pass.
+
+Because pass r+1 reads nothing before pass r is written, a read error in
+pass r leaves outputs 0 to r-1 written whole and r onward untouched, and
+ROTS_DONE is r. A write error in pass r gives ROTS_DONE = r. An abort ends
+the job ABORTED between or during passes, with ROTS_DONE the number of
+outputs written whole.
+
+The job uses one accumulator pair. The second pair, which would let pass r+1
+run its key inner product under pass r's ModDown and write-back, is not
+built, so the passes do not overlap.
+
 Abort and error teardown
 ------------------------
 
@@ -330,8 +414,9 @@ touching the scratchpad.
 Verification
 ------------
 
-``make test-seq`` builds gb_seq with ``SPAD_ROWS`` = 304 in two
-configurations and runs the testbench in ``dv/unit/seq``. Its unit models
+``make test-seq`` builds gb_seq with ``SPAD_ROWS`` = 304 in four
+configurations (KS and KSR, each with deep and one-limb rings) and runs the
+testbench in ``dv/unit/seq``. Its unit models
 execute each command on a C++ scratchpad with the arithmetic entry points of
 the reference model, after random delays, and gb_kexp and gb_dma complete out
 of order. The testbench checks at every issue that no command reads a line
@@ -388,11 +473,30 @@ failed read.
    * - reset_mid_job
      - reset during a job, then a job offered in the first cycle after reset
    * - launch_rejections
-     - UNSUPPORTED, BAD_SLOT, BAD_KEYSET, three BAD_LEVEL causes,
-       BAD_PARTITION and TOO_LARGE, then a correct job
+     - UNSUPPORTED (a rotation in the KSR build), BAD_SLOT, BAD_KEYSET, three
+       BAD_LEVEL causes, BAD_PARTITION and TOO_LARGE, then a correct job
+   * - rot_r1_rescale, rot_r2, rot_r8_short_rescale
+     - KSR: R = 1 fused (ModUp recomputed), R = 2 plain and R = 8 fused with
+       a short last digit (digits kept), N = 2^12
+   * - rot_big_one_limb_rings
+     - KSR: R = 2 at N = 2^13, l = 21, K = 8, which fits only with one-limb
+       rings and recomputes the ModUp
+   * - rot_key_error_fifth, rot_c0_error, rot_write_error
+     - KSR: SLVERR on a key b limb of the fifth rotation (ROTS_DONE 4),
+       DECERR on c0, SLVERR on a write of the second output, each followed
+       by a correct job
+   * - rot_two_contexts, rot_abort_mid_rotation
+     - KSR: two rotation jobs and a KS job on two queues, and an abort of an
+       R = 8 job mid-job beside another queue's KS job
+   * - rot_launch_rejections
+     - KSR: BAD_ROTS for R = 0, R = 9 and KEYSET + R = 17, BAD_PARTITION for
+       differing key sets and for a foreign alpha, BAD_LEVEL, OVERLAP with c0
+       and with the input, TOO_LARGE, BAD_KEYSET, then an accepted R = 1 job
 
-Both builds run every case. The build with deeper rings runs them twice,
-with testbench seeds 12345 and 2718.
+The KS builds run the first 23 cases and the KSR builds all 33. The KS build
+with deeper rings runs them twice, with testbench seeds 12345 and 2718, and
+the KSR builds once each, with seeds 12345 (deep rings) and 2718 (one-limb
+rings).
 
 Measured figures
 ----------------
@@ -435,5 +539,8 @@ record and destination against the model. It takes about 80 seconds.
 Limitations
 -----------
 
-ROT jobs are answered with UNSUPPORTED in both builds, so the BAD_ROTS and
-OVERLAP checks and the ``auto_`` command port are not present.
+A ROT job uses one accumulator pair and runs its rotations without overlap,
+so use case 6 (eight hoisted rotations in at most 55 % of the cycles of
+eight separate key switches) is not met. The bound checker does not yet
+check the rotation ring handshakes beyond the ``auto_`` command hold,
+source-destination and odd-k rules.

@@ -157,14 +157,14 @@ module gb_seq #(
   wire                        cpl_sel;
 
   // Launch into the first free context
-  assign ctx_free  = !busy[0] || !busy[1];
+  assign ctx_free = !busy[0] || !busy[1];
   assign job_ready = rst_n && ctx_free;
   assign accept[0] = job_valid && job_ready && !busy[0];
   assign accept[1] = job_valid && job_ready && busy[0];
   assign acq_valid = job_valid && job_ready && ((job_desc[`GB_DESC_OPCODE] == `GB_OP_KS) ||
                                                 ((KSR != 0) &&
                                                  (job_desc[`GB_DESC_OPCODE] == `GB_OP_ROT)));
-  assign acq_slot  = job_desc[`GB_DESC_SLOT];
+  assign acq_slot = job_desc[`GB_DESC_SLOT];
 
   // Track which context holds the older job
   always @(posedge clk) begin
@@ -458,8 +458,7 @@ module gb_seq #(
       .fire1 (auto_fire[1])
   );
 
-  assign auto_cmd_data = auto_sel ? auto_data[2*`GB_AUC_W-1:`GB_AUC_W] :
-                                    auto_data[`GB_AUC_W-1:0];
+  assign auto_cmd_data = auto_sel ? auto_data[2*`GB_AUC_W-1:`GB_AUC_W] : auto_data[`GB_AUC_W-1:0];
 
   // Count NTT commands in flight for the idle counter
   always @(posedge clk) begin

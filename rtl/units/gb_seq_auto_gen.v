@@ -9,6 +9,8 @@ module gb_seq_auto_gen #(
     input  wire                    start,
     input  wire                    stop,
     input  wire                    rot,
+    input  wire                    keep,
+    input  wire                    skip_up,
     input  wire [  `GB_LOGN_W-1:0] logn,
     input  wire [             3:0] shift,
     input  wire [  `GB_SLOT_W-1:0] base,
@@ -24,6 +26,7 @@ module gb_seq_auto_gen #(
     input  wire [             8:0] off_c,
     input  wire [             8:0] off_x,
     input  wire [             8:0] off_ac,
+    input  wire [             8:0] off_keep,
     input  wire [   `GB_Q_MAX-1:0] in_ok,
     input  wire [             9:0] tr_ntt_done,
     input  wire [             9:0] kmac_done,
@@ -46,38 +49,39 @@ module gb_seq_auto_gen #(
     end
   endfunction
 
-  reg  [            9:0] x_reg;
-  reg  [            9:0] tr_reg;
-  reg  [            9:0] c_reg;
-  reg                    c_done_reg;
+  reg [9:0] x_reg;
+  reg [9:0] tr_reg;
+  reg [9:0] c_reg;
+  reg c_done_reg;
 
-  reg                    have_reg;
-  reg                    held_reg;
-  reg  [  `GB_AUC_W-1:0] cmd_reg;
-  reg                    is_c_reg;
-  reg                    own_reg;
-  reg  [`GB_BASIS_W-1:0] in_index_reg;
-  reg  [            9:0] tr_th_reg;
-  reg  [            9:0] free_th_reg;
-  reg  [            2:0] c_slot_reg;
+  reg have_reg;
+  reg held_reg;
+  reg [`GB_AUC_W-1:0] cmd_reg;
+  reg is_c_reg;
+  reg own_reg;
+  reg kept_reg;
+  reg [`GB_BASIS_W-1:0] in_index_reg;
+  reg [9:0] tr_th_reg;
+  reg [9:0] free_th_reg;
+  reg [2:0] c_slot_reg;
 
   wire [`GB_BASIS_W-1:0] walk_pos;
   // Walker outputs this generator does not need
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [            2:0] walk_digit;
-  wire                   walk_end;
+  wire [2:0] walk_digit;
+  wire walk_end;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   walk_own;
-  wire                   walk_done;
+  wire walk_own;
+  wire walk_done;
 
-  wire [            2:0] x_slot = x_reg[2:0] & ring_mask;
-  wire [            2:0] c_slot = c_reg[2:0] & ring_mask;
-  wire [            8:0] tr_off = off_tr + {6'd0, tr_reg[2:0] & ring_mask};
-  wire [            8:0] x_src = walk_own ? {3'd0, walk_pos} : tr_off;
-  wire                   want_x = !walk_done;
-  wire                   want_c = walk_done && !c_done_reg;
-  wire                   build = rot && !have_reg && !stop && (want_x || want_c);
-  wire                   ready;
+  wire [2:0] x_slot = x_reg[2:0] & ring_mask;
+  wire [2:0] c_slot = c_reg[2:0] & ring_mask;
+  wire [8:0] tr_off = keep ? (off_keep + tr_reg[8:0]) : (off_tr + {6'd0, tr_reg[2:0] & ring_mask});
+  wire [8:0] x_src = walk_own ? {3'd0, walk_pos} : tr_off;
+  wire want_x = !walk_done;
+  wire want_c = walk_done && !c_done_reg;
+  wire build = rot && !have_reg && !stop && (want_x || want_c);
+  wire ready;
 
   gb_seq_walk u_walk (
       .clk       (clk),
@@ -112,17 +116,18 @@ module gb_seq_auto_gen #(
         have_reg <= 1'b0;
       end
       if (build) begin
-        have_reg                 <= 1'b1;
-        cmd_reg                  <= {`GB_AUC_W{1'b0}};
-        cmd_reg[`GB_AUC_LOGN]    <= logn;
-        cmd_reg[`GB_AUC_GALOIS]  <= galois;
-        is_c_reg                 <= want_c;
-        own_reg                  <= walk_own;
-        in_index_reg             <= walk_pos;
-        tr_th_reg                <= tr_reg + 10'd1;
-        c_slot_reg               <= c_slot;
+        have_reg                <= 1'b1;
+        cmd_reg                 <= {`GB_AUC_W{1'b0}};
+        cmd_reg[`GB_AUC_LOGN]   <= logn;
+        cmd_reg[`GB_AUC_GALOIS] <= galois;
+        is_c_reg                <= want_c;
+        own_reg                 <= walk_own;
+        kept_reg                <= skip_up;
+        in_index_reg            <= walk_pos;
+        tr_th_reg               <= tr_reg + 10'd1;
+        c_slot_reg              <= c_slot;
         if (want_x) begin
-          cmd_reg[`GB_AUC_TAG]      <= {CTX, 1'b0, !walk_own, 6'd0, x_slot};
+          cmd_reg[`GB_AUC_TAG]      <= {CTX, 1'b0, !walk_own && !skip_up, 6'd0, x_slot};
           cmd_reg[`GB_AUC_SRC_SLOT] <= slot_of(x_src, shift, base);
           cmd_reg[`GB_AUC_DST_SLOT] <= slot_of(off_x + {6'd0, x_slot}, shift, base);
           free_th_reg               <= x_reg;
@@ -143,7 +148,7 @@ module gb_seq_auto_gen #(
   end
 
   // Check the source and that the ring limb written is free
-  wire x_src_ok = own_reg ? in_ok[in_index_reg] : (tr_ntt_done >= tr_th_reg);
+  wire x_src_ok = own_reg ? in_ok[in_index_reg] : (kept_reg || (tr_ntt_done >= tr_th_reg));
   wire x_free = (kmac_done + {6'd0, ring_depth}) > free_th_reg;
   wire c_free = (ac_use_done + {6'd0, ring_depth}) > free_th_reg;
 

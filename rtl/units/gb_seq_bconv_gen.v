@@ -8,6 +8,8 @@ module gb_seq_bconv_gen #(
     input  wire                   rst_n,
     input  wire                   start,
     input  wire                   stop,
+    input  wire                   keep,
+    input  wire                   skip_up,
     input  wire [ `GB_LOGN_W-1:0] logn,
     input  wire [            3:0] shift,
     input  wire [ `GB_SLOT_W-1:0] base,
@@ -26,6 +28,7 @@ module gb_seq_bconv_gen #(
     input  wire [            8:0] off_pp,
     input  wire [            8:0] off_md,
     input  wire [            8:0] off_tr,
+    input  wire [            8:0] off_keep,
     input  wire [`GB_BASIS_W-1:0] md_targets,
     input  wire                   const_ready,
     output wire                   lookup_req,
@@ -118,6 +121,7 @@ module gb_seq_bconv_gen #(
   wire [`GB_BASIS_W-1:0] alpha_digit = (digit_reg == digits - 3'd1) ? alpha_last : alpha;
   wire [8:0] half_off = off_pp + (digit_reg[0] ? {3'd0, alpha} : 9'd0);
   wire [8:0] ring_off = off_tr + {6'd0, ring_reg[2:0] & ring_mask};
+  wire [8:0] keep_off = off_keep + ring_reg[8:0];
   wire [3:0] md_sources = specials + {3'd0, fused};
   wire [`GB_BASIS_W-1:0] pos_basis = (pos < limbs) ? pos : (nq + (pos - limbs));
   wire build = const_ready && !have_reg && !s1_valid_reg && !stop && (phase_reg != PH_END);
@@ -180,7 +184,7 @@ module gb_seq_bconv_gen #(
         th_a              = {4'd0, digit_base_reg} + {4'd0, alpha_digit};
         th_b              = ring_reg + 10'd1;
         src_off           = half_off;
-        dst_off           = ring_off;
+        dst_off           = keep ? keep_off : ring_off;
         seg_end           = walk_end;
         shape[`GB_BCC_OP] = `GB_BCOP_TARGET;
       end
@@ -225,7 +229,7 @@ module gb_seq_bconv_gen #(
   // Step the cursor and latch the command shape
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      phase_reg       <= PH_SETUP_UP;
+      phase_reg       <= skip_up ? PH_SETUP_DN : PH_SETUP_UP;
       digit_reg       <= 3'd0;
       digit_base_reg  <= {`GB_BASIS_W{1'b0}};
       index_reg       <= {`GB_BASIS_W{1'b0}};

@@ -29,7 +29,7 @@ module gb_seq_const (
     output wire [`GB_PRD_DATA_W-1:0] keydir_data,
     output wire                      keys_differ,
     input  wire [               2:0] key_rd_index,
-    output wire [  `GB_KEY_INFO_W-1:0] key_rd_data,
+    output wire [`GB_KEY_INFO_W-1:0] key_rd_data,
     output wire                      const_ready,
     output wire                      quiet,
     input  wire [               4:0] lookup_req,
@@ -63,6 +63,7 @@ module gb_seq_const (
 
   reg [1:0] mode_reg;
   reg [3:0] hdr_step_reg;
+  reg [3:0] hdr_entry_reg;
   reg keys_differ_reg;
   reg [`GB_BASIS_W-1:0] pos_reg;
   reg [2:0] field_reg;
@@ -106,15 +107,13 @@ module gb_seq_const (
   end
 
   assign prd_req_valid = hdr_req || load_req;
-  assign prd_req_slot = pslot;
+  assign prd_req_slot  = pslot;
   assign prd_req_image = pimage;
   // Read the header, then the key directory entry of every key set of the job
-  wire [3:0] hdr_entry = keyset + hdr_step_reg - 4'd1;
   wire hdr_last = (hdr_step_reg == keydirs);
 
-  assign prd_req_kind = hdr_req ? ((hdr_step_reg != 4'd0) ? `GB_PRD_KEYDIR : `GB_PRD_HEADER) :
-                                  kind;
-  assign prd_req_index_a = hdr_req ? ((hdr_step_reg != 4'd0) ? {2'd0, hdr_entry} :
+  assign prd_req_kind = hdr_req ? ((hdr_step_reg != 4'd0) ? `GB_PRD_KEYDIR : `GB_PRD_HEADER) : kind;
+  assign prd_req_index_a = hdr_req ? ((hdr_step_reg != 4'd0) ? {2'd0, hdr_entry_reg} :
                                                               {`GB_BASIS_W{1'b0}}) :
                            (field_reg == FLD_TABLE) ? level : basis;
   assign prd_req_index_b = (field_reg == FLD_TABLE) ? pos_reg : {`GB_BASIS_W{1'b0}};
@@ -130,6 +129,7 @@ module gb_seq_const (
     end else if (hdr_start) begin
       mode_reg       <= MODE_HDR;
       hdr_step_reg   <= 4'd0;
+      hdr_entry_reg  <= keyset;
       issued_all_reg <= 1'b0;
     end else if (load_start) begin
       mode_reg       <= MODE_LOAD;
@@ -140,6 +140,9 @@ module gb_seq_const (
       if (hdr_req) begin
         hdr_step_reg   <= hdr_step_reg + 4'd1;
         issued_all_reg <= hdr_last;
+        if (hdr_step_reg != 4'd0) begin
+          hdr_entry_reg <= hdr_entry_reg + 4'd1;
+        end
       end else if (field_last) begin
         field_reg      <= FLD_Q;
         pos_reg        <= pos_reg + 1'b1;

@@ -166,6 +166,7 @@ module gb_seq_ctx #(
   wire [9:0] kmac_p_final;
   wire [9:0] kmac_l_final;
   wire [9:0] tr_md_start;
+  wire [8:0] foot_keep;
   wire [9:0] rd_total;
 
   // Buffer plan
@@ -179,6 +180,10 @@ module gb_seq_ctx #(
   reg [8:0] off_c_reg;
   reg [8:0] off_x_reg;
   reg [8:0] off_ac_reg;
+  reg [8:0] off_keep_reg;
+  reg keep_reg;
+  reg keep_job_reg;
+  reg plan_wait_reg;
   reg start_pulse_reg;
 
   wire [`GB_BASIS_W-1:0] limbs = level_reg + 1'b1;
@@ -232,25 +237,40 @@ module gb_seq_ctx #(
                                        auto_cmd_valid;
 
   // Later passes of a rotation job do not fetch the input again
-  wire [9:0] rd_total_pass = (pass_reg != 3'd0) ? (rd_total - {4'd0, limbs}) : rd_total;
+  reg [9:0] rd_total_pass_reg;
+
+  always @(posedge clk) begin
+    rd_total_pass_reg <= (pass_reg != 3'd0) ? (rd_total - {4'd0, limbs}) : rd_total;
+  end
+
   wire last_pass = !rot_reg || ({1'b0, pass_reg} == rots_reg - 4'd1);
-  wire                       write_ok = (rd_issued == rd_total_pass) &&
-                                        (rd_done == rd_total_pass) &&
+  wire                       write_ok = (rd_issued == rd_total_pass_reg) &&
+                                        (rd_done == rd_total_pass_reg) &&
                                         (comb_done == {3'd0, md_targets, 1'b0}) && !rd_error &&
                                         !wr_error && !order_block;
   wire writes_done = (wr_done == {out_limbs, 1'b0});
 
+  // Keep the extended digits of a rotation job when they fit beside the smallest rings
+  // The choice is registered, and a region is requested only from the second cycle of
+  // the wait, so that the plan is always settled before the grant.
+  wire [18:0] half_lines = SPAD_LINES[19:1];
+  wire [18:0] lines_keep = {10'd0, foot_keep} << shift;
+  wire [18:0] lines_foot = {10'd0, foot} << shift;
+  wire fit_keep = rot_reg && (rots_reg != 4'd1) && (lines_keep <= free_lines) &&
+                  ((lines_keep <= half_lines) || (lines_foot > half_lines));
+  wire [8:0] foot_plan = keep_reg ? foot_keep : foot;
+  wire skip_up = keep_job_reg && (pass_reg != 3'd0);
+
   // Choose the deepest rings that fit, leaving room for a second job
   // unless the job alone takes more than half of the scratchpad
-  wire [18:0] half_lines = SPAD_LINES[19:1];
-  wire [18:0] lines_min = {10'd0, foot} << shift;
-  // A rotation job has six rings of depth D and a KS job four
-  wire [18:0] lines_o0 = {10'd0, foot + (rot_reg ? 9'd73 : 9'd52)} << shift;
-  wire [18:0] lines_o1 = {10'd0, foot + (rot_reg ? 9'd33 : 9'd24)} << shift;
-  wire [18:0] lines_o2 = {10'd0, foot + (rot_reg ? 9'd21 : 9'd18)} << shift;
-  wire [18:0] lines_o3 = {10'd0, foot + 9'd15} << shift;
-  wire [18:0] lines_o4 = {10'd0, foot + (rot_reg ? 9'd13 : 9'd10)} << shift;
-  wire [18:0] lines_o5 = {10'd0, foot + 9'd7} << shift;
+  wire [18:0] lines_min = {10'd0, foot_plan} << shift;
+  // A rotation job has five rings of depth D and a KS job three
+  wire [18:0] lines_o0 = {10'd0, foot_plan + (rot_reg ? 9'd66 : 9'd52)} << shift;
+  wire [18:0] lines_o1 = {10'd0, foot_plan + (rot_reg ? 9'd30 : 9'd24)} << shift;
+  wire [18:0] lines_o2 = {10'd0, foot_plan + (rot_reg ? 9'd20 : 9'd18)} << shift;
+  wire [18:0] lines_o3 = {10'd0, foot_plan + 9'd15} << shift;
+  wire [18:0] lines_o4 = {10'd0, foot_plan + (rot_reg ? 9'd12 : 9'd10)} << shift;
+  wire [18:0] lines_o5 = {10'd0, foot_plan + 9'd7} << shift;
   wire big_job = (lines_min > half_lines);
   wire deep_ok = (ONE_LIMB_RINGS == 0);
   wire fit_o0 = deep_ok && (lines_o0 <= free_lines) && ((lines_o0 <= half_lines) || big_job);
@@ -330,6 +350,9 @@ module gb_seq_ctx #(
       rots_done_reg   <= 4'd0;
       pass_pulse_reg  <= 1'b0;
       next_wait_reg   <= 1'b0;
+      keep_reg        <= 1'b0;
+      keep_job_reg    <= 1'b0;
+      plan_wait_reg   <= 1'b1;
     end else begin
       start_pulse_reg <= 1'b0;
       pass_pulse_reg  <= 1'b0;
@@ -339,38 +362,38 @@ module gb_seq_ctx #(
       case (state_reg)
         ST_IDLE: begin
           if (accept) begin
-            state_reg    <= ST_ACQ;
-            opcode_reg   <= job_desc[`GB_DESC_OPCODE];
-            pslot_reg    <= job_desc[`GB_DESC_SLOT];
-            keyset_reg   <= job_desc[`GB_DESC_KEYSET];
-            level_reg    <= job_desc[`GB_DESC_LEVEL];
-            rescale_reg  <= job_desc[`GB_DESC_RESCALE];
-            add_c1_reg   <= job_desc[`GB_DESC_ADD_C1] && (job_desc[`GB_DESC_OPCODE] == `GB_OP_KS);
-            rot_reg      <= (KSR != 0) && (job_desc[`GB_DESC_OPCODE] == `GB_OP_ROT);
-            rots_reg     <= job_desc[`GB_DESC_ROTS];
+            state_reg <= ST_ACQ;
+            opcode_reg <= job_desc[`GB_DESC_OPCODE];
+            pslot_reg <= job_desc[`GB_DESC_SLOT];
+            keyset_reg <= job_desc[`GB_DESC_KEYSET];
+            level_reg <= job_desc[`GB_DESC_LEVEL];
+            rescale_reg <= job_desc[`GB_DESC_RESCALE];
+            add_c1_reg <= job_desc[`GB_DESC_ADD_C1] && (job_desc[`GB_DESC_OPCODE] == `GB_OP_KS);
+            rot_reg <= (KSR != 0) && (job_desc[`GB_DESC_OPCODE] == `GB_OP_ROT);
+            rots_reg <= job_desc[`GB_DESC_ROTS];
             rots_ok_reg  <= (job_desc[`GB_DESC_ROTS] != 4'd0) &&
                             (job_desc[`GB_DESC_ROTS] <= `GB_ROT_MAX) &&
                             (({1'b0, job_desc[`GB_DESC_KEYSET]} +
                               {1'b0, job_desc[`GB_DESC_ROTS]}) <= `GB_KEYSETS);
-            stride_reg   <= job_desc[`GB_DESC_STRIDE] & PAGE_MASK;
-            pass_reg     <= 3'd0;
+            stride_reg <= job_desc[`GB_DESC_STRIDE] & PAGE_MASK;
+            pass_reg <= 3'd0;
             rots_done_reg <= 4'd0;
-            irq_reg      <= job_desc[`GB_DESC_IRQ];
-            input_reg    <= job_desc[`GB_DESC_INPUT] & PAGE_MASK;
-            c0_reg       <= job_desc[`GB_DESC_C0] & PAGE_MASK;
-            c1_reg       <= job_desc[`GB_DESC_C1] & PAGE_MASK;
-            dest_reg     <= job_desc[`GB_DESC_DEST] & PAGE_MASK;
+            irq_reg <= job_desc[`GB_DESC_IRQ];
+            input_reg <= job_desc[`GB_DESC_INPUT] & PAGE_MASK;
+            c0_reg <= job_desc[`GB_DESC_C0] & PAGE_MASK;
+            c1_reg <= job_desc[`GB_DESC_C1] & PAGE_MASK;
+            dest_reg <= job_desc[`GB_DESC_DEST] & PAGE_MASK;
             host_tag_reg <= job_desc[`GB_DESC_HOST_TAG];
-            queue_reg    <= job_queue;
-            index_reg    <= job_index;
-            start_reg    <= cycle;
-            ref_reg      <= 1'b0;
-            region_reg   <= 1'b0;
-            decided_reg  <= 1'b0;
-            abort_reg    <= 1'b0;
+            queue_reg <= job_queue;
+            index_reg <= job_index;
+            start_reg <= cycle;
+            ref_reg <= 1'b0;
+            region_reg <= 1'b0;
+            decided_reg <= 1'b0;
+            abort_reg <= 1'b0;
             rejected_reg <= 1'b0;
-            gen_reg      <= {`GB_GEN_W{1'b0}};
-            status_reg   <= `GB_ST_OK;
+            gen_reg <= {`GB_GEN_W{1'b0}};
+            status_reg <= `GB_ST_OK;
           end
         end
 
@@ -413,13 +436,17 @@ module gb_seq_ctx #(
               end_reg      <= start_reg;
               state_reg    <= ST_RELEASE;
             end else begin
-              state_reg <= ST_ALLOC;
+              keep_reg      <= 1'b0;
+              plan_wait_reg <= 1'b1;
+              state_reg     <= ST_ALLOC;
             end
           end
         end
 
         // Wait for a region
         ST_ALLOC: begin
+          keep_reg      <= fit_keep;
+          plan_wait_reg <= 1'b0;
           if (abort_reg) begin
             status_reg  <= `GB_ST_ABORTED;
             decided_reg <= 1'b1;
@@ -436,6 +463,8 @@ module gb_seq_ctx #(
             off_c_reg       <= off_tr + {4'd0, depth, 1'b0} + {3'd0, ka_depth};
             off_x_reg       <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, ka_depth};
             off_ac_reg      <= off_tr + {3'd0, depth, 2'b00} + {3'd0, ka_depth};
+            off_keep_reg    <= off_tr + {3'd0, depth, 2'b00} + {5'd0, depth} + {3'd0, ka_depth};
+            keep_job_reg    <= keep_reg;
             dest_pass_reg   <= dest_reg;
             bbase_pass_reg  <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
             galois_reg      <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
@@ -522,7 +551,7 @@ module gb_seq_ctx #(
   assign job_op = (opcode_reg == `GB_OP_KS) || ((KSR != 0) && (opcode_reg == `GB_OP_ROT));
   assign queue_id = queue_reg;
   assign alloc_wait = (state_reg == ST_ALLOC);
-  assign alloc_req = (state_reg == ST_ALLOC) && !abort_reg && fit_min;
+  assign alloc_req = (state_reg == ST_ALLOC) && !abort_reg && !plan_wait_reg && fit_min;
   assign alloc_grains = grains_pick[7:0];
   assign alloc_lines = lines_pick;
   assign region_free = (state_reg == ST_RELEASE) && region_reg;
@@ -628,6 +657,7 @@ module gb_seq_ctx #(
       .kmac_p_final(kmac_p_final),
       .kmac_l_final(kmac_l_final),
       .tr_md_start (tr_md_start),
+      .foot_keep   (foot_keep),
       .rd_total    (rd_total)
   );
 
@@ -699,6 +729,8 @@ module gb_seq_ctx #(
       .rst_n        (rst_n),
       .start        (gen_start),
       .stop         (stop),
+      .keep         (keep_job_reg),
+      .skip_up      (skip_up),
       .logn         (logn),
       .shift        (shift),
       .base         (base_reg),
@@ -715,6 +747,7 @@ module gb_seq_ctx #(
       .off_acc1     (off_acc1),
       .off_md       (off_md),
       .off_tr       (off_tr),
+      .off_keep     (off_keep_reg),
       .md_targets   (md_targets),
       .kmac_p_final (kmac_p_final),
       .const_ready  (const_ready),
@@ -740,6 +773,8 @@ module gb_seq_ctx #(
       .rst_n        (rst_n),
       .start        (gen_start),
       .stop         (stop),
+      .keep         (keep_job_reg),
+      .skip_up      (skip_up),
       .logn         (logn),
       .shift        (shift),
       .base         (base_reg),
@@ -758,6 +793,7 @@ module gb_seq_ctx #(
       .off_pp       ({3'd0, limbs}),
       .off_md       (off_md),
       .off_tr       (off_tr),
+      .off_keep     (off_keep_reg),
       .md_targets   (md_targets),
       .const_ready  (const_ready),
       .lookup_req   (lookup_req[1]),
@@ -795,7 +831,7 @@ module gb_seq_ctx #(
       .off_tr      (off_tr),
       .off_c       (rot_reg ? off_ac_reg : off_c_reg),
       .md_targets  (md_targets),
-      .tr_md_start (tr_md_start),
+      .tr_md_start (skip_up ? 10'd0 : tr_md_start),
       .kmac_total  (kmac_total),
       .kmac_l_final(kmac_l_final),
       .const_ready (const_ready),
@@ -932,6 +968,8 @@ module gb_seq_ctx #(
       .start      (gen_start),
       .stop       (stop),
       .rot        (rot_reg),
+      .keep       (keep_job_reg),
+      .skip_up    (skip_up),
       .logn       (logn),
       .shift      (shift),
       .base       (base_reg),
@@ -947,6 +985,7 @@ module gb_seq_ctx #(
       .off_c      (off_c_reg),
       .off_x      (off_x_reg),
       .off_ac     (off_ac_reg),
+      .off_keep   (off_keep_reg),
       .in_ok      (in_ok),
       .tr_ntt_done(tr_ntt_done),
       .kmac_done  (kmac_done),

@@ -42,28 +42,30 @@ module gb_seq_launch #(
     output wire [               9:0] kmac_p_final,
     output wire [               9:0] kmac_l_final,
     output wire [               9:0] tr_md_start,
+    output wire [               8:0] foot_keep,
     output wire [               9:0] rd_total
 );
 
-  reg                      done_reg;
-  reg [      `GB_ST_W-1:0] status_reg;
-  reg [    `GB_LOGN_W-1:0] logn_reg;
-  reg [               3:0] shift_reg;
-  reg [   `GB_BASIS_W-1:0] nq_reg;
-  reg [               3:0] specials_reg;
-  reg [   `GB_BASIS_W-1:0] alpha_reg;
-  reg [               2:0] digits_reg;
-  reg [   `GB_BASIS_W-1:0] alpha_last_reg;
-  reg [               8:0] foot_reg;
-  reg [               8:0] off_acc0_reg;
-  reg [               8:0] off_acc1_reg;
-  reg [               8:0] off_md_reg;
-  reg [               8:0] off_tr_reg;
-  reg [               9:0] kmac_total_reg;
-  reg [               9:0] kmac_p_final_reg;
-  reg [               9:0] kmac_l_final_reg;
-  reg [               9:0] tr_md_start_reg;
-  reg [               9:0] rd_total_reg;
+  reg                   done_reg;
+  reg [   `GB_ST_W-1:0] status_reg;
+  reg [ `GB_LOGN_W-1:0] logn_reg;
+  reg [            3:0] shift_reg;
+  reg [`GB_BASIS_W-1:0] nq_reg;
+  reg [            3:0] specials_reg;
+  reg [`GB_BASIS_W-1:0] alpha_reg;
+  reg [            2:0] digits_reg;
+  reg [`GB_BASIS_W-1:0] alpha_last_reg;
+  reg [            8:0] foot_reg;
+  reg [            8:0] off_acc0_reg;
+  reg [            8:0] off_acc1_reg;
+  reg [            8:0] off_md_reg;
+  reg [            8:0] off_tr_reg;
+  reg [            9:0] kmac_total_reg;
+  reg [            9:0] kmac_p_final_reg;
+  reg [            9:0] kmac_l_final_reg;
+  reg [            9:0] tr_md_start_reg;
+  reg [            8:0] foot_keep_reg;
+  reg [            9:0] rd_total_reg;
 
   assign done = done_reg;
   assign status = status_reg;
@@ -83,6 +85,7 @@ module gb_seq_launch #(
   assign kmac_p_final = kmac_p_final_reg;
   assign kmac_l_final = kmac_l_final_reg;
   assign tr_md_start = tr_md_start_reg;
+  assign foot_keep = foot_keep_reg;
   assign rd_total = rd_total_reg;
 
   localparam integer SPAD_LINES = 12 * SPAD_ROWS;
@@ -249,6 +252,7 @@ module gb_seq_launch #(
           kmac_p_final_reg <= kmac_total_reg - {4'd0, limbs - alpha_last_reg};
           kmac_l_final_reg <= kmac_total_reg - {4'd0, limbs - alpha_last_reg} - {6'd0, specials_reg};
           tr_md_start_reg <= kmac_total_reg - {4'd0, limbs};
+          foot_keep_reg <= foot_reg + kmac_total_reg[8:0] - {3'd0, limbs};
           rd_total_reg     <= kmac_total_reg + {4'd0, limbs} +
                           (add_c1 ? {3'd0, limbs, 1'b0} : {4'd0, limbs});
           if (overlap_done_reg) begin

@@ -8,6 +8,8 @@ module gb_seq_ntt_gen #(
     input  wire                   rst_n,
     input  wire                   start,
     input  wire                   stop,
+    input  wire                   keep,
+    input  wire                   skip_up,
     input  wire [ `GB_LOGN_W-1:0] logn,
     input  wire [            3:0] shift,
     input  wire [ `GB_SLOT_W-1:0] base,
@@ -24,6 +26,7 @@ module gb_seq_ntt_gen #(
     input  wire [            8:0] off_acc1,
     input  wire [            8:0] off_md,
     input  wire [            8:0] off_tr,
+    input  wire [            8:0] off_keep,
     input  wire [`GB_BASIS_W-1:0] md_targets,
     input  wire [            9:0] kmac_p_final,
     input  wire                   const_ready,
@@ -116,6 +119,8 @@ module gb_seq_ntt_gen #(
 
   wire [8:0] acc_off = pass_reg ? off_acc1 : off_acc0;
   wire [8:0] ring_off = off_tr + {6'd0, ring_reg[2:0] & ring_mask};
+  // Kept extended digits lie in target order after the rings
+  wire [8:0] keep_off = off_keep + ring_reg[8:0];
   wire [`GB_BASIS_W-1:0] alpha_seg = (seg_digit_reg == digits - 3'd1) ? alpha_last : alpha;
   wire [8:0] half_off = off_pp + (seg_digit_reg[0] ? {3'd0, alpha} : 9'd0);
   wire build = const_ready && !have_reg && !s1_valid_reg && !stop && (phase_reg != PH_END);
@@ -164,8 +169,8 @@ module gb_seq_ntt_gen #(
       end
       PH_NTT_UP: begin
         pos     = walk_pos;
-        src_off = ring_off;
-        dst_off = ring_off;
+        src_off = keep ? keep_off : ring_off;
+        dst_off = src_off;
         seg_end = walk_end;
       end
       PH_INTT_P: begin
@@ -205,7 +210,7 @@ module gb_seq_ntt_gen #(
   // Step the cursor and latch the command shape
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      phase_reg     <= PH_INTT_UP;
+      phase_reg     <= skip_up ? PH_INTT_P : PH_INTT_UP;
       seg_digit_reg <= 3'd0;
       seg_base_reg  <= {`GB_BASIS_W{1'b0}};
       index_reg     <= {`GB_BASIS_W{1'b0}};

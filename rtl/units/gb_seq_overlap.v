@@ -73,38 +73,38 @@ module gb_seq_overlap (
           ST_IDLE: begin
           end
 
-        ST_ENDS: begin
-          in_end_reg <= {1'b0, addr_input} + {1'b0, in_len_reg};
-          c0_end_reg <= {1'b0, addr_c0} + {1'b0, in_len_reg};
-          state_reg  <= ST_OUT_END;
-        end
-
-        ST_OUT_END: begin
-          out_end_reg <= {1'b0, out_reg} + {1'b0, out_len_reg};
-          state_reg   <= ST_COMPARE;
-        end
-
-        ST_COMPARE: begin
-          below_reg[0] <= {1'b0, out_reg} < in_end_reg;
-          below_reg[1] <= {1'b0, addr_input} < out_end_reg;
-          below_reg[2] <= {1'b0, out_reg} < c0_end_reg;
-          below_reg[3] <= {1'b0, addr_c0} < out_end_reg;
-          out_reg      <= out_reg + addr_stride;
-          state_reg    <= ST_MERGE;
-        end
-
-        ST_MERGE: begin
-          left_reg <= left_reg - 4'd1;
-          if ((below_reg[0] && below_reg[1]) || (below_reg[2] && below_reg[3])) begin
-            overlap_reg <= 1'b1;
+          ST_ENDS: begin
+            in_end_reg <= {1'b0, addr_input} + {1'b0, in_len_reg};
+            c0_end_reg <= {1'b0, addr_c0} + {1'b0, in_len_reg};
+            state_reg  <= ST_OUT_END;
           end
-          if (left_reg == 4'd0) begin
-            done_reg  <= 1'b1;
-            state_reg <= ST_IDLE;
-          end else begin
-            state_reg <= ST_OUT_END;
+
+          ST_OUT_END: begin
+            out_end_reg <= {1'b0, out_reg} + {1'b0, out_len_reg};
+            state_reg   <= ST_COMPARE;
           end
-        end
+
+          ST_COMPARE: begin
+            below_reg[0] <= {1'b0, out_reg} < in_end_reg;
+            below_reg[1] <= {1'b0, addr_input} < out_end_reg;
+            below_reg[2] <= {1'b0, out_reg} < c0_end_reg;
+            below_reg[3] <= {1'b0, addr_c0} < out_end_reg;
+            out_reg      <= out_reg + addr_stride;
+            state_reg    <= ST_MERGE;
+          end
+
+          ST_MERGE: begin
+            left_reg <= left_reg - 4'd1;
+            if ((below_reg[0] && below_reg[1]) || (below_reg[2] && below_reg[3])) begin
+              overlap_reg <= 1'b1;
+            end
+            if (left_reg == 4'd0) begin
+              done_reg  <= 1'b1;
+              state_reg <= ST_IDLE;
+            end else begin
+              state_reg <= ST_OUT_END;
+            end
+          end
 
           default: begin
             state_reg <= ST_IDLE;

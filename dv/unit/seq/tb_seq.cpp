@@ -138,6 +138,7 @@ struct Harness {
   std::vector<uint64_t> record_busy;
   uint64_t ntt_idle_since = 0;
   std::map<uint32_t, uint64_t> idle_by_kind;
+  std::array<uint64_t, U_COUNT> issued{};
   std::vector<uint64_t> record_cycles;
   int acq_pending_slot = 0;
 
@@ -685,6 +686,7 @@ struct Harness {
           reads_in_flight[tag >> 11]++;
         }
       }
+      issued[u]++;
       unit[u].queue.push_back(p);
     }
   }
@@ -721,6 +723,7 @@ struct Harness {
     acq_pending = false;
     port_free.fill(0);
     idle_by_kind.clear();
+    issued.fill(0);
     ntt_idle_since = cycle + 16;
     ntt_busy = 0;
     record_cycles.clear();
@@ -981,6 +984,11 @@ struct Harness {
                 static_cast<unsigned long long>(idle_cycles),
                 first_fetch ? static_cast<long long>(first_fetch - first_launch) : -1LL,
                 first_transform ? static_cast<long long>(first_transform - first_launch) : -1LL);
+    std::printf("  commands:");
+    for (int u = 0; u < U_COUNT; u++) {
+      std::printf(" %s %llu", kUnitName[u], static_cast<unsigned long long>(issued[u]));
+    }
+    std::printf("\n");
     std::fflush(stdout);
   }
 };
