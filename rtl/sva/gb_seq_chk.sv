@@ -129,7 +129,10 @@ module gb_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !auto_cmd_valid || (auto_cmd_data[`GB_AUC_SRC_SLOT] != auto_cmd_data[`GB_AUC_DST_SLOT]));
 
+  // Only the low bit of k is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`GB_GALOIS_W-1:0] auto_galois = auto_cmd_data[`GB_AUC_GALOIS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   a_auto_odd :
   assert property (@(posedge clk) disable iff (!rst_n) !auto_cmd_valid || auto_galois[0]);

@@ -250,6 +250,14 @@ module gb_seq_ctx #(
                                         !wr_error && !order_block;
   wire writes_done = (wr_done == {out_limbs, 1'b0});
 
+  // Decode the rotation fields of the offered descriptor
+  wire desc_ks = (job_desc[`GB_DESC_OPCODE] == `GB_OP_KS);
+  wire desc_rot = (KSR != 0) && (job_desc[`GB_DESC_OPCODE] == `GB_OP_ROT);
+  wire [4:0] desc_sets_end = {1'b0, job_desc[`GB_DESC_KEYSET]} + {1'b0, job_desc[`GB_DESC_ROTS]};
+  wire desc_rots_ok = (job_desc[`GB_DESC_ROTS] != 4'd0) &&
+                      (job_desc[`GB_DESC_ROTS] <= `GB_ROT_MAX) &&
+                      (desc_sets_end <= `GB_KEYSETS);
+
   // Keep the extended digits of a rotation job when they fit beside the smallest rings
   // The choice is registered, and a region is requested only from the second cycle of
   // the wait, so that the plan is always settled before the grant.
@@ -362,38 +370,35 @@ module gb_seq_ctx #(
       case (state_reg)
         ST_IDLE: begin
           if (accept) begin
-            state_reg <= ST_ACQ;
-            opcode_reg <= job_desc[`GB_DESC_OPCODE];
-            pslot_reg <= job_desc[`GB_DESC_SLOT];
-            keyset_reg <= job_desc[`GB_DESC_KEYSET];
-            level_reg <= job_desc[`GB_DESC_LEVEL];
-            rescale_reg <= job_desc[`GB_DESC_RESCALE];
-            add_c1_reg <= job_desc[`GB_DESC_ADD_C1] && (job_desc[`GB_DESC_OPCODE] == `GB_OP_KS);
-            rot_reg <= (KSR != 0) && (job_desc[`GB_DESC_OPCODE] == `GB_OP_ROT);
-            rots_reg <= job_desc[`GB_DESC_ROTS];
-            rots_ok_reg  <= (job_desc[`GB_DESC_ROTS] != 4'd0) &&
-                            (job_desc[`GB_DESC_ROTS] <= `GB_ROT_MAX) &&
-                            (({1'b0, job_desc[`GB_DESC_KEYSET]} +
-                              {1'b0, job_desc[`GB_DESC_ROTS]}) <= `GB_KEYSETS);
-            stride_reg <= job_desc[`GB_DESC_STRIDE] & PAGE_MASK;
-            pass_reg <= 3'd0;
+            state_reg     <= ST_ACQ;
+            opcode_reg    <= job_desc[`GB_DESC_OPCODE];
+            pslot_reg     <= job_desc[`GB_DESC_SLOT];
+            keyset_reg    <= job_desc[`GB_DESC_KEYSET];
+            level_reg     <= job_desc[`GB_DESC_LEVEL];
+            rescale_reg   <= job_desc[`GB_DESC_RESCALE];
+            add_c1_reg    <= job_desc[`GB_DESC_ADD_C1] && desc_ks;
+            rot_reg       <= desc_rot;
+            rots_reg      <= job_desc[`GB_DESC_ROTS];
+            rots_ok_reg   <= desc_rots_ok;
+            stride_reg    <= job_desc[`GB_DESC_STRIDE] & PAGE_MASK;
+            pass_reg      <= 3'd0;
             rots_done_reg <= 4'd0;
-            irq_reg <= job_desc[`GB_DESC_IRQ];
-            input_reg <= job_desc[`GB_DESC_INPUT] & PAGE_MASK;
-            c0_reg <= job_desc[`GB_DESC_C0] & PAGE_MASK;
-            c1_reg <= job_desc[`GB_DESC_C1] & PAGE_MASK;
-            dest_reg <= job_desc[`GB_DESC_DEST] & PAGE_MASK;
-            host_tag_reg <= job_desc[`GB_DESC_HOST_TAG];
-            queue_reg <= job_queue;
-            index_reg <= job_index;
-            start_reg <= cycle;
-            ref_reg <= 1'b0;
-            region_reg <= 1'b0;
-            decided_reg <= 1'b0;
-            abort_reg <= 1'b0;
-            rejected_reg <= 1'b0;
-            gen_reg <= {`GB_GEN_W{1'b0}};
-            status_reg <= `GB_ST_OK;
+            irq_reg       <= job_desc[`GB_DESC_IRQ];
+            input_reg     <= job_desc[`GB_DESC_INPUT] & PAGE_MASK;
+            c0_reg        <= job_desc[`GB_DESC_C0] & PAGE_MASK;
+            c1_reg        <= job_desc[`GB_DESC_C1] & PAGE_MASK;
+            dest_reg      <= job_desc[`GB_DESC_DEST] & PAGE_MASK;
+            host_tag_reg  <= job_desc[`GB_DESC_HOST_TAG];
+            queue_reg     <= job_queue;
+            index_reg     <= job_index;
+            start_reg     <= cycle;
+            ref_reg       <= 1'b0;
+            region_reg    <= 1'b0;
+            decided_reg   <= 1'b0;
+            abort_reg     <= 1'b0;
+            rejected_reg  <= 1'b0;
+            gen_reg       <= {`GB_GEN_W{1'b0}};
+            status_reg    <= `GB_ST_OK;
           end
         end
 

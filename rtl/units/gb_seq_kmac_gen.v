@@ -53,46 +53,47 @@ module gb_seq_kmac_gen #(
     end
   endfunction
 
-  reg [9:0] count_reg;
-  reg [9:0] digit_first_reg;
-  reg [9:0] tr_reg;
+  reg  [            9:0] count_reg;
+  reg  [            9:0] digit_first_reg;
+  reg  [            9:0] tr_reg;
 
-  reg s1_valid_reg;
-  reg [`GB_KMC_W-1:0] s1_cmd_reg;
-  reg s1_own_reg;
-  reg [`GB_BASIS_W-1:0] s1_pos_reg;
-  reg [9:0] s1_th_reg;
-  reg [9:0] s1_digit_reg;
-  reg [2:0] s1_ring_reg;
-  reg [4:0] s1_ka_reg;
+  reg                    s1_valid_reg;
+  reg  [  `GB_KMC_W-1:0] s1_cmd_reg;
+  reg                    s1_own_reg;
+  reg  [`GB_BASIS_W-1:0] s1_pos_reg;
+  reg  [            9:0] s1_th_reg;
+  reg  [            9:0] s1_digit_reg;
+  reg  [            2:0] s1_ring_reg;
+  reg  [            4:0] s1_ka_reg;
 
-  reg have_reg;
-  reg held_reg;
-  reg [`GB_KMC_W-1:0] cmd_reg;
-  reg own_reg;
-  reg [`GB_BASIS_W-1:0] in_index_reg;
-  reg [9:0] th_reg;
-  reg [9:0] digit_th_reg;
-  reg [2:0] ring_slot_reg;
-  reg [4:0] ka_slot_reg;
+  reg                    have_reg;
+  reg                    held_reg;
+  reg  [  `GB_KMC_W-1:0] cmd_reg;
+  reg                    own_reg;
+  reg  [`GB_BASIS_W-1:0] in_index_reg;
+  reg  [            9:0] th_reg;
+  reg  [            9:0] digit_th_reg;
+  reg  [            2:0] ring_slot_reg;
+  reg  [            4:0] ka_slot_reg;
 
   wire [`GB_BASIS_W-1:0] walk_pos;
-  wire [2:0] walk_digit;
-  wire walk_own;
+  wire [            2:0] walk_digit;
+  wire                   walk_own;
   // Walker outputs this generator does not need
   /* verilator lint_off UNUSEDSIGNAL */
-  wire walk_end;
+  wire                   walk_end;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire walk_done;
+  wire                   walk_done;
 
-  wire [2:0] ring_slot = count_reg[2:0] & ring_mask;
-  wire [4:0] ka_slot = count_reg[4:0] & ka_mask;
-  wire [8:0] tr_off = off_tr + {6'd0, tr_reg[2:0] & ring_mask};
+  wire [            2:0] ring_slot = count_reg[2:0] & ring_mask;
+  wire [            4:0] ka_slot = count_reg[4:0] & ka_mask;
+  wire [            8:0] tr_off = off_tr + {6'd0, tr_reg[2:0] & ring_mask};
   // A rotation job reads sigma_k of the limb from the automorphism ring
-  wire [8:0] x_off = rot ? (off_x + {6'd0, ring_slot}) : walk_own ? {3'd0, walk_pos} : tr_off;
-  wire build = const_ready && !have_reg && !s1_valid_reg && !stop && !walk_done;
-  wire build_fire = build && lookup_grant;
-  wire ready;
+  wire [            8:0] x_ring_off = off_x + {6'd0, ring_slot};
+  wire [            8:0] x_off = rot ? x_ring_off : (walk_own ? {3'd0, walk_pos} : tr_off);
+  wire                   build = const_ready && !have_reg && !s1_valid_reg && !stop && !walk_done;
+  wire                   build_fire = build && lookup_grant;
+  wire                   ready;
 
   gb_seq_walk u_walk (
       .clk       (clk),
