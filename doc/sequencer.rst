@@ -314,11 +314,17 @@ when the counts reach thresholds computed with the command.
    * - NTT of a target
      - the TARGET into that ring limb has completed
    * - key inner product
-     - its x limb is complete (input limb or transformed target), its key b
+     - its x limb is complete (input limb or transformed target, or for a
+       ROT job the x ring limb written by gb_auto), its key b
        and key a ring limbs are full, and every key inner product of the
        previous digit has completed
-   * - key a expansion, key b fetch
+   * - key a expansion
      - the ring has a free limb
+   * - key b fetch
+     - the ring has a free limb and two cycles have passed since the previous
+       key b fetch was built, because the limb's byte offset (basis mapping,
+       row and the 4.5N multiply) is formed over two registered steps ahead
+       of the add to the key set base
    * - ModDown INTT of the special limbs
      - the last digit's special limbs are through the key inner product, and
        for acc1 the acc0 conversion has completed
@@ -426,9 +432,10 @@ writes. Each job's record and
 destination are compared with the reference model's ``run_job``. The bound
 checker ``gb_seq_chk`` checks the command, record and constant handshakes,
 one reference released per reference taken, per-queue record order, that
-the younger job offers no new transform while two are in flight, and that no
+the younger job offers no new transform while two are in flight, that no
 write-back is issued while a read of its context is outstanding or after a
-failed read.
+failed read, and that an automorphism command holds until taken, has an odd
+k and never has its source equal to its destination.
 
 .. list-table:: Cases of ``make test-seq``
    :header-rows: 1
@@ -508,7 +515,8 @@ Measured figures
      - value
      - measured by
    * - cases passed
-     - 23 of 23 in each of the three runs
+     - 23 of 23 in each of the three KS runs, 33 of 33 in each of the two
+       KSR runs
      - ``make test-seq``
    * - launch to first fetch of an accepted job
      - 16 to 26 cycles

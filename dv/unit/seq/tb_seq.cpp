@@ -1071,15 +1071,27 @@ struct World {
     spec.q_primes.assign(primes.begin(), primes.begin() + 24);
     spec.p_primes.assign(primes.begin() + 24, primes.end());
     spec.seed_base = 5;
-    spec.keysets.resize(1);
-    spec.keysets[0].dnum = 3;
-    spec.keysets[0].lmax = 23;
+    // Key set 0 relinearizes, 1 to 8 rotate by 5^r
+    spec.keysets.resize(9);
+    uint32_t galois = 1;
+    for (int e = 0; e < 9; e++) {
+      spec.keysets[e].dnum = 3;
+      spec.keysets[e].lmax = 23;
+      spec.keysets[e].galois = galois;
+      spec.keysets[e].b_base = kKeyBase + uint64_t(e) * 0x1000000;
+      galois = uint32_t((uint64_t(galois) * 5) % 16384);
+    }
     spec.keysets[0].galois = 5;
-    spec.keysets[0].b_base = kKeyBase;
     a = gbm::build_image(spec);
     gbm::IntPoly secret = rng.ternary(a.n(), gbm::kSecretWeight);
     gbm::IntPoly s2 = gbm::negacyclic_mul(secret, secret);
     gbm::store_keyset(h.mem, a, 0, secret, s2, rng);
+    if (KSR != 0) {
+      for (int e = 1; e < 9; e++) {
+        gbm::IntPoly rotated = gbm::automorphism_coeff(secret, a.keyset[e].galois);
+        gbm::store_keyset(h.mem, a, e, secret, rotated, rng);
+      }
+    }
     h.mem.write(kImageAddr, a.encode());
 
     // The largest KS job: N = 2^16, 48 Q limbs, K = 12, dnum = 4
@@ -1092,7 +1104,7 @@ struct World {
     big.keysets.resize(1);
     big.keysets[0].dnum = 4;
     big.keysets[0].lmax = 47;
-    big.keysets[0].galois = 5;
+    big.keysets[0].galois = 25;
     big.keysets[0].b_base = kKeyBase + 0x40000000;
     b = gbm::build_image(big);
     gbm::IntPoly secret_b = rng.ternary(b.n(), gbm::kSecretWeight);
@@ -1187,6 +1199,17 @@ int main(int argc, char** argv) {
       sc.jobs.push_back(job("uc2_" + std::to_string(k), k % 2, index++, w.ks(h, 0, 23, true, true)));
     }
     cases.push_back(sc);
+    if (KSR != 0) {
+      Scenario hoisted;
+      hoisted.name = "uc6_rot8";
+      hoisted.jobs.push_back(job("uc6_r8", 0, index++, w.rot(h, 1, 8, 23, true)));
+      cases.push_back(hoisted);
+      Scenario largest_rot;
+      largest_rot.name = "largest_rot_r1";
+      largest_rot.jobs.push_back(job("n65536_r1", 0, index++, w.rot(h, 0, 1, 47, true, 1)));
+      largest_rot.max_cycles = 8000000;
+      cases.push_back(largest_rot);
+    }
   } else {
     w.build(h);
   }

@@ -37,12 +37,13 @@ test-seq: seq-build
 	   END {printf "%d passed, %d failed\n", p, f + runs - n}'; \
 	exit $$status
 
-# Use-case-2 sized jobs with unit occupancies from the architecture's rates
+# Use-case-2 and use-case-6 sized jobs with unit occupancies from the architecture's rates,
+# on the KSR build
 .PHONY: test-seq-perf
 test-seq-perf:
 	@mkdir -p $(BUILD)/seq/perf
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) -CFLAGS "-I$(CURDIR)/dv/model" \
-		-CFLAGS "-DSPAD_ROWS=4864 -DSEQ_PERF=1" --top-module gb_seq -GSPAD_ROWS=4864 \
+		-CFLAGS "-DSPAD_ROWS=4864 -DSEQ_PERF=1 -DKSR=1" --top-module gb_seq -GSPAD_ROWS=4864 -GKSR=1 \
 		-Mdir $(BUILD)/seq/perf -o tb_seq \
 		$(SEQ_RTL) $(SEQ_SVA) $(CURDIR)/dv/unit/seq/tb_seq.cpp $(SEQ_MODEL)
 	$(BUILD)/seq/perf/tb_seq +verilator+rand+reset+2
