@@ -532,7 +532,15 @@ Measured figures
      - 68,153 cycles per job, NTT busy 99.6 %
      - ``make test-seq-perf``
    * - largest KS job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), alone
-     - 2,037,229 cycles, rings (1, 16), bit-exact
+     - 2,037,178 cycles, rings (1, 16), bit-exact
+     - ``make test-seq-perf``
+   * - use case 6 job alone (use case 2 parameters, R = 8, fused, digits
+       kept)
+     - 669,180 cycles, 123 % of eight back-to-back key switches
+       (8 x 68,154), against a target of 55 %
+     - ``make test-seq-perf``
+   * - largest ROT job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), R = 1
+     - 3,114,351 cycles, bit-exact
      - ``make test-seq-perf``
 
 ``make test-seq-perf`` runs the sequencer alone with unit models whose
@@ -540,9 +548,12 @@ occupancy follows the rates of the architecture: 416 cycles per transform,
 one source line per cycle in gb_bconv, five line accesses per line in gb_kmac,
 four cycles per line in gb_mdown, 24 expansion lanes of 5,851 cycles per
 limb, and one beat per cycle on each AXI channel after 300 cycles of latency.
-Its figures show the sequencing policy, not the datapath, and the top-level
-tests measure the targets of use case 2. The run also checks every job's
-record and destination against the model. It takes about 80 seconds.
+gb_auto takes N/256 + 15 cycles per limb. Its figures show the sequencing
+policy, not the datapath, and the top-level tests measure the targets of use
+cases 2 and 6. The run also checks every job's record and destination
+against the model. It builds the KSR configuration and takes a few minutes.
+The largest ROT job at R = 8 is not run here, because it takes about eight
+times as long as at R = 1.
 
 Limitations
 -----------
