@@ -78,6 +78,12 @@ void expect_untouched(Env& env, const gbm::Desc& d, int first, const std::string
   }
 }
 
+// Load an image and check that it committed
+void load_ok(Env& env, int q, int slot, const gbm::Image& img, uint32_t tag) {
+  load(env, q, slot, img, tag);
+  expect_eq(env, env.records.back().rec.status, gbm::ST_OK, "status of the image load");
+}
+
 // Submit one job, wait for its record and report the cycles it took
 SeenRecord run_one(Env& env, int q, const gbm::Desc& d, const char* what) {
   size_t n = env.records.size();
@@ -100,7 +106,7 @@ void test_rot(Env& env) {
   const int l = 3;
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 91);
-  load(env, 0, 0, img, 0xC0);
+  load_ok(env, 0, 0, img, 0xC0);
 
   uint32_t tag = 0xC1;
   for (int rots : {1, 2, 8}) {
@@ -133,7 +139,7 @@ void test_rot_n13(Env& env) {
   standard_setup(env);
   progress("building two rotation key sets (N = 2^13, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 13, 4, 2, 2, 3, galois_elements(13, 2), 92);
-  load(env, 0, 0, img, 0xD0);
+  load_ok(env, 0, 0, img, 0xD0);
   run_one(env, 1, rot_desc(env, img, 0, 0, 2, 3, true, 0xD1, rng), "R = 2 at N = 2^13 with rescale");
 }
 
@@ -141,13 +147,14 @@ void test_rot_n13(Env& env) {
 void test_rot_checks(Env& env) {
   env.set_deadline(kQuickBudget);
   std::mt19937_64 rng(env.seed + 13);
-  standard_setup(env);
+  standard_setup(env, 6, 5);
   // Key sets 0..3 rotate (dnum 2, l_max 3); 4 has l_max 2 (the same alpha), 5 has dnum 1,
-  // 6 is empty, and 7..15 are valid without keys so that KEYSET + R can pass 16
+  // 6 is empty, and 7..15 are valid without keys so that KEYSET + R can pass 16. K = 4
+  // keeps dnum 1 legal at l_max 3.
   std::vector<KeyDef> extra = {{2, 2}, {1, 3}, {0, 0}, {2, 3}, {2, 3}, {2, 3}, {2, 3}, {2, 3},
                                {2, 3}, {2, 3}, {2, 3}, {2, 3}};
-  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 4), 93, extra);
-  load(env, 0, 0, img, 0xE0);
+  gbm::Image img = rot_image(env, 12, 4, 4, 2, 3, galois_elements(12, 4), 93, extra);
+  load_ok(env, 0, 0, img, 0xE0);
   const uint64_t lb = gbm::limb_bytes(img.logn);
 
   struct Case {
@@ -247,7 +254,7 @@ void test_rot_key_error(Env& env) {
   standard_setup(env);
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 94);
-  load(env, 0, 0, img, 0xF0);
+  load_ok(env, 0, 0, img, 0xF0);
   const uint64_t lb = gbm::limb_bytes(img.logn);
 
   // Key set 4, digit 1, basis limb 2
@@ -294,9 +301,9 @@ void test_rot_abort(Env& env) {
   standard_setup(env);
   progress("building eight rotation key sets and a relinearization key");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 95);
-  load(env, 0, 0, img, 0x100);
+  load_ok(env, 0, 0, img, 0x100);
   gbm::Image relin = make_image(env, 12, 4, 2, {{2, 3}}, 96);
-  load(env, 1, 1, relin, 0x101);
+  load_ok(env, 1, 1, relin, 0x101);
 
   size_t n = env.records.size();
   gbm::Desc victim_desc = rot_desc(env, img, 0, 0, 8, 3, true, 0x102, rng);
@@ -304,14 +311,15 @@ void test_rot_abort(Env& env) {
   env.expected(0, victim).check_fields = false;
   env.submit(1, ks_desc(env, relin, 1, 0, 3, true, true, 0x103, rng));
 
-  // Abort once the first rotation's output has started to land
+  // Abort once the third rotation's output has started to land
+  const uint64_t out_beats = 6 * gbm::limb_bytes(img.logn) / 64;
   size_t watch = env.ct.add_watch(victim_desc.dest, victim_desc.dest + 8 * victim_desc.stride);
   auto victim_done = [&] {
     for (size_t i = n; i < env.records.size(); i++)
       if (env.records[i].rec.queue == 0) return true;
     return false;
   };
-  while (env.ct.watch(watch).beats == 0 && !victim_done()) env.step();
+  while (env.ct.watch(watch).beats <= 2 * out_beats && !victim_done()) env.step();
   expect(env, !victim_done(), "the rotation job finished before the abort");
   env.queue_ctrl(0, GB_QCTRL_ABORT);
   progress("abort written at cycle %llu, %llu output beats of the rotation job written",
@@ -337,8 +345,8 @@ void test_rot_abort(Env& env) {
   expect_eq(env, st & (GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK), 0,
             "slot references left after the abort");
 
-  // N = 2^13, l+1 = 20, K = 8, dnum = 3 leaves less room than the aborted job's minimum
-  const int64_t big_lines = gbm::footprint_limbs(false, 19, 7, 8, 1) * 32;
+  // N = 2^13, l+1 = 12, K = 12, dnum = 1 leaves less room than the aborted job's minimum
+  const int64_t big_lines = gbm::footprint_limbs(false, 11, 12, 12, 1) * 32;
   const int64_t victim_lines = gbm::footprint_limbs(true, 3, 2, 2, 8) * 16;
   const int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
   progress("large job takes %llu of %llu lines, the aborted one at least %llu", big_lines,
@@ -346,9 +354,9 @@ void test_rot_abort(Env& env) {
   expect(env, big_lines <= capacity && big_lines + victim_lines > capacity,
          "the large job does not need the aborted job's region");
   progress("building a relinearization key for the large job");
-  gbm::Image big = make_image(env, 13, 20, 8, {{3, 19}}, 97);
-  load(env, 2, 2, big, 0x104);
-  SeenRecord s = run_one(env, 2, ks_desc(env, big, 2, 0, 19, true, true, 0x105, rng),
+  gbm::Image big = make_image(env, 13, 12, 12, {{1, 11}}, 97);
+  load_ok(env, 2, 2, big, 0x104);
+  SeenRecord s = run_one(env, 2, ks_desc(env, big, 2, 0, 11, true, true, 0x105, rng),
                          "whole-scratchpad job after the abort");
   expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
 }
@@ -361,7 +369,7 @@ void test_rot_recompute(Env& env) {
   standard_setup(env);
   progress("building three rotation key sets (N = 2^12, l+1 = 48, K = 12, dnum = 4)");
   gbm::Image img = rot_image(env, 12, 48, 12, 4, 47, galois_elements(12, 3), 98);
-  load(env, 0, 0, img, 0x110);
+  load_ok(env, 0, 0, img, 0x110);
   int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows / 16;
   int64_t keep = 4 * (48 + 12) - 48;
   progress("footprint %llu limbs, kept digits %llu more, scratchpad %llu",
@@ -380,7 +388,7 @@ void rot_n16(Env& env, int rots) {
   standard_setup(env);
   progress("building %llu rotation key sets (N = 2^16, l+1 = 48, K = 12, dnum = 4)", rots);
   gbm::Image img = rot_image(env, 16, 48, 12, 4, 47, galois_elements(16, rots), 99);
-  load(env, 0, 0, img, 0x120);
+  load_ok(env, 0, 0, img, 0x120);
   progress("running the model");
   gbm::Desc d = rot_desc(env, img, 0, 0, rots, 47, true, 0x121, rng);
   SeenRecord s = run_one(env, 0, d, "N = 2^16, l+1 = 48, K = 12 with rescale");
@@ -401,7 +409,7 @@ void rot_n16(Env& env, int rots) {
   progress("memory latency %llu cycles on every port, random backpressure", 300);
   progress("building eight rotation key sets (N = 2^%llu, %llu Q and %llu P primes)", logn, nq, np);
   gbm::Image img = rot_image(env, logn, nq, np, dnum, l, galois_elements(logn, rots), 141);
-  load(env, 0, 0, img, 0x130);
+  load_ok(env, 0, 0, img, 0x130);
 
   // Eight hoisted rotations in one job
   gbm::Desc hoisted = rot_desc(env, img, 0, 0, rots, l, true, 0x131, rng);
@@ -467,7 +475,7 @@ void rot_n16(Env& env, int rots) {
   std::mt19937_64 rng(env.seed + 19);
   standard_setup(env);
   gbm::Image img = make_image(env, 12, 4, 2, {{2, 3}, {2, 3}}, 90);
-  load(env, 0, 0, img, 0xB8);
+  load_ok(env, 0, 0, img, 0xB8);
   size_t n = env.records.size();
   uint64_t beats = env.ct.write_beats;
   std::vector<gbm::Desc> cases;
