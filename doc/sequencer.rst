@@ -56,7 +56,7 @@ The sequencer is built from these modules.
    * - ``SPAD_ROWS``
      - scratchpad rows per bank. The scratchpad holds ``12*SPAD_ROWS`` lines.
    * - ``ONE_LIMB_RINGS``
-     - 1 makes the target, key b, key a and c rings one limb deep.
+     - 1 makes every ring one limb deep.
 
 Job flow
 --------
@@ -81,8 +81,8 @@ answered with a record and does no work.
 #. For a ROT job with R > 1, each output range is compared with the input and
    c0 ranges, and an overlap gives OVERLAP. ``gb_seq_overlap`` forms the
    range ends and each output base with one 64-bit adder per cycle and
-   registers the four compares, so an R = 8 check takes 26 cycles and runs
-   beside the partition search.
+   registers the four compares, so an R = 8 check takes about 26 cycles and
+   runs beside the partition search.
 #. A footprint above ``12*SPAD_ROWS`` lines gives TOO_LARGE.
 #. The job waits until its region fits, older job first, and is then placed.
 #. The constant table is loaded while the first input limbs are fetched, and
@@ -137,7 +137,7 @@ follow each other, in limbs of N/256 lines.
      - key a limbs from gb_kexp
    * - c ring
      - D
-     - c0 and c1 limbs for gb_mdown
+     - c0 and c1 limbs for gb_mdown (for a ROT job, c0 limbs for gb_auto)
 
 A ROT job adds two rings after the c ring, and possibly the kept digits.
 
@@ -160,48 +160,57 @@ A ROT job adds two rings after the c ring, and possibly the kept digits.
 With D = D_a = 1 and no kept digits this is the footprint of the
 Microarchitecture guide, 3(l+1) + 2*alpha + 3K + 5 limbs for a KS job and
 two more for a ROT job. The ring depths are chosen when the region is placed,
-from the first of these choices of (D, D_a) that fits. A ROT job has five
-rings of depth D, so its figures in the last column are 66, 30, 20, 15, 12, 7
-and 0.
+from the first of these choices of (D, D_a) that fits. A KS job has three
+rings of depth D and a ROT job five.
 
 .. list-table::
    :header-rows: 1
 
    * - D
      - D_a
-     - limbs above the footprint
+     - limbs above the footprint, KS
+     - limbs above the footprint, ROT
    * - 8
      - 32
      - 52
+     - 66
    * - 4
      - 16
      - 24
+     - 30
    * - 2
      - 16
      - 18
+     - 20
    * - 1
      - 16
+     - 15
      - 15
    * - 2
      - 8
      - 10
+     - 12
    * - 1
      - 8
+     - 7
      - 7
    * - 1
      - 1
      - 0
+     - 0
 
 A deeper choice must fit the free space and, unless the footprint alone is
 more than half of the scratchpad, take at most half of it, so that a second
-job can still be placed. A ROT job with R > 1 first decides whether it keeps
-its extended digits: it keeps them when the footprint plus the kept digits
-fits the free space under the same half rule, and the ring depths are then
-chosen on top of that. The decision is registered, and the job requests its
-region from the second cycle of the wait, so the plan never changes in the
-grant cycle. An R = 1 job never keeps its digits. The key a ring gets most of the room because gb_kexp
+job can still be placed. The key a ring gets most of the room because gb_kexp
 starts one lane per free limb and has 24 lanes. ``ONE_LIMB_RINGS = 1`` always
 takes (1, 1).
+
+A ROT job with R > 1 first decides whether it keeps its extended digits. It
+keeps them when the footprint plus the kept digits fits the free space under
+the same half rule, and the ring depths are then chosen on top of that. The
+decision is registered, and the job requests its region from the second
+cycle of the wait, so the plan never changes in the grant cycle. An R = 1
+job never keeps its digits. The second accumulator pair is never taken.
 
 Regions are placed either right after the other context's region or at slot
 0, and free space is compared in lines, so a partial grain at the end of the
