@@ -437,7 +437,9 @@ the reference model, after random delays, and gb_kexp and gb_dma complete out
 of order. The testbench checks at every issue that no command reads a line
 that any unit, its own included, is still writing or that was never written,
 and that no command writes a line that an earlier command still reads or
-writes. Each job's record and
+writes. A scenario that sees no command, launch or record for 300,000 cycles
+fails at once, and the runs stop at the first failing one, so a hang costs
+little time. Each job's record and
 destination are compared with the reference model's ``run_job``. The bound
 checker ``gb_seq_chk`` checks the command, record and constant handshakes,
 one reference released per reference taken, per-queue record order, that

@@ -36,6 +36,8 @@ constexpr uint64_t kImageAddr = 0x10000000;
 constexpr uint64_t kImageAddrBig = 0x10100000;
 constexpr uint64_t kKeyBase = 0x20000000;
 constexpr uint64_t kDataBase = 0x40000000;
+// A scenario ends early when no command, launch or record happens for this long
+constexpr uint64_t kWatchdogCycles = 300000;
 
 // Field access on packed words
 uint64_t get_bits(const uint32_t* w, int lsb, int width) {
@@ -782,6 +784,8 @@ struct Harness {
     size_t expected = 0;
     for (const JobSpec& j : sc.jobs) expected += j.lost_by_reset ? 0 : 1;
 
+    uint64_t last_progress = cycle;
+    uint64_t progress_marks = 0;
     while (records < expected && cycle - start < sc.max_cycles) {
       // Reset in mid-traffic; the jobs already launched are forgotten
       if (reset_at != 0 && cycle == reset_at) {
@@ -903,6 +907,18 @@ struct Harness {
         records++;
       }
       if (job_fire) next_job++;
+
+      // Stop a hung scenario early
+      uint64_t marks = records + next_job;
+      for (int u = 0; u < U_COUNT; u++) marks += issued[u];
+      if (marks != progress_marks) {
+        progress_marks = marks;
+        last_progress = cycle;
+      } else if (cycle - last_progress > kWatchdogCycles) {
+        fail("watchdog: no command, launch or record for " + std::to_string(kWatchdogCycles) +
+             " cycles");
+        break;
+      }
       tick();
     }
 

@@ -22,7 +22,7 @@ seq-build:
 		-o tb_seq $(SEQ_RTL) $(SEQ_SVA) $(CURDIR)/dv/unit/seq/tb_seq.cpp $(SEQ_MODEL)
 
 # KS build with deep rings and two seeds and with one-limb rings, then the KSR build with both;
-# a run without a summary counts as failed
+# the runs stop at the first failing one, and a run without a summary counts as failed
 SEQ_RUNS := rings:12345 rings:2718 one:12345 ksr:12345 ksrone:2718
 
 test-seq: seq-build
@@ -30,7 +30,7 @@ test-seq: seq-build
 	for run in $(SEQ_RUNS); do \
 	  cfg=$${run%%:*}; seed=$${run##*:}; log=$(BUILD)/seq/run-$$cfg-$$seed.log; \
 	  $(BUILD)/seq/$$cfg/tb_seq +verilator+rand+reset+2 +seed=$$seed 2>&1 | tee $$log; \
-	  [ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] || { status=1; break; }; \
 	done; \
 	cat $(BUILD)/seq/run-*.log | awk -v runs=$(words $(SEQ_RUNS)) \
 	  '/^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3; n++} \
