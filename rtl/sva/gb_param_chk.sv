@@ -175,10 +175,16 @@ module gb_param_chk #(
   // Keep the active image and generation of an aborted load's slot
   logic [SLOTS-1:0] past_valid_reg;
   logic [SLOTS-1:0] past_active_reg;
+  logic [SLOTS*64-1:0] past_slot_state_reg;
   always_ff @(posedge clk) begin
     past_valid_reg  <= valid_reg;
     past_active_reg <= active_reg;
+    past_slot_state_reg <= slot_state;
   end
+
+  function automatic logic [GEN_W-1:0] past_gen(input logic [SLOT_W-1:0] slot);
+    past_gen = past_slot_state_reg[64*slot+32+:GEN_W];
+  endfunction
 
   a_aborted_keeps :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,14 +215,11 @@ module gb_param_chk #(
       gen(run_slot_reg)
   ) + 1'b1)));
 
+  // Compare against the same slot one cycle earlier, since load_done_slot itself moves with the record
   a_failed_keeps_gen :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(load_done_valid && (load_done_status != `GB_ST_OK))
-      || (gen(
-      load_done_slot
-  ) == $past(
-      gen(load_done_slot)
-  )));
+      || (gen(load_done_slot) == past_gen(load_done_slot)));
 
 endmodule
 
