@@ -2,7 +2,7 @@
 `include "gb_defs.vh"
 
 module gb_dma_chk #(
-    parameter integer LINES = 4
+    parameter integer WORDS = 64
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -35,8 +35,11 @@ module gb_dma_chk #(
     input logic                      m_ct_wvalid,
     input logic [`GB_AXI_STRB_W-1:0] m_ct_wstrb,
     input logic [               2:0] rd_beat_valid,
-    input logic [           3*3-1:0] rd_complete,
-    input logic [               2:0] wr_filled,
+    input logic [           3*7-1:0] rd_stored,
+    input logic [               2:0] rd_meta_push,
+    input logic [               2:0] rd_meta_room,
+    input logic [               3:0] wr_drain_left,
+    input logic [               6:0] wr_reserved,
     input logic                      ct_order_push,
     input logic                      ct_order_room,
     input logic [               2:0] done_push,
@@ -199,14 +202,26 @@ module gb_dma_chk #(
     !m_ct_wvalid || (m_ct_wstrb == {`GB_AXI_STRB_W{1'b1}}));
 
   // Line buffers never overrun
-  rd_line_free :
+  rd_words_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((rd_beat_valid[0] == 1'b0) || (rd_complete[2:0] < 3'(LINES))) &&
-    ((rd_beat_valid[1] == 1'b0) || (rd_complete[5:3] < 3'(LINES))) &&
-    ((rd_beat_valid[2] == 1'b0) || (rd_complete[8:6] < 3'(LINES))));
+    (rd_stored[6:0] <= 7'(WORDS)) && (rd_stored[13:7] <= 7'(WORDS)) &&
+    (rd_stored[20:14] <= 7'(WORDS)));
 
-  wr_line_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_rsp_valid || (wr_filled < 3'(LINES)));
+  rd_word_free_for_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((rd_beat_valid[0] == 1'b0) || (rd_stored[6:0] < 7'(WORDS))) &&
+    ((rd_beat_valid[1] == 1'b0) || (rd_stored[13:7] < 7'(WORDS))) &&
+    ((rd_beat_valid[2] == 1'b0) || (rd_stored[20:14] < 7'(WORDS))));
+
+  rd_meta_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_meta_push & ~rd_meta_room) == 3'b000);
+
+  wr_words_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_reserved <= 7'(WORDS));
+
+  // A line read from the scratchpad lands only once the previous one has drained
+  wr_capture_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_rsp_valid || (wr_drain_left <= 4'd1));
 
   // Queues fed without a ready never overflow
   ct_order_fits :
@@ -255,8 +270,15 @@ bind gb_dma gb_dma_chk u_gb_dma_chk (
     .m_ct_wvalid(m_ct_wvalid),
     .m_ct_wstrb(m_ct_wstrb),
     .rd_beat_valid(rd_beat_valid),
-    .rd_complete({g_rd[2].u_rd.complete_reg, g_rd[1].u_rd.complete_reg, g_rd[0].u_rd.complete_reg}),
-    .wr_filled(u_wr.filled_reg),
+    .rd_stored({g_rd[2].u_rd.stored_words, g_rd[1].u_rd.stored_words, g_rd[0].u_rd.stored_words}),
+    .rd_meta_push({
+      g_rd[2].u_rd.u_meta.push_valid, g_rd[1].u_rd.u_meta.push_valid, g_rd[0].u_rd.u_meta.push_valid
+    }),
+    .rd_meta_room({
+      g_rd[2].u_rd.u_meta.push_ready, g_rd[1].u_rd.u_meta.push_ready, g_rd[0].u_rd.u_meta.push_ready
+    }),
+    .wr_drain_left(u_wr.drain_left_reg),
+    .wr_reserved(u_wr.reserved_reg),
     .ct_order_push(u_ct.u_order_q.push_valid),
     .ct_order_room(u_ct.u_order_q.push_ready),
     .done_push(u_spw.done_push),

@@ -2,8 +2,10 @@
 `include "gb_defs.vh"
 
 module gb_dma_rd #(
-    parameter integer LINES        = 4,
-    parameter integer LINE_ADDR_W  = 2,
+    parameter integer WORDS        = 64,
+    parameter integer WORD_ADDR_W  = 6,
+    parameter integer META_DEPTH   = 8,
+    parameter integer META_ADDR_W  = 3,
     parameter integer QUEUE_DEPTH  = 4,
     parameter integer QUEUE_ADDR_W = 2
 ) (
@@ -32,13 +34,19 @@ module gb_dma_rd #(
 );
 
   localparam integer SLICES = `GB_LINE_W / `GB_AXI_DATA_W;
+  localparam integer LINE_WORDS = SLICES / 2;
+  localparam integer WORD_W = 2 * `GB_AXI_DATA_W;
   localparam integer SLICE_W = 5;
+  localparam integer INDEX_W = 4;
   localparam integer LINE_INDEX_W = 8;
   localparam integer TRACK_W = `GB_TAG_W + `GB_LOGN_W + `GB_SLOT_W;
+  localparam integer META_W = `GB_SLOT_W + 1 + `GB_TAG_W + 2;
   localparam integer LAST_SLICE_INT = SLICES - 1;
-  localparam integer BEAT_SPACE_INT = LINES - 1;
+  localparam integer LAST_INDEX_INT = LINE_WORDS - 1;
+  localparam integer SPACE_INT = WORDS - 2;
   localparam [SLICE_W-1:0] LAST_SLICE = LAST_SLICE_INT[SLICE_W-1:0];
-  localparam [LINE_ADDR_W:0] BEAT_SPACE_LIMIT = BEAT_SPACE_INT[LINE_ADDR_W:0];
+  localparam [INDEX_W-1:0] LAST_INDEX = LAST_INDEX_INT[INDEX_W-1:0];
+  localparam [WORD_ADDR_W:0] SPACE_LIMIT = SPACE_INT[WORD_ADDR_W:0];
 
   wire                    bgen_ready;
   wire                    track_ready;
@@ -56,25 +64,33 @@ module gb_dma_rd #(
   reg  [     SLICE_W-1:0] slice_reg;
   reg  [LINE_INDEX_W-1:0] line_index_reg;
   reg  [             1:0] resp_reg;
-  reg  [ LINE_ADDR_W-1:0] fill_entry_reg;
-  reg  [ LINE_ADDR_W-1:0] drain_entry_reg;
-  reg  [   LINE_ADDR_W:0] complete_reg;
-  reg                     head_valid_reg;
+  reg  [   WORD_ADDR_W:0] fill_word_reg;
+  reg  [   WORD_ADDR_W:0] drain_word_reg;
+  wire [   WORD_ADDR_W:0] stored_words;
 
-  reg  [  `GB_SLOT_W-1:0] entry_slot_reg  [0:LINES-1];
-  reg                     entry_last_reg  [0:LINES-1];
-  reg  [   `GB_TAG_W-1:0] entry_tag_reg   [0:LINES-1];
-  reg  [             1:0] entry_resp_reg  [0:LINES-1];
-  reg  [  `GB_SLOT_W-1:0] head_slot_reg;
-  reg                     head_last_reg;
-  reg  [   `GB_TAG_W-1:0] head_tag_reg;
-  reg  [             1:0] head_resp_reg;
+  // Line assembly
+  // Line metadata is pushed with the last beat, so it is always there when the line completes
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    meta_valid;
+  wire                    meta_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      META_W-1:0] meta_data;
+  wire [     WORD_W-1:0] word_data;
+  reg  [     INDEX_W-1:0] read_index_reg;
+  reg                     read_hold_reg;
+  reg                     capture_valid_reg;
+  reg  [     INDEX_W-1:0] capture_index_reg;
+  reg  [  `GB_LINE_W-1:0] line_reg;
+  reg                     line_valid_reg;
+  reg  [      META_W-1:0] line_meta_reg;
 
   wire [             1:0] beat_rank;
   wire [             1:0] resp_worst;
   wire                    line_done;
   wire                    limb_done;
-  wire                    drain;
+  wire                    read_issue;
+  wire                    read_last;
+  wire                    capture_last;
 
   // Accept a command into both queues
   assign cmd_ready = bgen_ready && track_ready;
@@ -143,13 +159,11 @@ module gb_dma_rd #(
       slice_reg      <= {SLICE_W{1'b0}};
       line_index_reg <= {LINE_INDEX_W{1'b0}};
       resp_reg       <= `GB_RESP_OKAY;
-      fill_entry_reg <= {LINE_ADDR_W{1'b0}};
     end else if (beat_valid) begin
       if (line_done) begin
         slice_reg      <= {SLICE_W{1'b0}};
         line_index_reg <= limb_done ? {LINE_INDEX_W{1'b0}} : line_index_reg + 1'b1;
         resp_reg       <= limb_done ? `GB_RESP_OKAY : resp_worst;
-        fill_entry_reg <= fill_entry_reg + 1'b1;
       end else begin
         slice_reg <= slice_reg + 1'b1;
         resp_reg  <= resp_worst;
@@ -157,74 +171,124 @@ module gb_dma_rd #(
     end
   end
 
-  // Record each completed line
+  // Store beat pairs, even beats in bank 0 and odd beats in bank 1
   always @(posedge clk) begin
-    if (line_done) begin
-      entry_slot_reg[fill_entry_reg] <= track_slot + {{(`GB_SLOT_W - LINE_INDEX_W) {1'b0}}, line_index_reg};
-      entry_last_reg[fill_entry_reg] <= limb_done;
-      entry_tag_reg[fill_entry_reg] <= track_tag;
-      entry_resp_reg[fill_entry_reg] <= resp_worst;
+    if (!rst_n) begin
+      fill_word_reg <= {(WORD_ADDR_W + 1) {1'b0}};
+    end else if (beat_valid && slice_reg[0]) begin
+      fill_word_reg <= fill_word_reg + 1'b1;
     end
   end
 
-  // Store beats by slice
-  genvar slice;
+  genvar bank;
   generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       gb_ram_1r1w #(
           .WIDTH (`GB_AXI_DATA_W),
-          .DEPTH (LINES),
-          .ADDR_W(LINE_ADDR_W)
+          .DEPTH (WORDS),
+          .ADDR_W(WORD_ADDR_W)
       ) u_ram (
           .clk    (clk),
-          .rd_en  (drain),
-          .rd_addr(drain_entry_reg),
-          .rd_data(line_data[slice*`GB_AXI_DATA_W+:`GB_AXI_DATA_W]),
-          .wr_en  (beat_valid && (slice_reg == slice)),
-          .wr_addr(fill_entry_reg),
+          .rd_en  (read_issue),
+          .rd_addr(drain_word_reg[WORD_ADDR_W-1:0]),
+          .rd_data(word_data[bank*`GB_AXI_DATA_W+:`GB_AXI_DATA_W]),
+          .wr_en  (beat_valid && (slice_reg[0] == bank[0])),
+          .wr_addr(fill_word_reg[WORD_ADDR_W-1:0]),
           .wr_data(beat_data)
       );
     end
   endgenerate
 
-  // Move the oldest complete line into the head
-  assign drain = (complete_reg != {(LINE_ADDR_W + 1) {1'b0}}) && (!head_valid_reg || line_take);
+  // Record each line as its last beat arrives
+  gb_fifo #(
+      .WIDTH (META_W),
+      .DEPTH (META_DEPTH),
+      .ADDR_W(META_ADDR_W)
+  ) u_meta (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(line_done),
+      .push_ready(meta_ready),
+      .push_data ({
+        track_slot + {{(`GB_SLOT_W - LINE_INDEX_W) {1'b0}}, line_index_reg},
+        limb_done,
+        track_tag,
+        resp_worst
+      }),
+      .pop_valid (meta_valid),
+      .pop_ready (capture_last),
+      .pop_data  (meta_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Occupancy is not needed here
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Read the words of the next line while the line register is free
+  // The register frees in the cycle it is taken, and a word read then lands a cycle later.
+  assign stored_words = fill_word_reg - drain_word_reg;
+  assign read_last = (read_index_reg == LAST_INDEX);
+  assign read_issue = (stored_words != {(WORD_ADDR_W + 1) {1'b0}}) && (!read_hold_reg || line_take);
+  assign capture_last = capture_valid_reg && (capture_index_reg == LAST_INDEX);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      complete_reg    <= {(LINE_ADDR_W + 1) {1'b0}};
-      drain_entry_reg <= {LINE_ADDR_W{1'b0}};
-      head_valid_reg  <= 1'b0;
+      drain_word_reg    <= {(WORD_ADDR_W + 1) {1'b0}};
+      read_index_reg    <= {INDEX_W{1'b0}};
+      read_hold_reg     <= 1'b0;
+      capture_valid_reg <= 1'b0;
+      line_valid_reg    <= 1'b0;
     end else begin
-      complete_reg <= complete_reg + {{LINE_ADDR_W{1'b0}}, line_done} -
-          {{LINE_ADDR_W{1'b0}}, drain};
-      if (drain) begin
-        drain_entry_reg <= drain_entry_reg + 1'b1;
+      if (read_issue) begin
+        drain_word_reg <= drain_word_reg + 1'b1;
+        read_index_reg <= read_last ? {INDEX_W{1'b0}} : read_index_reg + 1'b1;
       end
-      if (drain) begin
-        head_valid_reg <= 1'b1;
+      if (read_issue && read_last) begin
+        read_hold_reg <= 1'b1;
       end else if (line_take) begin
-        head_valid_reg <= 1'b0;
+        read_hold_reg <= 1'b0;
+      end
+      capture_valid_reg <= read_issue;
+      if (capture_last) begin
+        line_valid_reg <= 1'b1;
+      end else if (line_take) begin
+        line_valid_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (drain) begin
-      head_slot_reg <= entry_slot_reg[drain_entry_reg];
-      head_last_reg <= entry_last_reg[drain_entry_reg];
-      head_tag_reg  <= entry_tag_reg[drain_entry_reg];
-      head_resp_reg <= entry_resp_reg[drain_entry_reg];
+    if (read_issue) begin
+      capture_index_reg <= read_index_reg;
     end
   end
 
-  // Leave one free entry for the beat in the port's input stage
-  assign beat_space = complete_reg < BEAT_SPACE_LIMIT;
+  // Assemble the line from its nine words
+  genvar word;
+  generate
+    for (word = 0; word < LINE_WORDS; word = word + 1) begin : g_word
+      always @(posedge clk) begin
+        if (capture_valid_reg && (capture_index_reg == word[INDEX_W-1:0])) begin
+          line_reg[word*WORD_W+:WORD_W] <= word_data;
+        end
+      end
+    end
+  endgenerate
 
-  assign line_valid = head_valid_reg;
-  assign line_slot  = head_slot_reg;
-  assign line_last  = head_last_reg;
-  assign line_tag   = head_tag_reg;
-  assign line_resp  = head_resp_reg;
+  always @(posedge clk) begin
+    if (capture_last) begin
+      line_meta_reg <= meta_data;
+    end
+  end
+
+  // Leave two words free for the beats in the port's input stage and in flight
+  assign beat_space = (stored_words < SPACE_LIMIT);
+
+  assign line_valid = line_valid_reg;
+  assign line_data  = line_reg;
+  assign line_slot  = line_meta_reg[META_W-1-:`GB_SLOT_W];
+  assign line_last  = line_meta_reg[2+`GB_TAG_W];
+  assign line_tag   = line_meta_reg[2+:`GB_TAG_W];
+  assign line_resp  = line_meta_reg[1:0];
 
 endmodule

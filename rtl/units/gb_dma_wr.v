@@ -2,8 +2,8 @@
 `include "gb_defs.vh"
 
 module gb_dma_wr #(
-    parameter integer LINES        = 4,
-    parameter integer LINE_ADDR_W  = 2,
+    parameter integer WORDS        = 64,
+    parameter integer WORD_ADDR_W  = 6,
     parameter integer QUEUE_DEPTH  = 4,
     parameter integer QUEUE_ADDR_W = 2,
     parameter integer DONE_DEPTH   = 8,
@@ -38,10 +38,9 @@ module gb_dma_wr #(
 );
 
   localparam integer SLICES = `GB_LINE_W / `GB_AXI_DATA_W;
-  localparam integer GROUPS = 3;
-  localparam integer GROUP_SLICES = SLICES / GROUPS;
-  localparam integer GROUP_W = 2;
-  localparam integer INDEX_W = 3;
+  localparam integer LINE_WORDS = SLICES / 2;
+  localparam integer WORD_W = 2 * `GB_AXI_DATA_W;
+  localparam integer INDEX_W = 4;
   localparam integer LINE_INDEX_W = 8;
   localparam integer BURST_COUNT_W = 9;
   localparam integer BURST_BEAT_W = 4;
@@ -49,73 +48,68 @@ module gb_dma_wr #(
   localparam integer RESP_Q_W = `GB_TAG_W + `GB_LOGN_W;
   localparam integer BEAT_DEPTH = 4;
   localparam integer BEAT_ADDR_W = 2;
-  localparam integer LAST_GROUP_INT = GROUPS - 1;
-  localparam integer LAST_INDEX_INT = GROUP_SLICES - 1;
-  localparam [GROUP_W-1:0] LAST_GROUP = LAST_GROUP_INT[GROUP_W-1:0];
-  localparam [INDEX_W-1:0] LAST_INDEX = LAST_INDEX_INT[INDEX_W-1:0];
-  localparam [LINE_ADDR_W:0] LINES_FULL = LINES[LINE_ADDR_W:0];
+  localparam integer ROOM_INT = WORDS - LINE_WORDS;
+  localparam integer OVERLAP_INT = `GB_SPAD_RD_LAT + 2;
+  localparam [WORD_ADDR_W:0] ROOM_LIMIT = ROOM_INT[WORD_ADDR_W:0];
+  localparam [WORD_ADDR_W:0] LINE_RESERVE = LINE_WORDS[WORD_ADDR_W:0];
+  localparam [INDEX_W-1:0] LINE_WORD_COUNT = LINE_WORDS[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] OVERLAP = OVERLAP_INT[INDEX_W-1:0];
   localparam [BEAT_ADDR_W:0] BEAT_CREDIT = BEAT_DEPTH[BEAT_ADDR_W:0];
 
-  wire                                bgen_ready;
-  wire                                line_q_ready;
-  wire                                resp_q_ready;
+  wire                          bgen_ready;
+  wire                          line_q_ready;
+  wire                          resp_q_ready;
 
-  wire                                line_q_valid;
-  wire                                line_q_pop;
-  wire    [             LINE_Q_W-1:0] line_q_data;
-  wire    [           `GB_SLOT_W-1:0] line_q_slot;
-  wire    [           `GB_LOGN_W-1:0] line_q_logn;
-  reg     [         LINE_INDEX_W-1:0] line_q_last;
+  wire                          line_q_valid;
+  wire                          line_q_pop;
+  wire    [       LINE_Q_W-1:0] line_q_data;
+  wire    [     `GB_SLOT_W-1:0] line_q_slot;
+  wire    [     `GB_LOGN_W-1:0] line_q_logn;
+  reg     [   LINE_INDEX_W-1:0] line_q_last;
 
   // Write responses arrive only for queued limbs
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                                resp_q_valid;
+  wire                          resp_q_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                                resp_q_pop;
-  wire    [             RESP_Q_W-1:0] resp_q_data;
-  wire    [            `GB_TAG_W-1:0] resp_q_tag;
-  wire    [           `GB_LOGN_W-1:0] resp_q_logn;
-  reg     [        BURST_COUNT_W-1:0] resp_q_last;
+  wire                          resp_q_pop;
+  wire    [       RESP_Q_W-1:0] resp_q_data;
+  wire    [      `GB_TAG_W-1:0] resp_q_tag;
+  wire    [     `GB_LOGN_W-1:0] resp_q_logn;
+  reg     [  BURST_COUNT_W-1:0] resp_q_last;
 
-  reg                                 req_valid_reg;
-  reg     [           `GB_SLOT_W-1:0] req_slot_reg;
-  reg     [         LINE_INDEX_W-1:0] req_line_reg;
-  reg     [            LINE_ADDR_W:0] used_reg;
-  wire                                req_launch;
-  wire                                line_free;
+  reg                           req_valid_reg;
+  reg     [     `GB_SLOT_W-1:0] req_slot_reg;
+  reg     [   LINE_INDEX_W-1:0] req_line_reg;
+  reg                           pending_reg;
+  reg     [    WORD_ADDR_W:0] reserved_reg;
+  wire                          req_launch;
 
-  reg     [          LINE_ADDR_W-1:0] fill_entry_reg;
-  reg     [          LINE_ADDR_W-1:0] drain_entry_reg;
-  reg     [            LINE_ADDR_W:0] filled_reg;
+  reg     [     `GB_LINE_W-1:0] capture_reg;
+  reg     [        INDEX_W-1:0] drain_left_reg;
+  reg     [        INDEX_W-1:0] drain_index_reg;
+  reg     [         WORD_W-1:0] drain_word;
+  wire                          drain;
 
-  reg     [              GROUP_W-1:0] group_reg;
-  reg     [              INDEX_W-1:0] index_reg;
-  reg     [         BURST_BEAT_W-1:0] burst_beat_reg;
-  wire                                read_issue;
-  wire    [               SLICES-1:0] read_enable;
-  wire    [           `GB_LINE_W-1:0] slice_data;
+  reg     [    WORD_ADDR_W:0] fill_word_reg;
+  reg     [    WORD_ADDR_W:0] read_word_reg;
+  reg                           read_bank_reg;
+  reg     [   BURST_BEAT_W-1:0] burst_beat_reg;
+  wire                          read_issue;
+  wire                          word_free;
+  wire    [         WORD_W-1:0] word_data;
 
-  reg                                 stage1_valid_reg;
-  reg     [              GROUP_W-1:0] stage1_group_reg;
-  reg     [              INDEX_W-1:0] stage1_index_reg;
-  reg                                 stage1_last_reg;
-  reg                                 stage2_valid_reg;
-  reg     [              GROUP_W-1:0] stage2_group_reg;
-  reg                                 stage2_last_reg;
-  reg     [       `GB_AXI_DATA_W-1:0] group_data_reg   [0:GROUPS-1];
-  reg     [       `GB_AXI_DATA_W-1:0] stage2_data;
-  wire    [            BEAT_ADDR_W:0] beat_count;
+  reg                           stage_valid_reg;
+  reg                           stage_bank_reg;
+  reg                           stage_last_reg;
+  wire    [      BEAT_ADDR_W:0] beat_count;
 
-  reg     [        BURST_COUNT_W-1:0] b_count_reg;
-  reg     [                      1:0] b_resp_reg;
-  wire    [                      1:0] b_rank;
-  wire    [                      1:0] b_worst;
-  wire                                limb_b_done;
+  reg     [  BURST_COUNT_W-1:0] b_count_reg;
+  reg     [                1:0] b_resp_reg;
+  wire    [                1:0] b_rank;
+  wire    [                1:0] b_worst;
+  wire                          limb_b_done;
 
-  reg     [GROUPS*`GB_AXI_DATA_W-1:0] group_select;
-
-  integer                             group;
-  integer                             index;
+  integer                       word;
 
   // Accept a command into all three queues
   assign cmd_ready = bgen_ready && line_q_ready && resp_q_ready;
@@ -199,17 +193,18 @@ module gb_dma_wr #(
     endcase
   end
 
-  // Request lines while the buffer has room
-  assign req_launch = line_q_valid && (used_reg != LINES_FULL) &&
-      (!req_valid_reg || spad_rd_req_ready);
+  // Request one line at a time once the buffer has room for it
+  // The next request may go out while the capture register drains, as long as the earliest
+  // possible response, a grant in the next cycle plus the read latency, finds it empty.
+  assign req_launch = line_q_valid && !pending_reg && (drain_left_reg <= OVERLAP) &&
+      (reserved_reg <= ROOM_LIMIT);
   assign line_q_pop = req_launch && (req_line_reg == line_q_last);
-  assign line_free = read_issue && (group_reg == LAST_GROUP) && (index_reg == LAST_INDEX);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_reg <= 1'b0;
       req_line_reg  <= {LINE_INDEX_W{1'b0}};
-      used_reg      <= {(LINE_ADDR_W + 1) {1'b0}};
+      pending_reg   <= 1'b0;
     end else begin
       if (req_launch) begin
         req_valid_reg <= 1'b1;
@@ -217,7 +212,11 @@ module gb_dma_wr #(
       end else if (spad_rd_req_ready) begin
         req_valid_reg <= 1'b0;
       end
-      used_reg <= used_reg + {{LINE_ADDR_W{1'b0}}, req_launch} - {{LINE_ADDR_W{1'b0}}, line_free};
+      if (req_launch) begin
+        pending_reg <= 1'b1;
+      end else if (spad_rd_rsp_valid) begin
+        pending_reg <= 1'b0;
+      end
     end
   end
 
@@ -230,115 +229,102 @@ module gb_dma_wr #(
   assign spad_rd_req_valid = rst_n && req_valid_reg;
   assign spad_rd_req_slot  = req_slot_reg;
 
-  // Track lines in the buffer
+  // Reserve a line of words at the request, free each word after its second beat
+  assign word_free = read_issue && read_bank_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      fill_entry_reg  <= {LINE_ADDR_W{1'b0}};
-      drain_entry_reg <= {LINE_ADDR_W{1'b0}};
-      filled_reg      <= {(LINE_ADDR_W + 1) {1'b0}};
+      reserved_reg <= {(WORD_ADDR_W + 1) {1'b0}};
     end else begin
-      if (spad_rd_rsp_valid) begin
-        fill_entry_reg <= fill_entry_reg + 1'b1;
-      end
-      if (line_free) begin
-        drain_entry_reg <= drain_entry_reg + 1'b1;
-      end
-      filled_reg <= filled_reg + {{LINE_ADDR_W{1'b0}}, spad_rd_rsp_valid} -
-          {{LINE_ADDR_W{1'b0}}, line_free};
+      reserved_reg <= reserved_reg + (req_launch ? LINE_RESERVE : {(WORD_ADDR_W + 1) {1'b0}}) -
+          {{WORD_ADDR_W{1'b0}}, word_free};
     end
   end
 
-  // Store lines by slice
-  genvar slice;
+  // Capture the line, then drain it into the buffer one beat pair per cycle
+  assign drain = (drain_left_reg != {INDEX_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_left_reg  <= {INDEX_W{1'b0}};
+      drain_index_reg <= {INDEX_W{1'b0}};
+      fill_word_reg   <= {(WORD_ADDR_W + 1) {1'b0}};
+    end else begin
+      if (spad_rd_rsp_valid) begin
+        drain_left_reg  <= LINE_WORD_COUNT;
+        drain_index_reg <= {INDEX_W{1'b0}};
+      end else if (drain) begin
+        drain_left_reg  <= drain_left_reg - 1'b1;
+        drain_index_reg <= drain_index_reg + 1'b1;
+      end
+      if (drain) begin
+        fill_word_reg <= fill_word_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spad_rd_rsp_valid) begin
+      capture_reg <= spad_rd_rsp_data;
+    end
+  end
+
+  always @(*) begin
+    drain_word = capture_reg[0+:WORD_W];
+    for (word = 1; word < LINE_WORDS; word = word + 1) begin
+      if (drain_index_reg == word[INDEX_W-1:0]) begin
+        drain_word = capture_reg[word*WORD_W+:WORD_W];
+      end
+    end
+  end
+
+  // Keep beat pairs in two banks, even beats in bank 0
+  genvar bank;
   generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      localparam integer SLICE_GROUP = slice / GROUP_SLICES;
-      localparam integer SLICE_INDEX = slice % GROUP_SLICES;
-
-      assign read_enable[slice] = read_issue && (group_reg == SLICE_GROUP[GROUP_W-1:0]) &&
-          (index_reg == SLICE_INDEX[INDEX_W-1:0]);
-
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       gb_ram_1r1w #(
           .WIDTH (`GB_AXI_DATA_W),
-          .DEPTH (LINES),
-          .ADDR_W(LINE_ADDR_W)
+          .DEPTH (WORDS),
+          .ADDR_W(WORD_ADDR_W)
       ) u_ram (
           .clk    (clk),
-          .rd_en  (read_enable[slice]),
-          .rd_addr(drain_entry_reg),
-          .rd_data(slice_data[slice*`GB_AXI_DATA_W+:`GB_AXI_DATA_W]),
-          .wr_en  (spad_rd_rsp_valid),
-          .wr_addr(fill_entry_reg),
-          .wr_data(spad_rd_rsp_data[slice*`GB_AXI_DATA_W+:`GB_AXI_DATA_W])
+          .rd_en  (read_issue && (read_bank_reg == bank[0])),
+          .rd_addr(read_word_reg[WORD_ADDR_W-1:0]),
+          .rd_data(word_data[bank*`GB_AXI_DATA_W+:`GB_AXI_DATA_W]),
+          .wr_en  (drain),
+          .wr_addr(fill_word_reg[WORD_ADDR_W-1:0]),
+          .wr_data(drain_word[bank*`GB_AXI_DATA_W+:`GB_AXI_DATA_W])
       );
     end
   endgenerate
 
-  // Read one slice per beat while the beat queue has credit
-  assign read_issue = (filled_reg != {(LINE_ADDR_W + 1) {1'b0}}) &&
-      ((beat_count + {{BEAT_ADDR_W{1'b0}}, stage1_valid_reg} +
-        {{BEAT_ADDR_W{1'b0}}, stage2_valid_reg}) < BEAT_CREDIT);
+  // Read one beat per cycle while the beat queue has credit
+  assign read_issue = (fill_word_reg != read_word_reg) &&
+      ((beat_count + {{BEAT_ADDR_W{1'b0}}, stage_valid_reg}) < BEAT_CREDIT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      group_reg      <= {GROUP_W{1'b0}};
-      index_reg      <= {INDEX_W{1'b0}};
-      burst_beat_reg <= {BURST_BEAT_W{1'b0}};
-    end else if (read_issue) begin
-      burst_beat_reg <= burst_beat_reg + 1'b1;
-      if (index_reg == LAST_INDEX) begin
-        index_reg <= {INDEX_W{1'b0}};
-        group_reg <= (group_reg == LAST_GROUP) ? {GROUP_W{1'b0}} : group_reg + 1'b1;
-      end else begin
-        index_reg <= index_reg + 1'b1;
-      end
-    end
-  end
-
-  // Select the slice in two registered steps, six to one per group and then three to one
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stage1_valid_reg <= 1'b0;
-      stage2_valid_reg <= 1'b0;
+      read_word_reg   <= {(WORD_ADDR_W + 1) {1'b0}};
+      read_bank_reg   <= 1'b0;
+      burst_beat_reg  <= {BURST_BEAT_W{1'b0}};
+      stage_valid_reg <= 1'b0;
     end else begin
-      stage1_valid_reg <= read_issue;
-      stage2_valid_reg <= stage1_valid_reg;
+      if (read_issue) begin
+        read_bank_reg  <= !read_bank_reg;
+        burst_beat_reg <= burst_beat_reg + 1'b1;
+      end
+      if (word_free) begin
+        read_word_reg <= read_word_reg + 1'b1;
+      end
+      stage_valid_reg <= read_issue;
     end
   end
 
   always @(posedge clk) begin
     if (read_issue) begin
-      stage1_group_reg <= group_reg;
-      stage1_index_reg <= index_reg;
-      stage1_last_reg  <= (burst_beat_reg == {BURST_BEAT_W{1'b1}});
+      stage_bank_reg <= read_bank_reg;
+      stage_last_reg <= (burst_beat_reg == {BURST_BEAT_W{1'b1}});
     end
-    if (stage1_valid_reg) begin
-      stage2_group_reg <= stage1_group_reg;
-      stage2_last_reg  <= stage1_last_reg;
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        group_data_reg[group] <= group_select[group*`GB_AXI_DATA_W+:`GB_AXI_DATA_W];
-      end
-    end
-  end
-
-  always @(*) begin
-    group_select = {(GROUPS * `GB_AXI_DATA_W) {1'b0}};
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      for (index = 0; index < GROUP_SLICES; index = index + 1) begin
-        if (stage1_index_reg == index[INDEX_W-1:0]) begin
-          group_select[group*`GB_AXI_DATA_W+:`GB_AXI_DATA_W] =
-              slice_data[(group*GROUP_SLICES+index)*`GB_AXI_DATA_W+:`GB_AXI_DATA_W];
-        end
-      end
-    end
-  end
-
-  always @(*) begin
-    case (stage2_group_reg)
-      2'd1:    stage2_data = group_data_reg[1];
-      2'd2:    stage2_data = group_data_reg[2];
-      default: stage2_data = group_data_reg[0];
-    endcase
   end
 
   // Queue beats for the W channel
@@ -349,12 +335,15 @@ module gb_dma_wr #(
   ) u_beat_q (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(stage2_valid_reg),
+      .push_valid(stage_valid_reg),
       /* verilator lint_off PINCONNECTEMPTY */
       // Reads are issued only against free credit, so the push always fits
       .push_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .push_data ({stage2_last_reg, stage2_data}),
+      .push_data ({
+        stage_last_reg,
+        stage_bank_reg ? word_data[`GB_AXI_DATA_W+:`GB_AXI_DATA_W] : word_data[0+:`GB_AXI_DATA_W]
+      }),
       .pop_valid (beat_valid),
       .pop_ready (beat_ready),
       .pop_data  ({beat_last, beat_data}),
