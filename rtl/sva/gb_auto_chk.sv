@@ -21,6 +21,7 @@ module gb_auto_chk #(
     input logic [`GB_SLOT_W-1:0] spad_wr_req_slot,
     input logic [`GB_LINE_W-1:0] spad_wr_req_wdata,
     input logic [  BUF_ADDR_W:0] used_reg,
+    input logic [  BUF_ADDR_W:0] buf_count,
     input logic                  command_done,
     input logic                  tag_head_valid,
     input logic [           3:0] tag_count
@@ -144,9 +145,14 @@ module gb_auto_chk #(
   read_latency :
   assert property (@(posedge clk) disable iff (!rst_n) spad_rd_rsp_valid == read_age_reg[RdLat-1]);
 
-  // Output buffer credits
+  // Line buffer credits
   credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) used_reg <= (BUF_ADDR_W + 1)'(BUF_DEPTH));
+
+  // Read data always finds a free line
+  buffer_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !spad_rd_rsp_valid || (buf_count < (BUF_ADDR_W + 1)'(BUF_DEPTH)));
 
   // Every destination line once, inside the oldest open command
   write_has_command :
@@ -190,6 +196,7 @@ bind gb_auto gb_auto_chk #(
     .spad_wr_req_slot (spad_wr_req_slot),
     .spad_wr_req_wdata(spad_wr_req_wdata),
     .used_reg         (used_reg),
+    .buf_count        (u_obuf.count_reg),
     .command_done     (command_done),
     .tag_head_valid   (tag_head_valid),
     .tag_count        (tag_count)

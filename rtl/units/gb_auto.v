@@ -83,13 +83,16 @@ module gb_auto #(
   wire    [              7:0] remap_shift;
   wire    [              6:0] remap_factor;
   wire                        remap_last;
+  wire                        buf_valid;
+  wire                        buf_ready;
+  wire    [   `GB_LINE_W-1:0] buf_data;
+  wire    [FLIGHT_META_W-1:0] buf_meta;
   wire                        lanes_valid;
   wire    [   `GB_LINE_W-1:0] lanes_data;
   wire    [ WRITE_META_W-1:0] lanes_meta;
   wire                        line_done;
   wire                        line_done_last;
   wire                        entry_free;
-  wire                        wr_req_valid;
   integer                     stage;
 
   wire                        cmd_fire = cmd_valid && cmd_ready;
@@ -185,7 +188,7 @@ module gb_auto #(
       .out_last    (remap_last)
   );
 
-  // Issue a read only when the output buffer has room for its line
+  // Issue a read only when the line buffer has room for its line
   assign remap_out_ready = (!rq_valid_reg || rd_grant) && credit_ok;
   wire rq_load = remap_out_valid && remap_out_ready;
 
@@ -224,41 +227,44 @@ module gb_auto #(
     end
   end
 
-  // Permute the lanes
+  // Buffer the lines read, since read data cannot wait
+  gb_auto_obuf #(
+      .DEPTH (BUF_DEPTH),
+      .ADDR_W(BUF_ADDR_W),
+      .META_W(FLIGHT_META_W)
+  ) u_obuf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (spad_rd_rsp_valid),
+      .in_data   (spad_rd_rsp_data),
+      .in_meta   (flight_meta_reg[RD_LAT-1]),
+      .out_valid (buf_valid),
+      .out_ready (buf_ready),
+      .out_data  (buf_data),
+      .out_meta  (buf_meta),
+      .entry_free(entry_free)
+  );
+
+  // Permute the lanes, stalling with the write port
   gb_auto_lanes #(
       .META_W(WRITE_META_W)
   ) u_lanes (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (spad_rd_rsp_valid),
-      .in_data  (spad_rd_rsp_data),
-      .in_shift (flight_meta_reg[RD_LAT-1][14:7]),
-      .in_factor(flight_meta_reg[RD_LAT-1][6:0]),
-      .in_meta  (flight_meta_reg[RD_LAT-1][FLIGHT_META_W-1:15]),
+      .in_valid (buf_valid),
+      .in_ready (buf_ready),
+      .in_data  (buf_data),
+      .in_shift (buf_meta[14:7]),
+      .in_factor(buf_meta[6:0]),
+      .in_meta  (buf_meta[FLIGHT_META_W-1:15]),
       .out_valid(lanes_valid),
+      .out_ready(spad_wr_req_ready),
       .out_data (lanes_data),
       .out_meta (lanes_meta)
   );
 
-  // Buffer the lines for the write port
-  gb_auto_obuf #(
-      .DEPTH (BUF_DEPTH),
-      .ADDR_W(BUF_ADDR_W)
-  ) u_obuf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (lanes_valid),
-      .in_data       (lanes_data),
-      .in_slot       (lanes_meta[WRITE_META_W-1:1]),
-      .in_last       (lanes_meta[0]),
-      .wr_req_valid  (wr_req_valid),
-      .wr_req_ready  (spad_wr_req_ready),
-      .wr_req_slot   (spad_wr_req_slot),
-      .wr_req_wdata  (spad_wr_req_wdata),
-      .line_done     (line_done),
-      .line_done_last(line_done_last),
-      .entry_free    (entry_free)
-  );
+  assign line_done      = lanes_valid && spad_wr_req_ready;
+  assign line_done_last = lanes_meta[0];
 
   // Report a command once its last write is granted
   always @(posedge clk) begin
@@ -277,7 +283,9 @@ module gb_auto #(
 
   assign spad_rd_req_valid = rst_n && rq_valid_reg;
   assign spad_rd_req_slot  = rq_slot_reg;
-  assign spad_wr_req_valid = rst_n && wr_req_valid;
+  assign spad_wr_req_valid = rst_n && lanes_valid;
+  assign spad_wr_req_slot  = lanes_meta[WRITE_META_W-1:1];
+  assign spad_wr_req_wdata = lanes_data;
   assign done_valid        = rst_n && done_valid_reg;
   assign done_tag          = done_tag_reg;
 

@@ -7,11 +7,13 @@ module gb_auto_lanes #(
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  in_valid,
+    output wire                  in_ready,
     input  wire [`GB_LINE_W-1:0] in_data,
     input  wire [           7:0] in_shift,
     input  wire [           6:0] in_factor,
     input  wire [    META_W-1:0] in_meta,
     output wire                  out_valid,
+    input  wire                  out_ready,
     output wire [`GB_LINE_W-1:0] out_data,
     output wire [    META_W-1:0] out_meta
 );
@@ -36,11 +38,6 @@ module gb_auto_lanes #(
     end
   endfunction
 
-  reg               s0_valid_reg;
-  reg  [LINE_W-1:0] s0_data_reg;
-  reg  [       7:0] s0_shift_reg;
-  reg  [       6:0] s0_factor_reg;
-  reg  [META_W-1:0] s0_meta_reg;
   reg               s1_valid_reg;
   reg  [LINE_W-1:0] s1_data_reg;
   reg  [SWAP_W-1:0] s1_swap_reg;
@@ -53,31 +50,30 @@ module gb_auto_lanes #(
   wire [LINE_W-1:0] swap_level                     [0:LANE_BITS-1];
   wire [       7:0] product                        [ 0:PRODUCTS-1];
   wire [SWAP_W-1:0] swap_next;
-  wire [       7:0] factor = {s0_factor_reg, 1'b1};
+  wire [       7:0] factor = {in_factor, 1'b1};
   wire [LINE_W-1:0] swap_out;
+
+  // Stall from the write port back to the line buffer
+  wire              s2_open = !s2_valid_reg || out_ready;
+  wire              s1_open = !s1_valid_reg || s2_open;
+  wire              s1_load = in_valid && s1_open;
+  wire              s2_load = s1_valid_reg && s2_open;
 
   genvar level;
   genvar lane;
 
-  // Capture the scratchpad response
+  // Advance the two stages
   always @(posedge clk) begin
     if (!rst_n) begin
-      s0_valid_reg <= 1'b0;
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
     end else begin
-      s0_valid_reg <= in_valid;
-      s1_valid_reg <= s0_valid_reg;
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (in_valid) begin
-      s0_data_reg   <= in_data;
-      s0_shift_reg  <= in_shift;
-      s0_factor_reg <= in_factor;
-      s0_meta_reg   <= in_meta;
+      if (s1_open) begin
+        s1_valid_reg <= in_valid;
+      end
+      if (s2_open) begin
+        s2_valid_reg <= s1_valid_reg;
+      end
     end
   end
 
@@ -85,13 +81,13 @@ module gb_auto_lanes #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_reverse_in
       localparam integer SOURCE = reverse_lane(lane);
-      assign rotate_level[0][lane*COEF_W+:COEF_W] = s0_data_reg[SOURCE*COEF_W+:COEF_W];
+      assign rotate_level[0][lane*COEF_W+:COEF_W] = in_data[SOURCE*COEF_W+:COEF_W];
     end
 
     for (level = 0; level < LANE_BITS; level = level + 1) begin : g_rotate
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         localparam integer FROM = (lane + (1 << level)) % LANES;
-        assign rotate_level[level+1][lane*COEF_W+:COEF_W] = s0_shift_reg[level]
+        assign rotate_level[level+1][lane*COEF_W+:COEF_W] = in_shift[level]
             ? rotate_level[level][FROM*COEF_W+:COEF_W]
             : rotate_level[level][lane*COEF_W+:COEF_W];
       end
@@ -116,10 +112,10 @@ module gb_auto_lanes #(
   endgenerate
 
   always @(posedge clk) begin
-    if (s0_valid_reg) begin
+    if (s1_load) begin
       s1_data_reg <= rotate_level[LANE_BITS];
       s1_swap_reg <= swap_next;
-      s1_meta_reg <= s0_meta_reg;
+      s1_meta_reg <= in_meta;
     end
   end
 
@@ -149,12 +145,13 @@ module gb_auto_lanes #(
   endgenerate
 
   always @(posedge clk) begin
-    if (s1_valid_reg) begin
+    if (s2_load) begin
       s2_data_reg <= swap_out;
       s2_meta_reg <= s1_meta_reg;
     end
   end
 
+  assign in_ready  = s1_open;
   assign out_valid = s2_valid_reg;
   assign out_data  = s2_data_reg;
   assign out_meta  = s2_meta_reg;

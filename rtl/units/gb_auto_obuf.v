@@ -1,40 +1,35 @@
-// Automorphism output line buffer
+// Automorphism line buffer
 `include "gb_defs.vh"
 
 module gb_auto_obuf #(
     parameter integer DEPTH  = 16,
-    parameter integer ADDR_W = 4
+    parameter integer ADDR_W = 4,
+    parameter integer META_W = 32
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  in_valid,
     input  wire [`GB_LINE_W-1:0] in_data,
-    input  wire [`GB_SLOT_W-1:0] in_slot,
-    input  wire                  in_last,
-    output wire                  wr_req_valid,
-    input  wire                  wr_req_ready,
-    output wire [`GB_SLOT_W-1:0] wr_req_slot,
-    output wire [`GB_LINE_W-1:0] wr_req_wdata,
-    output wire                  line_done,
-    output wire                  line_done_last,
+    input  wire [    META_W-1:0] in_meta,
+    output wire                  out_valid,
+    input  wire                  out_ready,
+    output wire [`GB_LINE_W-1:0] out_data,
+    output wire [    META_W-1:0] out_meta,
     output wire                  entry_free
 );
 
-  localparam integer SLOT_W = `GB_SLOT_W;
+  reg  [ADDR_W-1:0] wr_ptr_reg;
+  reg  [ADDR_W-1:0] rd_ptr_reg;
+  reg  [  ADDR_W:0] count_reg;
+  reg  [META_W-1:0] meta_mem_reg  [0:DEPTH-1];
+  reg               head_valid_reg;
+  reg  [META_W-1:0] head_meta_reg;
 
-  reg [ADDR_W-1:0] wr_ptr_reg;
-  reg [ADDR_W-1:0] rd_ptr_reg;
-  reg [ADDR_W:0] count_reg;
-  reg [SLOT_W-1:0] slot_mem_reg[0:DEPTH-1];
-  reg last_mem_reg[0:DEPTH-1];
-  reg req_valid_reg;
-  reg [SLOT_W-1:0] req_slot_reg;
-  reg req_last_reg;
+  // Read the next line once the network takes the one at the RAM output
+  // An idle RAM holds its read data, so the output stage needs no register of its own.
+  wire              fetch = (count_reg != {(ADDR_W + 1) {1'b0}}) && (!head_valid_reg || out_ready);
 
-  wire grant = req_valid_reg && wr_req_ready;
-  wire fetch = (count_reg != {(ADDR_W + 1) {1'b0}}) && (!req_valid_reg || grant);
-
-  // Hold lines between the network and the write port
+  // Hold lines between the scratchpad and the network
   gb_ram_1r1w #(
       .WIDTH (`GB_LINE_W),
       .DEPTH (DEPTH),
@@ -43,7 +38,7 @@ module gb_auto_obuf #(
       .clk    (clk),
       .rd_en  (fetch),
       .rd_addr(rd_ptr_reg),
-      .rd_data(wr_req_wdata),
+      .rd_data(out_data),
       .wr_en  (in_valid),
       .wr_addr(wr_ptr_reg),
       .wr_data(in_data)
@@ -72,33 +67,29 @@ module gb_auto_obuf #(
 
   always @(posedge clk) begin
     if (in_valid) begin
-      slot_mem_reg[wr_ptr_reg] <= in_slot;
-      last_mem_reg[wr_ptr_reg] <= in_last;
+      meta_mem_reg[wr_ptr_reg] <= in_meta;
     end
   end
 
-  // Present one line write at a time
+  // Present the line at the RAM output
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_valid_reg <= 1'b0;
+      head_valid_reg <= 1'b0;
     end else if (fetch) begin
-      req_valid_reg <= 1'b1;
-    end else if (grant) begin
-      req_valid_reg <= 1'b0;
+      head_valid_reg <= 1'b1;
+    end else if (out_ready) begin
+      head_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (fetch) begin
-      req_slot_reg <= slot_mem_reg[rd_ptr_reg];
-      req_last_reg <= last_mem_reg[rd_ptr_reg];
+      head_meta_reg <= meta_mem_reg[rd_ptr_reg];
     end
   end
 
-  assign wr_req_valid   = req_valid_reg;
-  assign wr_req_slot    = req_slot_reg;
-  assign line_done      = grant;
-  assign line_done_last = req_last_reg;
-  assign entry_free     = fetch;
+  assign out_valid  = head_valid_reg;
+  assign out_meta   = head_meta_reg;
+  assign entry_free = fetch;
 
 endmodule
