@@ -46,9 +46,9 @@ module gb_auto_lanes #(
   reg  [LINE_W-1:0] s2_data_reg;
   reg  [META_W-1:0] s2_meta_reg;
 
-  wire [LINE_W-1:0] rotate_level                   [  0:LANE_BITS];
-  wire [LINE_W-1:0] swap_level                     [0:LANE_BITS-1];
-  wire [       7:0] product                        [ 0:PRODUCTS-1];
+  wire [LINE_W-1:0] rotate_level                         [  0:LANE_BITS];
+  wire [LINE_W-1:0] swap_level                           [0:LANE_BITS-1];
+  wire [       7:0] product                              [ 0:PRODUCTS-1];
   wire [SWAP_W-1:0] swap_next;
   wire [       7:0] factor = {in_factor, 1'b1};
   wire [LINE_W-1:0] swap_out;

@@ -18,16 +18,16 @@ module gb_auto_obuf #(
     output wire                  entry_free
 );
 
-  reg  [ADDR_W-1:0] wr_ptr_reg;
-  reg  [ADDR_W-1:0] rd_ptr_reg;
-  reg  [  ADDR_W:0] count_reg;
-  reg  [META_W-1:0] meta_mem_reg  [0:DEPTH-1];
-  reg               head_valid_reg;
-  reg  [META_W-1:0] head_meta_reg;
+  reg [ADDR_W-1:0] wr_ptr_reg;
+  reg [ADDR_W-1:0] rd_ptr_reg;
+  reg [ADDR_W:0] count_reg;
+  reg [META_W-1:0] meta_mem_reg[0:DEPTH-1];
+  reg head_valid_reg;
+  reg [META_W-1:0] head_meta_reg;
 
   // Read the next line once the network takes the one at the RAM output
   // An idle RAM holds its read data, so the output stage needs no register of its own.
-  wire              fetch = (count_reg != {(ADDR_W + 1) {1'b0}}) && (!head_valid_reg || out_ready);
+  wire fetch = (count_reg != {(ADDR_W + 1) {1'b0}}) && (!head_valid_reg || out_ready);
 
   // Hold lines between the scratchpad and the network
   gb_ram_1r1w #(

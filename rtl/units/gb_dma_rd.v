@@ -75,7 +75,7 @@ module gb_dma_rd #(
   wire                    meta_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [      META_W-1:0] meta_data;
-  wire [     WORD_W-1:0] word_data;
+  wire [      WORD_W-1:0] word_data;
   reg  [     INDEX_W-1:0] read_index_reg;
   reg                     read_hold_reg;
   reg                     capture_valid_reg;
@@ -205,22 +205,22 @@ module gb_dma_rd #(
       .DEPTH (META_DEPTH),
       .ADDR_W(META_ADDR_W)
   ) u_meta (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .push_valid(line_done),
       .push_ready(meta_ready),
-      .push_data ({
+      .push_data({
         track_slot + {{(`GB_SLOT_W - LINE_INDEX_W) {1'b0}}, line_index_reg},
         limb_done,
         track_tag,
         resp_worst
       }),
-      .pop_valid (meta_valid),
-      .pop_ready (capture_last),
-      .pop_data  (meta_data),
+      .pop_valid(meta_valid),
+      .pop_ready(capture_last),
+      .pop_data(meta_data),
       /* verilator lint_off PINCONNECTEMPTY */
       // Occupancy is not needed here
-      .count     ()
+      .count()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 

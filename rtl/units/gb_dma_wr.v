@@ -56,60 +56,60 @@ module gb_dma_wr #(
   localparam [INDEX_W-1:0] OVERLAP = OVERLAP_INT[INDEX_W-1:0];
   localparam [BEAT_ADDR_W:0] BEAT_CREDIT = BEAT_DEPTH[BEAT_ADDR_W:0];
 
-  wire                          bgen_ready;
-  wire                          line_q_ready;
-  wire                          resp_q_ready;
+  wire                        bgen_ready;
+  wire                        line_q_ready;
+  wire                        resp_q_ready;
 
-  wire                          line_q_valid;
-  wire                          line_q_pop;
-  wire    [       LINE_Q_W-1:0] line_q_data;
-  wire    [     `GB_SLOT_W-1:0] line_q_slot;
-  wire    [     `GB_LOGN_W-1:0] line_q_logn;
-  reg     [   LINE_INDEX_W-1:0] line_q_last;
+  wire                        line_q_valid;
+  wire                        line_q_pop;
+  wire    [     LINE_Q_W-1:0] line_q_data;
+  wire    [   `GB_SLOT_W-1:0] line_q_slot;
+  wire    [   `GB_LOGN_W-1:0] line_q_logn;
+  reg     [ LINE_INDEX_W-1:0] line_q_last;
 
   // Write responses arrive only for queued limbs
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                          resp_q_valid;
+  wire                        resp_q_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                          resp_q_pop;
-  wire    [       RESP_Q_W-1:0] resp_q_data;
-  wire    [      `GB_TAG_W-1:0] resp_q_tag;
-  wire    [     `GB_LOGN_W-1:0] resp_q_logn;
-  reg     [  BURST_COUNT_W-1:0] resp_q_last;
+  wire                        resp_q_pop;
+  wire    [     RESP_Q_W-1:0] resp_q_data;
+  wire    [    `GB_TAG_W-1:0] resp_q_tag;
+  wire    [   `GB_LOGN_W-1:0] resp_q_logn;
+  reg     [BURST_COUNT_W-1:0] resp_q_last;
 
-  reg                           req_valid_reg;
-  reg     [     `GB_SLOT_W-1:0] req_slot_reg;
-  reg     [   LINE_INDEX_W-1:0] req_line_reg;
-  reg                           pending_reg;
+  reg                         req_valid_reg;
+  reg     [   `GB_SLOT_W-1:0] req_slot_reg;
+  reg     [ LINE_INDEX_W-1:0] req_line_reg;
+  reg                         pending_reg;
   reg     [    WORD_ADDR_W:0] reserved_reg;
-  wire                          req_launch;
+  wire                        req_launch;
 
-  reg     [     `GB_LINE_W-1:0] capture_reg;
-  reg     [        INDEX_W-1:0] drain_left_reg;
-  reg     [        INDEX_W-1:0] drain_index_reg;
-  reg     [         WORD_W-1:0] drain_word;
-  wire                          drain;
+  reg     [   `GB_LINE_W-1:0] capture_reg;
+  reg     [      INDEX_W-1:0] drain_left_reg;
+  reg     [      INDEX_W-1:0] drain_index_reg;
+  reg     [       WORD_W-1:0] drain_word;
+  wire                        drain;
 
   reg     [    WORD_ADDR_W:0] fill_word_reg;
   reg     [    WORD_ADDR_W:0] read_word_reg;
-  reg                           read_bank_reg;
-  reg     [   BURST_BEAT_W-1:0] burst_beat_reg;
-  wire                          read_issue;
-  wire                          word_free;
-  wire    [         WORD_W-1:0] word_data;
+  reg                         read_bank_reg;
+  reg     [ BURST_BEAT_W-1:0] burst_beat_reg;
+  wire                        read_issue;
+  wire                        word_free;
+  wire    [       WORD_W-1:0] word_data;
 
-  reg                           stage_valid_reg;
-  reg                           stage_bank_reg;
-  reg                           stage_last_reg;
-  wire    [      BEAT_ADDR_W:0] beat_count;
+  reg                         stage_valid_reg;
+  reg                         stage_bank_reg;
+  reg                         stage_last_reg;
+  wire    [    BEAT_ADDR_W:0] beat_count;
 
-  reg     [  BURST_COUNT_W-1:0] b_count_reg;
-  reg     [                1:0] b_resp_reg;
-  wire    [                1:0] b_rank;
-  wire    [                1:0] b_worst;
-  wire                          limb_b_done;
+  reg     [BURST_COUNT_W-1:0] b_count_reg;
+  reg     [              1:0] b_resp_reg;
+  wire    [              1:0] b_rank;
+  wire    [              1:0] b_worst;
+  wire                        limb_b_done;
 
-  integer                       word;
+  integer                     word;
 
   // Accept a command into all three queues
   assign cmd_ready = bgen_ready && line_q_ready && resp_q_ready;
@@ -227,7 +227,7 @@ module gb_dma_wr #(
   end
 
   assign spad_rd_req_valid = rst_n && req_valid_reg;
-  assign spad_rd_req_slot  = req_slot_reg;
+  assign spad_rd_req_slot = req_slot_reg;
 
   // Reserve a line of words at the request, free each word after its second beat
   assign word_free = read_issue && read_bank_reg;
@@ -333,21 +333,21 @@ module gb_dma_wr #(
       .DEPTH (BEAT_DEPTH),
       .ADDR_W(BEAT_ADDR_W)
   ) u_beat_q (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .push_valid(stage_valid_reg),
       /* verilator lint_off PINCONNECTEMPTY */
       // Reads are issued only against free credit, so the push always fits
       .push_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .push_data ({
+      .push_data({
         stage_last_reg,
         stage_bank_reg ? word_data[`GB_AXI_DATA_W+:`GB_AXI_DATA_W] : word_data[0+:`GB_AXI_DATA_W]
       }),
-      .pop_valid (beat_valid),
-      .pop_ready (beat_ready),
-      .pop_data  ({beat_last, beat_data}),
-      .count     (beat_count)
+      .pop_valid(beat_valid),
+      .pop_ready(beat_ready),
+      .pop_data({beat_last, beat_data}),
+      .count(beat_count)
   );
 
   // Collect write responses per limb
