@@ -20,20 +20,35 @@ completion queue.
 
 A read engine splits its limb into 1 KiB bursts of 16 beats in address order
 and issues them as fast as the port takes them, up to 32 bursts outstanding
-per port and direction, across command boundaries. Read data is written into
-a line buffer of four lines. Each line is held as 18 slices of 512 bits, and
-beat ``b`` of a line goes to slice ``b``. Because coefficients are packed
-densely and little-endian, a line is simply its 18 beats concatenated (bits
-``512*b +: 512`` of the line are beat ``b``), so the read side needs no
-shifting. Complete lines go to the scratchpad write port through a
-round-robin arbiter over the three read engines and an output register that
-holds the request until it is granted.
+per port and direction, across command boundaries. The engine does not keep
+room for the data of every burst in flight. RREADY follows the space in its
+line buffer, so the memory holds back what the buffer cannot take, and the
+buffer only has to cover the wait for a scratchpad write grant.
 
-The write engine requests the lines of its limb on the scratchpad read port
-whenever its own four-line buffer has room. It reads one slice per beat and
-selects it in two registered steps (six to one within each of three groups,
-then three to one), which splits the 18-to-1 mux of 512 bits over two
-cycles. Beats then wait in a four-entry queue for the W channel.
+Read data goes into two RAMs of 64 words of 512 bits, even beats in bank 0
+and odd beats in bank 1, so a read of both banks at one address returns a
+beat pair and a line of 18 beats is nine pairs. Because coefficients are
+packed densely and little-endian, a line is simply its 18 beats
+concatenated (bits ``512*b +: 512`` of the line are beat ``b``), so neither
+side needs shifting. The engine reads the pairs of its oldest line into a
+line register, one per cycle, as soon as each pair is complete, so the line
+is ready one cycle after its last beat arrives. A round-robin select over the
+three read engines, registered, presents one engine's line register to the
+scratchpad write port. The engine holds the line until the write is granted
+and reads the first pair of its next line in the same cycle. Reading a line
+takes nine cycles and its beats take 18, so an engine keeps full rate as
+long as its line is granted within about nine cycles on average.
+
+The write engine requests one line at a time on the scratchpad read port. It
+captures the response in a line register and drains it into its own pair of
+64-word RAMs, one beat pair per cycle. The next request goes out once a
+line of room is reserved and at most six pairs remain in the register,
+because the earliest response, after a grant in the next cycle and
+``GB_SPAD_RD_LAT`` cycles, then finds the register empty. A line takes nine
+cycles of the scratchpad read port when reads are granted at once, against
+the 18 cycles of its beats on W, so the engine keeps full rate as long as a
+read is granted within about nine cycles on average. The RAMs are read one beat per cycle,
+alternating banks, into a four-entry queue for the W channel.
 
 .. list-table::
    :header-rows: 1
@@ -49,7 +64,10 @@ cycles. Beats then wait in a four-entry queue for the W channel.
    * - commands queued per engine
      - 4
    * - line buffer per engine
-     - 4 lines
+     - 64 beat pairs (seven lines) in two RAMs of 64 x 512 bits, and one
+       line register
+   * - scratchpad line reads in flight, write engine
+     - 1
    * - bursts outstanding per port and direction
      - 32, counted from the address issue to the last read beat or the write
        response
@@ -60,6 +78,38 @@ A limb address must be 1 KiB aligned, so every burst is a whole 16-beat INCR
 burst that stays inside one 4 KiB page. ARSIZE and AWSIZE are 64 bytes, the
 cache attribute is 0011 and the protection attribute is 000. Every write beat
 has all strobes set.
+
+Storage
+-------
+
+Each of the four engines keeps its line buffer in two 64 x 512-bit RAMs
+behind ``gb_ram_1r1w``. The wrapper maps each RAM to eight register-file
+macros of 64 words by 64 bits, so an engine has 16 macros and the unit 64. A
+word holds one beat, so no write needs a mask.
+
+The line registers stay flip-flops, one per engine (4 x 9,216 = 36,864).
+The scratchpad port moves a whole line of 9,216 bits in one cycle, and a
+read line has to be held at that width until its write is granted. Doing
+that from RAM would take a macro array a line wide, 144 register-file macros
+per engine instead of 16. The rest of the flip-flops are the beat registers
+at the ports, the four-entry W queue, the command and burst queues and the
+counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure, ``make synth-dma``
+     - value
+   * - cells
+     - 191,130
+   * - area
+     - 44,805 µm², 14,700 µm² of it in macros
+   * - flip-flops
+     - 45,829
+   * - RAM macros
+     - 64 ``fakeregfile_64x64``
+   * - worst setup slack at the slow corner, 2,778 ps clock
+     - +725.6 ps
 
 ID use
 ------
@@ -177,11 +227,11 @@ the first beat to the last. The model's idle cycles alone cap the rate at
    * - path
      - beats per cycle
    * - ciphertext read
-     - 0.979
+     - 0.980
    * - key 0 read
-     - 0.978
+     - 0.980
    * - key 1 read
-     - 0.981
+     - 0.979
    * - ciphertext write
      - 0.978
 
@@ -197,6 +247,7 @@ expected memory image and scratchpad lines come from a bit-by-bit packing
 reference. The test also checks completion order per port, client data and
 responses, and the reset behavior above. The bound checkers (``gb_dma_chk``
 and ``gb_axi_chk`` on each master) check handshakes, burst rules, the
-outstanding limit, per-ID response counts and the internal buffer limits
-during every case. ``make test-dma-seeds`` repeats every case on eight more
+outstanding limit, per-ID response counts and the internal buffer limits,
+including that no scratchpad line lands in the write engine before the
+previous one has drained, during every case. ``make test-dma-seeds`` repeats every case on eight more
 seeds and is not part of CI.
