@@ -15,7 +15,11 @@ module gb_auto #(
     output wire                  spad_rd_req_valid,
     input  wire                  spad_rd_req_ready,
     output wire [`GB_SLOT_W-1:0] spad_rd_req_slot,
+    // Read data is written on the grant delayed by the fixed latency, and the checker
+    // compares the two
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                  spad_rd_rsp_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`GB_LINE_W-1:0] spad_rd_rsp_data,
     output wire                  spad_wr_req_valid,
     input  wire                  spad_wr_req_ready,
@@ -66,6 +70,7 @@ module gb_auto #(
   reg     [        TAG_W-1:0] done_tag_reg;
 
   reg     [FLIGHT_META_W-1:0] flight_meta_reg                                          [0:RD_LAT-1];
+  reg     [       RD_LAT-1:0] flight_valid_reg;
 
   wire                        tag_push_ready;
   wire    [        TAG_W-1:0] tag_head;
@@ -219,6 +224,17 @@ module gb_auto #(
     end
   end
 
+  // Delay the grant by the fixed read latency
+  // The RAM write enable comes from this register rather than from the response valid,
+  // because an input port cannot drive the enables of all 201 macros in time.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flight_valid_reg <= {RD_LAT{1'b0}};
+    end else begin
+      flight_valid_reg <= {flight_valid_reg[RD_LAT-2:0], rd_grant};
+    end
+  end
+
   // Delay the line context by the fixed read latency
   always @(posedge clk) begin
     flight_meta_reg[0] <= rq_meta_reg;
@@ -235,7 +251,7 @@ module gb_auto #(
   ) u_obuf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (spad_rd_rsp_valid),
+      .in_valid  (flight_valid_reg[RD_LAT-1]),
       .in_data   (spad_rd_rsp_data),
       .in_meta   (flight_meta_reg[RD_LAT-1]),
       .out_valid (buf_valid),
