@@ -22,18 +22,24 @@ register presents the source slot to the scratchpad.
 Read data returns a fixed ``GB_SPAD_RD_LAT`` cycles after the grant and
 cannot be stalled. The line's context (destination slot, last flag, ``v``
 and bits 7:1 of ``k``) travels beside the read in a delay line of the same
-length. The lane network (``gb_auto_lanes``) captures the response, rotates
-the lanes by ``v`` in the next stage and multiplies the lane index by ``k``
-in the stage after. The result goes into a 16-line output buffer
-(``gb_auto_obuf``), a 1R1W RAM behind the common wrapper, which holds lines
-until the write port grants them.
+length, and so does the grant itself. The response is written straight
+into a 16-line buffer (``gb_auto_obuf``), a 1R1W RAM behind the common
+wrapper, with its context in a register beside each entry. The write enable
+is the delayed grant, not ``spad_rd_rsp_valid``, because an input port cannot
+drive the enables of all 201 macros in time. The two are equal whenever the
+scratchpad keeps its fixed latency, and the bound checker asserts it. The lane network (``gb_auto_lanes``) takes
+the line at the RAM output, rotates the lanes by ``v`` into its first stage
+register and multiplies the lane index by ``k`` into its second, which is
+also the write request register. Both stages and the RAM output hold their
+line while the write port stalls.
 
-A read is issued only when a place in the output buffer has been reserved
-for its line. The reservation is taken when the request register is loaded
-and returned when the line leaves the buffer for the write request register.
-With immediate grants a line holds its reservation for 10 cycles, so 16
-lines keep one line per cycle. When writes stall, reads stop
-after 16 reserved lines, and no line in flight is ever dropped.
+A read is issued only when a place in the buffer has been reserved for its
+line. The reservation is taken when the read request register is loaded and
+returned when the line is read out of the RAM into the network. With
+immediate grants a line holds its reservation for seven cycles, so 16 lines
+keep one line per cycle. When writes stall, the network and the RAM output
+fill first, reads stop after 16 reserved lines, and no line in flight is ever
+dropped.
 
 .. list-table::
    :header-rows: 1
@@ -54,14 +60,48 @@ after 16 reserved lines, and no line in flight is ever dropped.
      - source slot, held until granted
    * - read latency
      - ``GB_SPAD_RD_LAT`` cycles in the scratchpad
-   * - capture
-     - response and line context
+   * - line buffer
+     - up to 16 lines, written by the response
+   * - RAM output
+     - the oldest line, held until the network takes it
    * - rotate
      - eight rotation levels, swap controls from ``k``
    * - butterfly
-     - seven butterfly stages
-   * - output buffer
-     - up to 16 lines, then the write request register
+     - seven butterfly stages, then held as the write request
+
+Storage
+-------
+
+Every line is written into the line buffer and read out of it whole in
+one cycle, so its number of macros is set by the line width, not by the
+depth. The wrapper maps the 16 x 9,216-bit RAM to 201 register-file macros
+of 32 words by 46 bits, the platform's macro with the least area per bit of
+width, and any depth up to 32 lines takes the same 201 macros. A depth of
+eight already gives one line per cycle, and the depth of 16 costs no more
+macros and keeps more lines moving while writes stall.
+
+The flip-flops that remain are the two line-wide stage registers of the
+lane network (18,432), the line contexts beside the RAM (512) and the
+control. The stage registers stay flip-flops because each is a pipeline
+stage of a network that moves every lane in every cycle, and the second one
+also holds the write request. The scratchpad response needs no capture
+register, because it goes straight into the RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure, ``make synth-auto``
+     - value
+   * - cells
+     - 357,041
+   * - area
+     - 54,287 µm², 16,600 µm² of it in macros
+   * - flip-flops
+     - 19,767
+   * - RAM macros
+     - 201 ``fakeregfile_32x46``
+   * - worst setup slack at the slow corner, 2,778 ps clock
+     - +840.9 ps
 
 The permutation
 ---------------
@@ -149,16 +189,19 @@ Ports
    * - ``spad_rd_rsp_valid``, ``spad_rd_rsp_data``
      - in
      - 1, ``GB_LINE_W``
-     - read data
+     - read data, ``GB_SPAD_RD_LAT`` cycles after the grant (the valid is
+       only checked)
    * - ``spad_wr_req_valid``, ``spad_wr_req_ready``, ``spad_wr_req_slot``,
        ``spad_wr_req_wdata``
      - out, in, out, out
      - 1, 1, ``GB_SLOT_W``, ``GB_LINE_W``
      - destination line write (requester ``GB_SREQ_AUTO_WR``)
 
-The parameters ``BUF_DEPTH`` (16) and ``BUF_ADDR_W`` (4) set the output
-buffer. The depth must be a power of two. At least 10 lines are needed for
-one line per cycle, and a build with 8 lines ran at 1.26 cycles per line.
+The parameters ``BUF_DEPTH`` (16) and ``BUF_ADDR_W`` (4) set the line
+buffer. The depth must be a power of two, and at least seven lines are
+needed for one line per cycle. The testbench of ``make test-auto`` built with
+``BUF_DEPTH`` 8 passed with the same back-to-back rates and ran at 1.299
+cycles per line with 80 % grants, against 1.255 with 16.
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +240,7 @@ so any read granted after the pulse sees the whole destination limb.
 Completions come in command order, at most one per cycle.
 
 With every request granted at once, a command of ``N/256`` lines completes
-``N/256 + 15`` cycles after it is accepted, and back-to-back commands run at
+``N/256 + 14`` cycles after it is accepted, and back-to-back commands run at
 one line per cycle with no gap between them, whatever their sizes and
 ``k``. Grant delays on either port slow the unit down but never change the
 result.
@@ -223,33 +266,33 @@ acceptance of the first command to the completion of the last.
    * - one command, ``N = 2^12``
      - immediate
      - 16
-     - 31
+     - 30
      -
    * - one command, ``N = 2^16``
      - immediate
      - 256
-     - 271
+     - 270
      -
    * - 64 commands, ``N = 2^12``, random ``k``
      - immediate
      - 1,024
-     - 1,039
-     - 1.015
+     - 1,038
+     - 1.014
    * - 32 commands, ``N = 2^14``
      - immediate
      - 2,048
-     - 2,063
+     - 2,062
      - 1.007
    * - 8 commands, ``N = 2^16``
      - immediate
      - 2,048
-     - 2,063
+     - 2,062
      - 1.007
    * - 32 commands, ``N = 2^13``
      - 80 % per cycle on each port
      - 1,024
      -
-     - 1.27
+     - 1.255
 
 Verification
 ------------
@@ -275,7 +318,8 @@ each larger size, in about one minute more.
 The bound checker ``gb_auto_chk`` asserts that commands and scratchpad
 requests hold until taken, that commands are legal, that read data comes
 exactly ``GB_SPAD_RD_LAT`` cycles after its grant, that the buffer
-reservations stay within the depth, that every write falls in the oldest
-open command's destination limb and hits each of its lines exactly once,
-and that each completion carries the oldest open tag after all of that
+reservations stay within the depth, that read data always finds a free
+line in the buffer, that every write falls in the oldest open command's
+destination limb and hits each of its lines exactly once, and that each
+completion carries the oldest open tag after all of that
 command's lines.
