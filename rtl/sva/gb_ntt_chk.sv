@@ -26,10 +26,20 @@ module gb_ntt_chk (
     input logic                  drain_phase_b,
     input logic                  drain_read,
     input logic [           1:0] drain_read_buf,
-    input logic                  read_valid,
-    input logic [           1:0] read_buf,
-    input logic                  write_valid,
-    input logic [           1:0] write_buf
+    input logic [           7:0] bank_read,
+    input logic [           7:0] bank_write,
+    // Loss attribution
+    input logic                  issue_valid,
+    input logic [           1:0] slot_busy,
+    input logic                  win_slot,
+    input logic [           3:0] ctx_valid,
+    input logic                  ready_valid,
+    input logic                  ready_seeds,
+    input logic                  ready_powers,
+    input logic                  fill_active,
+    input logic                  free_found,
+    input logic                  pick_found,
+    input logic [           3:0] ctx_barrier
 );
 
   localparam int Contexts = 4;
@@ -177,13 +187,14 @@ module gb_ntt_chk (
     end
   end
 
-  assign rd_first_phase = (ctx_logn_reg[fill_ctx] == 5'd12) ||
+  // A limb of one or two blocks is read from its source and written to its destination once
+  assign rd_first_phase = (ctx_logn_reg[fill_ctx] <= 5'd13) ||
                           (fill_phase_b == ctx_inverse_reg[fill_ctx]);
   assign rd_base = rd_first_phase ? ctx_src_reg[fill_ctx] : ctx_dst_reg[fill_ctx];
   assign rd_offset = spad_rd_req_slot - rd_base;
 
   assign limb_lines = 16'd1 << (ctx_logn_reg[drain_ctx] - 5'd8);
-  assign wr_first_phase = (ctx_logn_reg[drain_ctx] == 5'd12) ||
+  assign wr_first_phase = (ctx_logn_reg[drain_ctx] <= 5'd13) ||
                           (drain_phase_b == ctx_inverse_reg[drain_ctx]);
   assign wr_base = wr_first_phase ? ctx_src_reg[drain_ctx] : ctx_dst_reg[drain_ctx];
   assign wr_offset = spad_wr_req_slot - wr_base;
@@ -195,21 +206,139 @@ module gb_ntt_chk (
   a_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_fire && wr_in_source) || wr_line_read);
 
-  // Give each block buffer at most one user per cycle
+  // Give each bank of a block buffer at most one user per cycle
   a_buffer_fill_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !fill_write || !((read_valid && (read_buf == fill_write_buf)) ||
-                       (write_valid && (write_buf == fill_write_buf)) ||
-                       (drain_read && (drain_read_buf == fill_write_buf))));
+      !fill_write || ((bank_read | bank_write) & (8'b11 << (2 * fill_write_buf))) == 8'd0 &&
+                     !(drain_read && (drain_read_buf == fill_write_buf)));
 
   a_buffer_compute_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(read_valid && write_valid) || (read_buf != write_buf));
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_read & bank_write) == 8'd0);
 
   a_buffer_drain_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !drain_read || !((read_valid && (read_buf == drain_read_buf)) ||
-                       (write_valid && (write_buf == drain_read_buf))));
+      !drain_read || ((bank_read | bank_write) & (8'b11 << (2 * drain_read_buf))) == 8'd0);
+
+  // Attribute every cycle without butterfly work to one cause, first match wins
+  typedef enum logic [3:0] {
+    LossNoCommand,
+    LossSeeds,
+    LossPowers,
+    LossWindow,
+    LossFillGrant,
+    LossFill,
+    LossNoBuffer,
+    LossDrainGrant,
+    LossBarrier,
+    LossLone,
+    LossTail,
+    Losses
+  } loss_e;
+
+  longint unsigned loss_count[Losses];
+  longint unsigned busy_count;
+  longint unsigned cycle_count;
+  longint unsigned command_count;
+  longint unsigned inverse_count;
+  longint unsigned blocked_count;
+  longint unsigned latency_sum;
+  longint unsigned occupancy_count[Contexts+1];
+  longint unsigned accept_cycle[Contexts];
+  loss_e           loss;
+
+  always_comb begin
+    if (ctx_valid == 4'd0) begin
+      loss = LossNoCommand;
+    end else if (ready_valid && !ready_seeds) begin
+      loss = LossSeeds;
+    end else if (ready_valid && !ready_powers) begin
+      loss = LossPowers;
+    end else if (ready_valid) begin
+      loss = LossWindow;
+    end else if (fill_active && !spad_rd_req_ready) begin
+      loss = LossFillGrant;
+    end else if (fill_active) begin
+      loss = LossFill;
+    end else if (pick_found && !free_found) begin
+      loss = LossNoBuffer;
+    end else if ((ctx_barrier != 4'd0) && spad_wr_req_valid && !spad_wr_req_ready) begin
+      loss = LossDrainGrant;
+    end else if (ctx_barrier != 4'd0) begin
+      loss = LossBarrier;
+    end else if (slot_busy[!win_slot]) begin
+      loss = LossLone;
+    end else begin
+      loss = LossTail;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Losses; i++) begin
+        loss_count[i] <= 0;
+      end
+      busy_count <= 0;
+      cycle_count <= 0;
+      command_count <= 0;
+      inverse_count <= 0;
+      blocked_count <= 0;
+      latency_sum <= 0;
+      for (int i = 0; i <= Contexts; i++) begin
+        occupancy_count[i] <= 0;
+      end
+    end else begin
+      cycle_count <= cycle_count + 1;
+      occupancy_count[outstanding_reg] <= occupancy_count[outstanding_reg] + 1;
+      if (cmd_valid && !cmd_ready) begin
+        blocked_count <= blocked_count + 1;
+      end
+      if (cmd_fire) begin
+        accept_cycle[tag_tail_reg] <= cycle_count;
+      end
+      if (done_valid) begin
+        latency_sum <= latency_sum + cycle_count - accept_cycle[tag_head_reg];
+      end
+      if (issue_valid) begin
+        busy_count <= busy_count + 1;
+      end else begin
+        loss_count[loss] <= loss_count[loss] + 1;
+      end
+      if (cmd_fire) begin
+        command_count <= command_count + 1;
+        inverse_count <= inverse_count + longint'(cmd_data[`GB_NTTC_DIR]);
+      end
+    end
+  end
+
+  // Print the loss table once the simulation ends
+  final begin
+    string names[Losses];
+    names[LossNoCommand] = "no command queued";
+    names[LossSeeds] = "ready block waits for twiddle seeds";
+    names[LossPowers] = "ready block waits for first-window powers";
+    names[LossWindow] = "ready block waits for its window";
+    names[LossFillGrant] = "fill waits for scratchpad grants";
+    names[LossFill] = "fill in progress";
+    names[LossNoBuffer] = "fill waits for a free buffer";
+    names[LossDrainGrant] = "barrier, drain waits for grants";
+    names[LossBarrier] = "barrier between phase A and phase B";
+    names[LossLone] = "lone block, other slot busy";
+    names[LossTail] = "blocks of queued commands finishing";
+    if (cycle_count != 0) begin
+      $display("gb_ntt: %0d commands (%0d inverse), %0d busy of %0d cycles (%.1f %%)",
+               command_count, inverse_count, busy_count, cycle_count,
+               100.0 * real'(busy_count) / real'(cycle_count));
+      $display("gb_ntt: command waits for a free context in %0d cycles, mean latency %0d cycles",
+               blocked_count, latency_sum / ((command_count == 0) ? 1 : command_count));
+      for (int i = 0; i <= Contexts; i++) begin
+        $display("gb_ntt: %0d commands in flight in %0d cycles", i, occupancy_count[i]);
+      end
+      for (int i = 0; i < Losses; i++) begin
+        $display("gb_ntt   lost %10d cycles (%5.1f %%): %s", loss_count[i],
+                 100.0 * real'(loss_count[i]) / real'(cycle_count), names[i]);
+      end
+    end
+  end
 
 endmodule
 
@@ -237,8 +366,26 @@ bind gb_ntt gb_ntt_chk u_gb_ntt_chk (
     .drain_phase_b(buf_phase_b_reg[drain_buf_reg]),
     .drain_read(drain_read),
     .drain_read_buf(drain_read_buf),
-    .read_valid(tok_read[0]),
-    .read_buf(tok_read[2:1]),
-    .write_valid(tok_release[0]),
-    .write_buf(tok_release[2:1])
+    .bank_read(u_xpose.bank_read),
+    .bank_write(u_xpose.bank_write),
+    .issue_valid(tok_next[0]),
+    .slot_busy(u_sched.slot_busy_reg),
+    .win_slot(u_sched.win_slot_reg),
+    .ctx_valid(ctx_valid_reg),
+    .ready_valid(ready_pop_valid),
+    .ready_seeds(ctx_ready_reg[buf_ctx_reg[ready_head]]),
+    .ready_powers(lead_ready),
+    .fill_active(fill_active_reg),
+    .free_found(free_found),
+    .pick_found(pick_found),
+    .ctx_barrier({
+      ctx_valid_reg[3] && (ctx_fill_stage_reg[3] == 2'd1) &&
+          (ctx_drained_reg[3] < (6'd1 << (ctx_logn_reg[3] - 5'd12))),
+      ctx_valid_reg[2] && (ctx_fill_stage_reg[2] == 2'd1) &&
+          (ctx_drained_reg[2] < (6'd1 << (ctx_logn_reg[2] - 5'd12))),
+      ctx_valid_reg[1] && (ctx_fill_stage_reg[1] == 2'd1) &&
+          (ctx_drained_reg[1] < (6'd1 << (ctx_logn_reg[1] - 5'd12))),
+      ctx_valid_reg[0] && (ctx_fill_stage_reg[0] == 2'd1) &&
+          (ctx_drained_reg[0] < (6'd1 << (ctx_logn_reg[0] - 5'd12)))
+    })
 );

@@ -60,7 +60,9 @@ module gb_ntt (
   localparam integer TokLast = 19;
   localparam integer TokFirst = 20;
   localparam integer TokWin = 21;
-  localparam integer TokW = 25;
+  localparam integer TokCross = 25;
+  localparam integer TokPartner = 26;
+  localparam integer TokW = 28;
 
   // Buffer states
   localparam [2:0] BufFree = 3'd0;
@@ -76,6 +78,7 @@ module gb_ntt (
   localparam [1:0] FillDone = 2'd2;
 
   localparam [LognW-1:0] LognBlock = 5'd12;
+  localparam [LognW-1:0] LognPair = 5'd13;
 
   // Context table
   reg     [Contexts-1:0] ctx_valid_reg;
@@ -103,13 +106,17 @@ module gb_ntt (
   reg     [         1:0] buf_ctx_reg       [ 0:Buffers-1];
   reg     [ Buffers-1:0] buf_phase_b_reg;
   reg     [         3:0] buf_index_reg     [ 0:Buffers-1];
+  reg     [ Buffers-1:0] buf_pair_reg;
+  reg     [         1:0] buf_partner_reg   [ 0:Buffers-1];
 
   // Fill engine
   reg                    fill_active_reg;
   reg     [         1:0] fill_buf_reg;
   reg                    fill_phase_b_reg;
   reg     [         3:0] fill_index_reg;
-  reg     [         3:0] fill_line_reg;
+  reg     [         4:0] fill_line_reg;
+  reg                    fill_pair_reg;
+  reg     [         1:0] fill_partner_reg;
   reg     [   SlotW-1:0] fill_base_reg;
   reg     [   LognW-1:0] fill_logn_reg;
   reg     [   RdLat-1:0] rsp_valid_reg;
@@ -133,6 +140,24 @@ module gb_ntt (
 
   reg                    free_found;
   reg     [         1:0] free_buf;
+  reg                    free_second_found;
+  reg     [         1:0] free_second;
+  wire                   pick_pair;
+  wire                   fill_room;
+  wire    [         4:0] fill_last_line;
+  wire    [         3:0] fill_row;
+  wire                   partner_release;
+  reg                    partner_release_reg;
+  reg     [         1:0] partner_release_buf_reg;
+  wire                   release_push;
+  wire    [         1:0] release_buf;
+  wire    [ Buffers-1:0] buf_exp_phase_b;
+  wire                   pick_exp_phase_b;
+  wire                   partner_ready;
+  wire    [         1:0] rd_u_buf;
+  wire    [         1:0] rd_v_buf;
+  wire    [         1:0] wr_u_buf;
+  wire    [         1:0] wr_v_buf;
   reg                    pick_found;
   reg     [         1:0] pick_ctx;
   reg     [         1:0] scan_ctx;
@@ -228,7 +253,8 @@ module gb_ntt (
   function [5:0] limb_blocks;
     input [LognW-1:0] logn;
     begin
-      limb_blocks = (logn == LognBlock) ? 6'd1 : {phase_blocks(logn), 1'b0};
+      limb_blocks = (logn == LognBlock) ? 6'd1 :
+                    ((logn == LognPair) ? 6'd2 : {phase_blocks(logn), 1'b0});
     end
   endfunction
 
@@ -308,7 +334,9 @@ module gb_ntt (
         done_tag_reg <= ctx_tag_reg[head_reg];
         head_reg <= head_reg + 2'd1;
       end
-      if (fill_start) begin
+      if (fill_start && pick_pair) begin
+        ctx_fill_stage_reg[pick_ctx] <= FillDone;
+      end else if (fill_start) begin
         if ({1'b0, ctx_fill_index_reg[pick_ctx]} == pick_last_index) begin
           ctx_fill_index_reg[pick_ctx] <= 4'd0;
           ctx_fill_stage_reg[pick_ctx] <= ((ctx_logn_reg[pick_ctx] == LognBlock) ||
@@ -386,6 +414,16 @@ module gb_ntt (
     end
   endgenerate
 
+  // A forward resident limb opens with its cross window, whose powers follow phase A
+  generate
+    for (k = 0; k < Buffers; k = k + 1) begin : g_exp_phase
+      assign buf_exp_phase_b[k] = buf_phase_b_reg[k] &&
+                                  !(buf_pair_reg[k] && !ctx_inverse_reg[buf_ctx_reg[k]]);
+    end
+  endgenerate
+
+  assign pick_exp_phase_b = pick_phase_b && !(pick_pair && !ctx_inverse_reg[pick_ctx]);
+
   // Compute each block's first-window powers before it binds
   gb_ntt_lead #(
       .AGE_SCALAR(AgeScalar)
@@ -394,13 +432,15 @@ module gb_ntt (
       .rst_n(rst_n),
       .fill_start(fill_start),
       .fill_buf(free_buf),
+      .fill_pair(pick_pair),
+      .fill_partner(free_second),
       .pick_found(pick_found),
       .pick_ctx(pick_ctx),
-      .pick_phase_b(pick_phase_b),
+      .pick_phase_b(pick_exp_phase_b),
       .pick_index(pick_index),
       .buf_waiting(buf_waiting),
       .buf_ctx(buf_ctx_flat),
-      .buf_phase_b(buf_phase_b_reg),
+      .buf_phase_b(buf_exp_phase_b),
       .buf_index(buf_index_flat),
       .ctx_ready(ctx_ready_reg),
       .ctx_inverse(ctx_inverse_reg),
@@ -414,6 +454,8 @@ module gb_ntt (
       .head_out_tag(lead_out_tag),
       .query_buf(ready_head),
       .query_ready(lead_ready),
+      .query_partner_buf(buf_partner_reg[ready_head]),
+      .query_partner_ready(partner_ready),
       .read_buf(tok_scalar[TokBuf+:2]),
       .read_win(tok_scalar[TokWin+:4]),
       .read_power(lead_power)
@@ -423,10 +465,14 @@ module gb_ntt (
   always @(*) begin
     free_found = 1'b0;
     free_buf   = 2'd0;
+    free_second_found = 1'b0;
+    free_second = 2'd0;
     for (free_scan = Buffers - 1; free_scan >= 0; free_scan = free_scan - 1) begin
       if (buf_state_reg[free_scan] == BufFree) begin
+        free_second_found = free_found;
+        free_second = free_buf;
         free_found = 1'b1;
-        free_buf   = free_scan[1:0];
+        free_buf = free_scan[1:0];
       end
     end
     pick_found = 1'b0;
@@ -446,25 +492,29 @@ module gb_ntt (
   end
 
   assign pick_last_index = phase_blocks(ctx_logn_reg[pick_ctx]) - 5'd1;
-  assign pick_phase_b = (ctx_logn_reg[pick_ctx] == LognBlock) ||
+  // A limb of two blocks stays resident in two buffers through both phases
+  assign pick_pair = (ctx_logn_reg[pick_ctx] == LognPair);
+  assign pick_phase_b = (ctx_logn_reg[pick_ctx] == LognBlock) || pick_pair ||
                         (ctx_inverse_reg[pick_ctx] == (ctx_fill_stage_reg[pick_ctx] == FillFirst));
   assign pick_index = ctx_fill_index_reg[pick_ctx];
 
   // Request the block's lines in order, the next block right after the last grant
+  assign fill_last_line = fill_pair_reg ? 5'd31 : 5'd15;
   assign fill_grant = fill_active_reg && spad_rd_req_ready;
-  assign fill_last_grant = fill_grant && (fill_line_reg == 4'd15);
-  assign fill_start = (!fill_active_reg || fill_last_grant) && free_found && pick_found;
+  assign fill_last_grant = fill_grant && (fill_line_reg == fill_last_line);
+  assign fill_room = pick_pair ? free_second_found : free_found;
+  assign fill_start = (!fill_active_reg || fill_last_grant) && fill_room && pick_found;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_active_reg <= 1'b0;
-      fill_line_reg   <= 4'd0;
+      fill_line_reg   <= 5'd0;
     end else begin
       if (fill_start) begin
         fill_active_reg <= 1'b1;
-        fill_line_reg   <= 4'd0;
+        fill_line_reg   <= 5'd0;
       end else if (fill_grant) begin
-        fill_line_reg <= fill_line_reg + 4'd1;
+        fill_line_reg <= fill_line_reg + 5'd1;
         if (fill_last_grant) begin
           fill_active_reg <= 1'b0;
         end
@@ -480,12 +530,17 @@ module gb_ntt (
       fill_base_reg <= (ctx_fill_stage_reg[pick_ctx] == FillFirst) ? ctx_src_reg[pick_ctx] :
                                                                      ctx_dst_reg[pick_ctx];
       fill_logn_reg <= ctx_logn_reg[pick_ctx];
+      fill_pair_reg <= pick_pair;
+      fill_partner_reg <= free_second;
     end
   end
 
+  // The second row of a resident limb goes to the partner buffer
+  assign fill_row = fill_pair_reg ? {3'd0, fill_line_reg[4]} : fill_index_reg;
+
   assign spad_rd_req_valid = fill_active_reg;
   assign spad_rd_req_slot = fill_base_reg + {8'd0, limb_line(
-      fill_phase_b_reg, fill_index_reg, fill_line_reg, fill_logn_reg
+      fill_phase_b_reg, fill_row, fill_line_reg[3:0], fill_logn_reg
   )};
 
   // Track each granted line until its data returns
@@ -498,8 +553,8 @@ module gb_ntt (
   end
 
   always @(posedge clk) begin
-    rsp_buf_reg[0]  <= fill_buf_reg;
-    rsp_line_reg[0] <= fill_line_reg;
+    rsp_buf_reg[0]  <= (fill_pair_reg && fill_line_reg[4]) ? fill_partner_reg : fill_buf_reg;
+    rsp_line_reg[0] <= fill_line_reg[3:0];
     for (rsp_age = 1; rsp_age < RdLat; rsp_age = rsp_age + 1) begin
       rsp_buf_reg[rsp_age]  <= rsp_buf_reg[rsp_age-1];
       rsp_line_reg[rsp_age] <= rsp_line_reg[rsp_age-1];
@@ -543,13 +598,18 @@ module gb_ntt (
       .TOK_SHIFT(TokShift),
       .TOK_LAST(TokLast),
       .TOK_FIRST(TokFirst),
-      .TOK_WIN(TokWin)
+      .TOK_WIN(TokWin),
+      .TOK_CROSS(TokCross),
+      .TOK_PARTNER(TokPartner)
   ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
       .ready_valid(ready_pop_valid),
       .ready_buf(ready_head),
-      .ready_ok(ctx_ready_reg[buf_ctx_reg[ready_head]] && lead_ready),
+      .ready_ok(ctx_ready_reg[buf_ctx_reg[ready_head]] && lead_ready &&
+                (!buf_pair_reg[ready_head] || partner_ready)),
+      .ready_pair(buf_pair_reg[ready_head]),
+      .ready_partner(buf_partner_reg[ready_head]),
       .slot_bind(slot_bind),
       .buf_ctx(buf_ctx_flat),
       .buf_phase_b(buf_phase_b_reg),
@@ -589,6 +649,16 @@ module gb_ntt (
   assign tok_release = tok_reg[AgeRelease];
   assign busy = tok_bfly[TokValid];
 
+  // Take u from the first row and v from the second in a cross window
+  assign rd_u_buf = (tok_read[TokCross] && buf_index_reg[tok_read[TokBuf+:2]][0]) ?
+                    tok_read[TokPartner+:2] : tok_read[TokBuf+:2];
+  assign rd_v_buf = (tok_read[TokCross] && buf_index_reg[tok_read[TokBuf+:2]][0]) ?
+                    tok_read[TokBuf+:2] : tok_read[TokPartner+:2];
+  assign wr_u_buf = (tok_write[TokCross] && buf_index_reg[tok_write[TokBuf+:2]][0]) ?
+                    tok_write[TokPartner+:2] : tok_write[TokBuf+:2];
+  assign wr_v_buf = (tok_write[TokCross] && buf_index_reg[tok_write[TokBuf+:2]][0]) ?
+                    tok_write[TokBuf+:2] : tok_write[TokPartner+:2];
+
   // Hold the blocks and route lines to and from the butterflies
   gb_xpose u_xpose (
       .clk(clk),
@@ -602,7 +672,9 @@ module gb_ntt (
       .drain_line(drain_read_line),
       .drain_data(spad_wr_req_wdata),
       .rd_valid(tok_read[TokValid]),
-      .rd_buf(tok_read[TokBuf+:2]),
+      .rd_buf(rd_u_buf),
+      .rd_cross(tok_read[TokCross]),
+      .rd_buf2(rd_v_buf),
       .rd_pair(tok_read[TokPair]),
       .rd_line(tok_read[TokLine+:4]),
       .rd_line2(tok_read[TokLine2+:4]),
@@ -611,7 +683,9 @@ module gb_ntt (
       .rd_u(rd_u),
       .rd_v(rd_v),
       .wr_valid(tok_write[TokValid]),
-      .wr_buf(tok_write[TokBuf+:2]),
+      .wr_buf(wr_u_buf),
+      .wr_cross(tok_write[TokCross]),
+      .wr_buf2(wr_v_buf),
       .wr_pair(tok_write[TokPair]),
       .wr_line(tok_write[TokLine+:4]),
       .wr_line2(tok_write[TokLine2+:4]),
@@ -642,7 +716,23 @@ module gb_ntt (
   endgenerate
 
   // Release a finished block to the drain queue once its last write has landed
-  assign drain_push = tok_release[TokValid] && tok_release[TokLast];
+  // A last cross window also finishes the partner, which is queued one cycle later.
+  assign release_push = tok_release[TokValid] && tok_release[TokLast];
+  assign partner_release = release_push && tok_release[TokCross];
+  assign drain_push = release_push || partner_release_reg;
+  assign release_buf = partner_release_reg ? partner_release_buf_reg : tok_release[TokBuf+:2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      partner_release_reg <= 1'b0;
+    end else begin
+      partner_release_reg <= partner_release;
+    end
+  end
+
+  always @(posedge clk) begin
+    partner_release_buf_reg <= tok_release[TokPartner+:2];
+  end
 
   gb_fifo #(
       .WIDTH (2),
@@ -653,7 +743,7 @@ module gb_ntt (
       .rst_n(rst_n),
       .push_valid(drain_push),
       .push_ready(drain_push_ready),
-      .push_data(tok_release[TokBuf+:2]),
+      .push_data(release_buf),
       .pop_valid(drain_pop_valid),
       .pop_ready(drain_start),
       .pop_data(drain_head),
@@ -701,15 +791,18 @@ module gb_ntt (
       end
     end else begin
       for (f = 0; f < Buffers; f = f + 1) begin
-        if (fill_start && (free_buf == f[1:0])) begin
+        if (fill_start && ((free_buf == f[1:0]) || (pick_pair && (free_second == f[1:0])))) begin
           buf_state_reg[f] <= BufFill;
-        end else if (fill_last_grant && (fill_buf_reg == f[1:0])) begin
+        end else if (fill_last_grant && ((fill_buf_reg == f[1:0]) ||
+                                         (fill_pair_reg && (fill_partner_reg == f[1:0])))) begin
           buf_state_reg[f] <= BufReady;
-        end else if (slot_bind && (ready_head == f[1:0])) begin
+        end else if (slot_bind && ((ready_head == f[1:0]) ||
+                                   (buf_pair_reg[ready_head] && (buf_partner_reg[ready_head] == f[1:0])))) begin
           buf_state_reg[f] <= BufCompute;
-        end else if (tok_next[TokValid] && tok_next[TokLast] && (cur_buf == f[1:0])) begin
+        end else if (tok_next[TokValid] && tok_next[TokLast] &&
+                     ((cur_buf == f[1:0]) || (tok_next[TokCross] && (tok_next[TokPartner+:2] == f[1:0])))) begin
           buf_state_reg[f] <= BufWriteback;
-        end else if (drain_push && (tok_release[TokBuf+:2] == f[1:0])) begin
+        end else if (drain_push && (release_buf == f[1:0])) begin
           buf_state_reg[f] <= BufDrain;
         end else if (drain_last_grant && (drain_buf_reg == f[1:0])) begin
           buf_state_reg[f] <= BufFree;
@@ -723,6 +816,15 @@ module gb_ntt (
       buf_ctx_reg[free_buf] <= pick_ctx;
       buf_phase_b_reg[free_buf] <= pick_phase_b;
       buf_index_reg[free_buf] <= pick_index;
+      buf_pair_reg[free_buf] <= pick_pair;
+      buf_partner_reg[free_buf] <= free_second;
+    end
+    if (fill_start && pick_pair) begin
+      buf_ctx_reg[free_second] <= pick_ctx;
+      buf_phase_b_reg[free_second] <= 1'b1;
+      buf_index_reg[free_second] <= 4'd1;
+      buf_pair_reg[free_second] <= 1'b1;
+      buf_partner_reg[free_second] <= free_buf;
     end
   end
 

@@ -9,6 +9,8 @@ module gb_ntt_lead #(
     // Fill engine: the block it takes next and the buffer it starts
     input  wire                    fill_start,
     input  wire [             1:0] fill_buf,
+    input  wire                    fill_pair,
+    input  wire [             1:0] fill_partner,
     input  wire                    pick_found,
     input  wire [             1:0] pick_ctx,
     input  wire                    pick_phase_b,
@@ -32,6 +34,8 @@ module gb_ntt_lead #(
     // A buffer may bind once its powers will be in place
     input  wire [             1:0] query_buf,
     output wire                    query_ready,
+    input  wire [             1:0] query_partner_buf,
+    output wire                    query_partner_ready,
     // First-window power of a token
     input  wire [             1:0] read_buf,
     input  wire [             3:0] read_win,
@@ -190,6 +194,9 @@ module gb_ntt_lead #(
         if (!spare_matches) begin
           set_armed_reg[spare_set_reg] <= 1'b0;
         end
+        if (fill_pair) begin
+          set_armed_reg[buf_set_reg[fill_partner]] <= 1'b0;
+        end
       end
 
       if (lead_start) begin
@@ -220,6 +227,8 @@ module gb_ntt_lead #(
 
   assign query_ready = set_armed_reg[buf_set_reg[query_buf]] &&
                        (set_wait_reg[buf_set_reg[query_buf]] == 5'd0);
+  assign query_partner_ready = set_armed_reg[buf_set_reg[query_partner_buf]] &&
+                               (set_wait_reg[buf_set_reg[query_partner_buf]] == 5'd0);
   assign read_power = set_power_reg[{buf_set_reg[read_buf], read_win}];
 
 endmodule

@@ -17,6 +17,8 @@ module gb_xpose (
     // Butterfly operands, registered two cycles after the request
     input  wire                    rd_valid,
     input  wire [             1:0] rd_buf,
+    input  wire                    rd_cross,
+    input  wire [             1:0] rd_buf2,
     input  wire                    rd_pair,
     input  wire [             3:0] rd_line,
     input  wire [             3:0] rd_line2,
@@ -27,6 +29,8 @@ module gb_xpose (
     // Butterfly results, written one cycle after the request
     input  wire                    wr_valid,
     input  wire [             1:0] wr_buf,
+    input  wire                    wr_cross,
+    input  wire [             1:0] wr_buf2,
     input  wire                    wr_pair,
     input  wire [             3:0] wr_line,
     input  wire [             3:0] wr_line2,
@@ -49,18 +53,25 @@ module gb_xpose (
   // Write stage
   reg                 wreg_valid_reg;
   reg     [      1:0] wreg_buf_reg;
+  reg                 wreg_cross_reg;
+  reg     [      1:0] wreg_buf2_reg;
+  reg                 wreg_bank_reg;
   reg     [ RowW-1:0] wreg_addr_reg  [      0:1];
   reg     [HalfW-1:0] wreg_data_reg  [      0:1];
 
   // Read stage
   reg                 rd_valid_reg;
   reg     [      1:0] rd_buf_reg;
+  reg                 rd_cross_reg;
+  reg     [      1:0] rd_buf2_reg;
   reg                 rd_pair_reg;
   reg                 rd_swap_reg;
   reg     [      2:0] rd_shift_reg;
   reg     [      1:0] drain_buf_reg;
   reg                 drain_swap_reg;
 
+  reg     [Banks-1:0] bank_write;
+  reg     [Banks-1:0] bank_read;
   reg     [Banks-1:0] bank_en;
   reg     [Banks-1:0] bank_we;
   reg     [ RowW-1:0] bank_addr      [0:Banks-1];
@@ -79,6 +90,8 @@ module gb_xpose (
   wire                drain_parity;
   wire    [HalfW-1:0] rd_bank0;
   wire    [HalfW-1:0] rd_bank1;
+  wire    [HalfW-1:0] rd_cross_u;
+  wire    [HalfW-1:0] rd_cross_v;
   wire    [HalfW-1:0] drain_bank0;
   wire    [HalfW-1:0] drain_bank1;
 
@@ -140,9 +153,18 @@ module gb_xpose (
     end
   end
 
+  // A cross write puts u into one bank of the first buffer and v into the same bank of the second
   always @(posedge clk) begin
     wreg_buf_reg <= wr_buf;
-    if (wr_pair) begin
+    wreg_cross_reg <= wr_cross;
+    wreg_buf2_reg <= wr_buf2;
+    wreg_bank_reg <= wr_upper_bank;
+    if (wr_cross) begin
+      wreg_addr_reg[0] <= wr_line;
+      wreg_data_reg[0] <= wr_u;
+      wreg_addr_reg[1] <= wr_line;
+      wreg_data_reg[1] <= wr_v;
+    end else if (wr_pair) begin
       wreg_addr_reg[wr_upper_bank]  <= wr_line;
       wreg_data_reg[wr_upper_bank]  <= wr_u;
       wreg_addr_reg[!wr_upper_bank] <= wr_line2;
@@ -155,6 +177,26 @@ module gb_xpose (
     end
   end
 
+  // Mark the banks that the butterflies write and read in this cycle
+  always @(*) begin
+    for (f = 0; f < Buffers; f = f + 1) begin
+      for (h = 0; h < 2; h = h + 1) begin
+        if (wreg_cross_reg) begin
+          bank_write[2*f+h] = wreg_valid_reg && ((h != 0) == wreg_bank_reg) &&
+                              ((wreg_buf_reg == f[1:0]) || (wreg_buf2_reg == f[1:0]));
+        end else begin
+          bank_write[2*f+h] = wreg_valid_reg && (wreg_buf_reg == f[1:0]);
+        end
+        if (rd_cross) begin
+          bank_read[2*f+h] = rd_valid && ((h != 0) == rd_upper_bank) &&
+                             ((rd_buf == f[1:0]) || (rd_buf2 == f[1:0]));
+        end else begin
+          bank_read[2*f+h] = rd_valid && (rd_buf == f[1:0]);
+        end
+      end
+    end
+  end
+
   // Steer each bank to its one user in this cycle
   always @(*) begin
     for (f = 0; f < Buffers; f = f + 1) begin
@@ -163,16 +205,21 @@ module gb_xpose (
         bank_we[2*f+h] = 1'b0;
         bank_addr[2*f+h] = {RowW{1'b0}};
         bank_wdata[2*f+h] = wreg_data_reg[h];
-        if (wreg_valid_reg && (wreg_buf_reg == f[1:0])) begin
-          bank_en[2*f+h]   = 1'b1;
-          bank_we[2*f+h]   = 1'b1;
-          bank_addr[2*f+h] = wreg_addr_reg[h];
+        if (bank_write[2*f+h]) begin
+          bank_en[2*f+h] = 1'b1;
+          bank_we[2*f+h] = 1'b1;
+          if (wreg_cross_reg) begin
+            bank_addr[2*f+h]  = wreg_addr_reg[0];
+            bank_wdata[2*f+h] = (wreg_buf_reg == f[1:0]) ? wreg_data_reg[0] : wreg_data_reg[1];
+          end else begin
+            bank_addr[2*f+h] = wreg_addr_reg[h];
+          end
         end else if (fill_valid && (fill_buf == f[1:0])) begin
           bank_en[2*f+h] = 1'b1;
           bank_we[2*f+h] = 1'b1;
           bank_addr[2*f+h] = fill_line;
           bank_wdata[2*f+h] = ((h != 0) ^ fill_parity) ? fill_data[HalfW+:HalfW] : fill_data[0+:HalfW];
-        end else if (rd_valid && (rd_buf == f[1:0])) begin
+        end else if (bank_read[2*f+h]) begin
           bank_en[2*f+h]   = 1'b1;
           bank_addr[2*f+h] = (rd_pair && ((h != 0) != rd_upper_bank)) ? rd_line2 : rd_line;
         end else if (drain_valid && (drain_buf == f[1:0])) begin
@@ -212,6 +259,8 @@ module gb_xpose (
 
   always @(posedge clk) begin
     rd_buf_reg   <= rd_buf;
+    rd_cross_reg <= rd_cross;
+    rd_buf2_reg  <= rd_buf2;
     rd_pair_reg  <= rd_pair;
     rd_swap_reg  <= rd_pair ? rd_upper_bank : rd_parity;
     rd_shift_reg <= rd_shift;
@@ -227,6 +276,8 @@ module gb_xpose (
 
   assign rd_bank0 = bank_rdata[{rd_buf_reg, 1'b0}];
   assign rd_bank1 = bank_rdata[{rd_buf_reg, 1'b1}];
+  assign rd_cross_u = bank_rdata[{rd_buf_reg, rd_swap_reg}];
+  assign rd_cross_v = bank_rdata[{rd_buf2_reg, rd_swap_reg}];
   assign drain_bank0 = bank_rdata[{drain_buf_reg, 1'b0}];
   assign drain_bank1 = bank_rdata[{drain_buf_reg, 1'b1}];
   assign drain_data = drain_swap_reg ? {drain_bank0, drain_bank1} : {drain_bank1, drain_bank0};
@@ -236,7 +287,10 @@ module gb_xpose (
     rd_line_data = rd_swap_reg ? {rd_bank0, rd_bank1} : {rd_bank1, rd_bank0};
     next_u = rd_line_data[0+:HalfW];
     next_v = rd_line_data[HalfW+:HalfW];
-    if (!rd_pair_reg) begin
+    if (rd_cross_reg) begin
+      next_u = rd_cross_u;
+      next_v = rd_cross_v;
+    end else if (!rd_pair_reg) begin
       for (b = 0; b < Lanes; b = b + 1) begin
         for (rd_shift_index = 0; rd_shift_index < Shifts; rd_shift_index = rd_shift_index + 1) begin
           if (rd_shift_reg == rd_shift_index[2:0]) begin
