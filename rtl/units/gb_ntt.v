@@ -84,6 +84,7 @@ module gb_ntt (
   reg     [Contexts-1:0] ctx_valid_reg;
   reg     [Contexts-1:0] ctx_prep_sent_reg;
   reg     [Contexts-1:0] ctx_ready_reg;
+  reg     [Contexts-1:0] ctx_early_reg;
   reg     [    TagW-1:0] ctx_tag_reg       [0:Contexts-1];
   reg     [Contexts-1:0] ctx_inverse_reg;
   reg     [   LognW-1:0] ctx_logn_reg      [0:Contexts-1];
@@ -136,6 +137,9 @@ module gb_ntt (
   wire                   prep_ready;
   wire                   prep_done_valid;
   wire    [         1:0] prep_done_ctx;
+  wire                   prep_early_valid;
+  wire    [         1:0] prep_early_ctx;
+  wire                   ready_seeds;
   wire                   head_done;
 
   reg                    free_found;
@@ -300,6 +304,7 @@ module gb_ntt (
       ctx_valid_reg <= {Contexts{1'b0}};
       ctx_prep_sent_reg <= {Contexts{1'b0}};
       ctx_ready_reg <= {Contexts{1'b0}};
+      ctx_early_reg <= {Contexts{1'b0}};
       head_reg <= 2'd0;
       tail_reg <= 2'd0;
       prep_ptr_reg <= 2'd0;
@@ -316,6 +321,7 @@ module gb_ntt (
         ctx_valid_reg[tail_reg] <= 1'b1;
         ctx_prep_sent_reg[tail_reg] <= 1'b0;
         ctx_ready_reg[tail_reg] <= 1'b0;
+        ctx_early_reg[tail_reg] <= 1'b0;
         ctx_fill_stage_reg[tail_reg] <= FillFirst;
         ctx_fill_index_reg[tail_reg] <= 4'd0;
         ctx_drained_reg[tail_reg] <= 6'd0;
@@ -327,6 +333,9 @@ module gb_ntt (
       end
       if (prep_done_valid) begin
         ctx_ready_reg[prep_done_ctx] <= 1'b1;
+      end
+      if (prep_early_valid) begin
+        ctx_early_reg[prep_early_ctx] <= 1'b1;
       end
       if (head_done) begin
         ctx_valid_reg[head_reg] <= 1'b0;
@@ -382,6 +391,8 @@ module gb_ntt (
       .prep_logn(ctx_logn_reg[prep_ptr_reg]),
       .prep_done_valid(prep_done_valid),
       .prep_done_ctx(prep_done_ctx),
+      .prep_early_valid(prep_early_valid),
+      .prep_early_ctx(prep_early_ctx),
       .stream_valid(stream_valid),
       .stream_ctx(stream_ctx),
       .stream_exp(stream_exp),
@@ -442,7 +453,7 @@ module gb_ntt (
       .buf_ctx(buf_ctx_flat),
       .buf_phase_b(buf_exp_phase_b),
       .buf_index(buf_index_flat),
-      .ctx_ready(ctx_ready_reg),
+      .ctx_ready(ctx_early_reg),
       .ctx_inverse(ctx_inverse_reg),
       .ctx_logn(ctx_logn_flat),
       .head_valid(lead_valid),
@@ -606,7 +617,7 @@ module gb_ntt (
       .rst_n(rst_n),
       .ready_valid(ready_pop_valid),
       .ready_buf(ready_head),
-      .ready_ok(ctx_ready_reg[buf_ctx_reg[ready_head]] && lead_ready &&
+      .ready_ok(ready_seeds && lead_ready &&
                 (!buf_pair_reg[ready_head] || partner_ready)),
       .ready_pair(buf_pair_reg[ready_head]),
       .ready_partner(buf_partner_reg[ready_head]),
@@ -623,6 +634,10 @@ module gb_ntt (
   );
 
   assign ready_pop = slot_bind;
+
+  // Inverse blocks start at stage 11, which reads every lane seed
+  assign ready_seeds = ctx_inverse_reg[buf_ctx_reg[ready_head]] ? ctx_ready_reg[buf_ctx_reg[ready_head]] :
+                                                                  ctx_early_reg[buf_ctx_reg[ready_head]];
   assign cur_buf   = tok_next[TokBuf+:2];
 
   // Carry each token down the pipeline

@@ -14,6 +14,8 @@ module gb_twid (
     input  wire [    `GB_LOGN_W-1:0] prep_logn,
     output wire                      prep_done_valid,
     output wire [               1:0] prep_done_ctx,
+    output wire                      prep_early_valid,
+    output wire [               1:0] prep_early_ctx,
     // Scalar powers for continuing blocks, one per cycle
     input  wire                      stream_valid,
     input  wire [               1:0] stream_ctx,
@@ -46,7 +48,7 @@ module gb_twid (
   localparam integer Powers = 16;
   localparam integer PowLevels = 4;
   localparam integer TagW = 7;
-  localparam [3:0] LastSquare = 4'd14;
+  localparam [LaneBits-1:0] EarlyLast = 7'd15;
 
   // Chain states
   localparam [1:0] ChainIdle = 2'd0;
@@ -74,6 +76,7 @@ module gb_twid (
   reg     [    LaneBits-1:0] fill_write_reg;
   reg                        done_valid_reg;
   reg     [             1:0] done_ctx_reg;
+  reg                        early_valid_reg;
 
   // Lane stage
   reg                        lane_valid_reg;
@@ -85,6 +88,7 @@ module gb_twid (
   wire                       chain_product_valid;
   wire    [       CoefW-1:0] chain_product;
   wire    [             3:0] chain_next;
+  wire    [       LognW-1:0] chain_last;
   wire                       fill_start;
   wire                       fill_issue;
   wire    [      Powers-1:0] fill_exp;
@@ -112,6 +116,9 @@ module gb_twid (
   // Accept a context when the chain is free
   assign prep_ready = (chain_state_reg == ChainIdle);
   assign chain_next = chain_index_reg + 4'd1;
+
+  // Stop at psi^(2^(logn-1)), the highest power that an exponent below N uses
+  assign chain_last = logn_reg[chain_ctx_reg] - 5'd2;
   assign fill_start = (chain_state_reg == ChainHold) && !fill_busy_reg;
 
   always @(posedge clk) begin
@@ -134,7 +141,7 @@ module gb_twid (
         ChainRun: begin
           if (chain_product_valid) begin
             chain_index_reg <= chain_next;
-            if (chain_index_reg == LastSquare) begin
+            if ({1'b0, chain_index_reg} == chain_last) begin
               chain_state_reg <= ChainHold;
             end else begin
               chain_issue_reg <= 1'b1;
@@ -199,8 +206,10 @@ module gb_twid (
       fill_write_reg <= {LaneBits{1'b0}};
       done_valid_reg <= 1'b0;
       done_ctx_reg   <= 2'd0;
+      early_valid_reg <= 1'b0;
     end else begin
       done_valid_reg <= 1'b0;
+      early_valid_reg <= seed_valid && (fill_write_reg == EarlyLast);
       if (fill_start) begin
         fill_busy_reg  <= 1'b1;
         fill_ctx_reg   <= chain_ctx_reg;
@@ -249,6 +258,11 @@ module gb_twid (
 
   assign prep_done_valid = done_valid_reg;
   assign prep_done_ctx   = done_ctx_reg;
+
+  // Forward blocks may start once the first seeds are written, because stage k reads only
+  // the first 2^(k-4) seeds and the rest arrive one per cycle long before they are read
+  assign prep_early_valid = early_valid_reg;
+  assign prep_early_ctx   = fill_ctx_reg;
 
   // Form psi^exp for continuing blocks
   gb_twid_pow #(

@@ -17,6 +17,8 @@
 static const int kLineCoefs = 256;
 static const int kRdLat = 4;
 static const uint64_t kMask36 = (1ull << 36) - 1;
+// Utilization floor of the burst stream shaped like use case 2
+static const double kBurstFloor = 85.0;
 
 // Set or get a field of a wide Verilator vector
 template <typename W>
@@ -435,6 +437,47 @@ int main(int argc, char **argv) {
     s.record(busy_total == (long)limbs * ideal, "busy cycles equal the butterfly work at N=2^" +
                                                     std::to_string(logn));
     s.record(util >= 95.0, "steady-state utilization at least 95 % at N=2^" + std::to_string(logn));
+  }
+
+  // Bursts of one to three limbs at N=2^13, each offered once at most one limb is left in flight
+  {
+    int limbs = 48;
+    std::vector<Command> cmds;
+    for (int k = 0; k < limbs; k++) {
+      bool inverse = (b.rng() % 3) == 0;
+      cmds.push_back(s.make(13, inverse, s.primes[b.rng() % s.primes.size()], 0, (k % 5) == 2,
+                            "burst " + std::to_string(k)));
+    }
+    b.finished.clear();
+    long busy_before = b.busy_cycles;
+    long start = b.cycle;
+    size_t next = 0;
+    long gap_end = 0;
+    long first = -1;
+    long budget_end = b.cycle + 400000;
+    while ((next < cmds.size() || !b.to_issue.empty() || !b.in_flight.empty()) &&
+           b.cycle < budget_end) {
+      if (next < cmds.size() && b.to_issue.size() + b.in_flight.size() <= 1 && b.cycle >= gap_end) {
+        size_t burst = 1 + b.rng() % 3;
+        for (size_t i = 0; i < burst && next < cmds.size(); i++) b.to_issue.push_back(cmds[next++]);
+        gap_end = b.cycle + 1 + (long)(b.rng() % 256);
+      }
+      if (first < 0 && b.finished.size() == 4) first = b.cycle;
+      b.step();
+    }
+    bool completed = b.to_issue.empty() && b.in_flight.empty();
+    for (int i = 0; i < 8; i++) b.step();
+    for (const Command &c : b.finished) s.record(s.check(c), "bursts: " + c.name);
+    long last = completed ? b.finished[limbs - 5].done_cycle : b.cycle;
+    long busy_window = 0;
+    for (long t = first; t < last; t++) busy_window += b.busy_log[t];
+    double util = 100.0 * busy_window / (double)(last - first);
+    std::printf("N=2^13 bursts: %d limbs in %ld cycles, %ld busy; utilization %.1f %% between "
+                "completions 4 and %d\n",
+                limbs, b.cycle - start, b.busy_cycles - busy_before, util, limbs - 5);
+    s.record(completed, "bursts: every limb completes");
+    s.record(util >= kBurstFloor, "bursts: utilization at least " + std::to_string((int)kBurstFloor) +
+                                     " % at N=2^13");
   }
 
   // Reset in mid-traffic, then a command in the first cycle after reset
