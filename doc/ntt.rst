@@ -30,10 +30,11 @@ The engine is built from the modules below.
      - one butterfly lane for both directions
    * - gb_xpose
      - four block buffers of 4,096 coefficients, two single-port banks each,
-       and the lane permutations between lines and butterflies
+       the lane permutations between lines and butterflies, and the cross
+       access to two buffers
    * - gb_twid
      - twiddle generation from the command's root alone, 128 twiddles per
-       cycle, with four seed contexts
+       cycle, with five seed slots
    * - gb_twid_pow
      - product tree that raises the root to an exponent given in bits
    * - gb_modmul
@@ -67,7 +68,7 @@ move whole lines.
 Four-step transforms
 --------------------
 
-For ``N = 2^n`` above 4,096 the limb is an ``N/4096 x 4096`` matrix in row
+For ``N = 2^n`` above 8,192 the limb is an ``N/4096 x 4096`` matrix in row
 order. Phase A runs the first ``n-12`` stages on column blocks, each holding
 ``16 * 4096 / N`` consecutive lines of every row. Phase B runs the last 12
 stages on each row. The forward transform runs phase A from the source and
@@ -80,14 +81,66 @@ the previous phase of the same command has been written back. While a
 command waits at that point, blocks of the next commands are filled and
 computed.
 
+Resident limbs
+--------------
+
+A limb of ``N = 8192`` coefficients fits in two buffers, so it is filled once,
+kept in its buffers through all 13 stages, and drained once. The fill engine
+takes two free buffers and reads the 32 lines of the source in order: row 0
+goes to the leader buffer and row 1 to the partner buffer. The single column
+stage pairs line l of the leader with line l of the partner. It runs as two
+cross windows, which read one half-line from each buffer per cycle (lines 0
+to 7 in one window, lines 8 to 15 in the other) and write the results back 16
+cycles later into the bank that was not read in that cycle.
+
+The limb binds to both slots at one window boundary, the leader to the coming
+window and the partner to the one after it. Each slot then follows a fixed
+plan, one entry per window of that slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - direction
+     - leader slot (14 windows)
+     - partner slot (13 windows)
+   * - forward
+     - cross lines 0 to 7, idle, row stages 0 to 11
+     - cross lines 8 to 15, row stages 0 to 11
+   * - inverse
+     - row stages 11 to 0, idle, cross lines 8 to 15
+     - row stages 11 to 0, cross lines 0 to 7
+
+The idle window lets the last writes of the cross windows (forward) or of
+the partner's last row stage (inverse) land before the next stage reads
+them. A limb therefore takes 27 windows, 432 cycles for 416 butterfly
+cycles, and the next limb binds at the window after its last. The partner
+of an inverse limb is released to the drain engine together with the
+leader, one cycle after it, because the last cross window writes both
+buffers. The completion check in the checker (``a_write_after_read``)
+treats a resident limb as a single phase from source to destination.
+
 Twiddles
 --------
 
 A twiddle is ``psi^E`` for an exponent E below N. gb_twid keeps, per seed
-context, the powers ``psi^(2^k)`` for k from 0 to 15 and 128 lane seeds
+slot, the powers ``psi^(2^k)`` for k from 0 to n-1 and 128 lane seeds
 ``theta^bitrev7(g)`` with ``theta = psi^(2^(n-7))``. It derives both from the
-command's root while earlier limbs run (a squaring chain and one product tree
-of 15 multipliers), which takes about 300 cycles per context. A butterfly's
+command's root while earlier limbs run (a squaring chain of n-1 products and
+one product tree of 15 multipliers). At N = 8,192 the chain takes about 110
+cycles and the 128 lane seeds follow one per cycle.
+
+A context takes a seed slot when its command is accepted. The fifth slot
+serves a command that gb_seq offers while all four contexts are full: its
+seeds are derived from the offered command word, which must stay stable
+until it is taken, and the context that later accepts it takes that slot
+with its seeds already in place.
+
+A forward block may bind once the chain is done and the first 16 lane seeds
+are written. Stage k reads only the seeds below ``2^(k-4)`` (one seed up to
+stage 4), and the remaining seeds arrive one per cycle, far ahead of the
+window that first reads them. An inverse block starts at stage 11, which
+reads every seed, so it waits for all 128. The checker asserts that no lane
+reads a seed that is not yet written (``a_lane_seed_written``). A butterfly's
 twiddle is the product of a lane seed (selected by the butterfly's group
 within the line) and a scalar power that is the same for all 128 butterflies
 of the cycle. The scalar power is formed by a product tree over the exponent
@@ -116,7 +169,9 @@ taken at acceptance and freed when the command completes, so up to four
 commands are in flight. Their blocks interleave freely in the slots, and the
 completions are reported in command order, one cycle after the last line
 write of the command was granted. ``busy`` is asserted in every cycle in
-which the butterflies take operands of a valid block.
+which the butterflies take operands of a valid block. While all four
+contexts are full, the command on the port must stay stable until it is
+taken (the checker asserts this), because its seeds are derived from it.
 
 .. list-table::
    :header-rows: 1
@@ -129,27 +184,141 @@ which the butterflies take operands of a valid block.
      - 416
    * - cycles per limb, back-to-back limbs
      - 192
-     - 436
+     - 431
    * - butterfly utilization, back-to-back limbs
      - 100.0 %
-     - 95.4 %
-   * - latency from command to done, idle engine
-     - 754
-     - 921
+     - 96.3 %
+   * - butterfly utilization, bursts of one to three limbs
+     -
+     - 96.3 %
+   * - latency from command to done, idle engine, forward limb
+     - 601
+     - 700
 
 The figures come from ``make test-ntt``. The stream alternates forward and
 inverse limbs of different primes, and the scratchpad model grants each
 request with a probability of 85 % and returns read data 4 cycles after the
 grant. Utilization is the share of busy cycles between the completions of
-limbs 8 and 24 (counting from 0) of a stream of 32. A lone limb first waits
-about 300 cycles for its twiddle seeds and then runs one stage in each of its
-slot's windows, 384 cycles for 12 stages, because the other slot stays
-empty. A stream hides both, since seeds are derived in command order as soon
-as a context is free and the other slot runs another block.
+limbs 8 and 24 (counting from 0) of a stream of 32. The burst stream offers
+48 limbs at N = 2^13, a third of them inverse, in bursts of one to three,
+each burst once at most one limb is left in flight and after a random gap
+of up to 256 cycles; its utilization is taken between the completions of
+limbs 4 and 43. A lone limb at N = 2^12 first waits about 160 cycles for
+its twiddle seeds and then runs one stage in each of its slot's windows,
+384 cycles for 12 stages, because the other slot stays empty. A lone limb at
+N = 2^13 uses both slots. A stream hides the seeds, which are derived in
+command order as soon as a context or the fifth seed slot is free.
 
 The butterfly pipeline is 13 cycles: an input stage, the sum and difference
 of the inverse transform, its halving, 8 multiplier stages, the sum and
 difference of the forward transform, and an output stage.
+
+Lost butterfly cycles
+---------------------
+
+The bound checker (gb_ntt_chk) charges every cycle in which the scheduler
+issues no butterfly work to the first matching cause of the list below and
+prints the counts when the simulation ends, together with the number of
+commands, the busy cycles, the cycles in which a command waited for a free
+context, the mean latency from acceptance to completion and the number of
+cycles spent at each count of commands in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - condition, checked in this order
+   * - no command queued
+     - no context holds a command
+   * - twiddle seeds
+     - the block at the head of the ready queue waits for its context's seeds
+   * - first-window powers
+     - it waits for the 16 scalar powers of its first window
+   * - its window
+     - it waits for the end of the current window or for a second free slot
+   * - fill grants, fill in progress
+     - the fill engine is reading a block, with or without a refused request
+   * - free buffer
+     - a command has a block to fill but no buffer is free
+   * - barrier, drain grants
+     - a command waits for its first phase to drain before the second phase
+       fills, with or without a refused write
+   * - lone block
+     - the other slot runs a block and nothing else is pending (this includes
+       the idle window of a resident limb)
+   * - commands finishing
+     - everything else, the last blocks of the queued commands
+
+The table below comes from ``make test-top-perf`` (top_uc2_perf, ten jobs
+of use case 2 on the full scratchpad build) and covers the whole run, from
+reset to the last record. Each job runs 160 transforms at N = 2^13: 24 INTT
+of the input, 3 x 24 ModUp NTT, 2 x 9 ModDown INTT and 2 x 23 ModDown NTT.
+The checker counts 1,600 commands and 665,600 busy cycles, exactly 160 x
+416 per job, so no transform is skipped and no busy cycle is missed. The
+test measures its utilization between the records of jobs 2 and 10, and
+that window holds fewer busy cycles than eight jobs (about 62,550 per job
+before the redesign): the younger job 3 runs part of its transforms before
+job 2's record opens the window, while job 10 has no younger job beside it
+at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles, whole run
+     - four buffers, two-phase limbs
+     - resident limbs, early seeds
+   * - total
+     - 879,666
+     - 847,391
+   * - busy
+     - 665,600 (75.7 %)
+     - 665,600 (78.5 %)
+   * - no command queued
+     - 45,695
+     - 99,385
+   * - twiddle seeds
+     - 113,262
+     - 30,766
+   * - first-window powers
+     - 30,356
+     - 6,453
+   * - its window
+     - 6,839
+     - 11,707
+   * - fill in progress (fill grants 0)
+     - 11,437
+     - 9,914
+   * - free buffer
+     - 0
+     - 330
+   * - barrier (drain grants 0)
+     - 6,087
+     - 0
+   * - lone block
+     - 0
+     - 15,045
+   * - commands finishing
+     - 390
+     - 8,191
+   * - a command waits for a free context
+     - 244,069
+     - 152,387
+   * - mean latency, acceptance to completion
+     - 1,482
+     - 1,166
+   * - cycles per job, jobs 3 to 10
+     - 82,630
+     - 78,724
+   * - utilization between the records of jobs 2 and 10
+     - 75.7 %
+     - 78.4 %
+
+Before the redesign the engine held a command in its context while the
+seeds of up to three earlier commands were derived one after another, and
+gb_seq's next command waited for a context in 28 % of all cycles. Seed
+waits were the largest loss. After it, the largest loss is time with no
+command at all, when neither job has a transform whose sources are
+complete.
 
 Barrett multiplier
 ------------------

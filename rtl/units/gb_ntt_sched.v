@@ -2,7 +2,7 @@
 `include "gb_defs.vh"
 
 module gb_ntt_sched #(
-    parameter integer TOK_W = 25,
+    parameter integer TOK_W = 28,
     parameter integer TOK_VALID = 0,
     parameter integer TOK_BUF = 1,
     parameter integer TOK_CTX = 3,
