@@ -34,7 +34,7 @@ The engine is built from the modules below.
        access to two buffers
    * - gb_twid
      - twiddle generation from the command's root alone, 128 twiddles per
-       cycle, with five seed slots
+       cycle, with four seed contexts
    * - gb_twid_pow
      - product tree that raises the root to an exponent given in bits
    * - gb_modmul
@@ -123,17 +123,11 @@ Twiddles
 --------
 
 A twiddle is ``psi^E`` for an exponent E below N. gb_twid keeps, per seed
-slot, the powers ``psi^(2^k)`` for k from 0 to n-1 and 128 lane seeds
+context, the powers ``psi^(2^k)`` for k from 0 to n-1 and 128 lane seeds
 ``theta^bitrev7(g)`` with ``theta = psi^(2^(n-7))``. It derives both from the
 command's root while earlier limbs run (a squaring chain of n-1 products and
 one product tree of 15 multipliers). At N = 8,192 the chain takes about 110
 cycles and the 128 lane seeds follow one per cycle.
-
-A context takes a seed slot when its command is accepted. The fifth slot
-serves a command that gb_seq offers while all four contexts are full: its
-seeds are derived from the offered command word, which must stay stable
-until it is taken, and the context that later accepts it takes that slot
-with its seeds already in place.
 
 A forward block may bind once the chain is done and the first 16 lane seeds
 are written. Stage k reads only the seeds below ``2^(k-4)`` (one seed up to
@@ -169,9 +163,7 @@ taken at acceptance and freed when the command completes, so up to four
 commands are in flight. Their blocks interleave freely in the slots, and the
 completions are reported in command order, one cycle after the last line
 write of the command was granted. ``busy`` is asserted in every cycle in
-which the butterflies take operands of a valid block. While all four
-contexts are full, the command on the port must stay stable until it is
-taken (the checker asserts this), because its seeds are derived from it.
+which the butterflies take operands of a valid block.
 
 .. list-table::
    :header-rows: 1
@@ -207,7 +199,7 @@ limbs 4 and 43. A lone limb at N = 2^12 first waits about 160 cycles for
 its twiddle seeds and then runs one stage in each of its slot's windows,
 384 cycles for 12 stages, because the other slot stays empty. A lone limb at
 N = 2^13 uses both slots. A stream hides the seeds, which are derived in
-command order as soon as a context or the fifth seed slot is free.
+command order as soon as a context is free.
 
 The butterfly pipeline is 13 cycles: an input stage, the sum and difference
 of the inverse transform, its halving, 8 multiplier stages, the sum and
@@ -318,7 +310,12 @@ seeds of up to three earlier commands were derived one after another, and
 gb_seq's next command waited for a context in 28 % of all cycles. Seed
 waits were the largest loss. After it, the largest loss is time with no
 command at all, when neither job has a transform whose sources are
-complete.
+complete. The remaining seed waits fall on limbs that arrive at an idle
+engine, mostly inverse ones, which need all 128 lane seeds before their
+first window. A fifth seed slot that derived the seeds of a command still
+waiting for a context was also tried. It changed no cycle of this run,
+because such a command always has three older limbs ahead of it, so it
+was removed.
 
 Barrett multiplier
 ------------------
@@ -388,8 +385,9 @@ from the Arithmetic guide (itself checked against direct evaluation of the
 polynomial at N = 2^12): forward and inverse transforms at N = 2^12 to 2^16
 with edge and random primes, in place and out of place, edge data, the
 identity at every ring degree, 12 interleaved commands of mixed primes,
-directions and ring degrees, the utilization streams above, and a reset in
-mid-transform followed by a command in the first cycle after it. Every
+directions and ring degrees, the utilization streams above (the burst stream
+must reach 85 %), and a reset in mid-transform followed by a command in the
+first cycle after it. Every
 scratchpad grant comes after a random delay. ``make test-ntt-long`` raises
 the interleaved commands to 120, with ring degrees up to 2^16.
 
@@ -397,5 +395,6 @@ The bound checkers (gb_ntt_chk, gb_modmul_chk) assert that commands and
 scratchpad requests are held until taken, that read data returns exactly
 ``GB_SPAD_RD_LAT`` cycles after each grant, that every completion matches an
 accepted command in order, that a phase never writes a line of its own
-source before reading it, that each block buffer has one user per cycle, and
-that the Barrett remainder stays below ``3q`` and then ``2q``.
+source before reading it, that each bank of a block buffer has one user per
+cycle, that no lane reads a seed before it is written, and that the Barrett
+remainder stays below ``3q`` and then ``2q``.

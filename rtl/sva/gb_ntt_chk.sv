@@ -37,11 +37,11 @@ module gb_ntt_chk (
     input logic                  ready_seeds,
     input logic                  ready_powers,
     input logic                  seed_prep,
-    input logic [           2:0] seed_prep_slot,
+    input logic [           1:0] seed_prep_ctx,
     input logic                  seed_write,
-    input logic [           2:0] seed_write_slot,
+    input logic [           1:0] seed_write_ctx,
     input logic                  lane_valid,
-    input logic [           2:0] lane_slot,
+    input logic [           1:0] lane_ctx,
     input logic [           2:0] lane_shift,
     input logic                  fill_active,
     input logic                  free_found,
@@ -226,21 +226,20 @@ module gb_ntt_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !drain_read || ((bank_read | bank_write) & (8'b11 << (2 * drain_read_buf))) == 8'd0);
 
-  // Count the lane seeds written into each seed slot
-  localparam int Slots = Contexts + 1;
-  logic [7:0] seeds_written_reg[Slots];
+  // Count the lane seeds written for each context
+  logic [7:0] seeds_written_reg[Contexts];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < Slots; i++) begin
+      for (int i = 0; i < Contexts; i++) begin
         seeds_written_reg[i] <= 8'd0;
       end
     end else begin
       if (seed_write) begin
-        seeds_written_reg[seed_write_slot] <= seeds_written_reg[seed_write_slot] + 8'd1;
+        seeds_written_reg[seed_write_ctx] <= seeds_written_reg[seed_write_ctx] + 8'd1;
       end
       if (seed_prep) begin
-        seeds_written_reg[seed_prep_slot] <= 8'd0;
+        seeds_written_reg[seed_prep_ctx] <= 8'd0;
       end
     end
   end
@@ -248,7 +247,7 @@ module gb_ntt_chk (
   // Read only lane seeds that are already written, lane b taking seed b >> shift
   a_lane_seed_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !lane_valid || ({1'b0, 7'h7F >> lane_shift} < seeds_written_reg[lane_slot]));
+      !lane_valid || ({1'b0, 7'h7F >> lane_shift} < seeds_written_reg[lane_ctx]));
 
   // Attribute every cycle without butterfly work to one cause, first match wins
   typedef enum logic [3:0] {
@@ -406,11 +405,11 @@ bind gb_ntt gb_ntt_chk u_gb_ntt_chk (
     .ready_valid(ready_pop_valid),
     .ready_seeds(ready_seeds),
     .seed_prep(u_twid.prep_valid && u_twid.prep_ready),
-    .seed_prep_slot(u_twid.prep_slot),
+    .seed_prep_ctx(u_twid.prep_ctx),
     .seed_write(u_twid.seed_valid),
-    .seed_write_slot(u_twid.fill_slot_reg),
+    .seed_write_ctx(u_twid.fill_ctx_reg),
     .lane_valid(tok_scalar[0]),
-    .lane_slot(u_twid.lane_slot),
+    .lane_ctx(tok_scalar[4:3]),
     .lane_shift(tok_scalar[18:16]),
     .ready_powers(lead_ready),
     .fill_active(fill_active_reg),

@@ -38,7 +38,6 @@ module gb_ntt (
   localparam integer Lanes = 128;
   localparam integer Contexts = 4;
   localparam integer Buffers = 4;
-  localparam integer Slots = Contexts + 1;
 
   // Token ages: scalar pick, block read, butterfly input, block write, drain release
   localparam integer AgeScalar = 1;
@@ -84,11 +83,8 @@ module gb_ntt (
   // Context table
   reg     [Contexts-1:0] ctx_valid_reg;
   reg     [Contexts-1:0] ctx_prep_sent_reg;
-  reg     [         2:0] ctx_slot_reg      [0:Contexts-1];
-  reg     [   Slots-1:0] slot_ready_reg;
-  reg     [   Slots-1:0] slot_early_reg;
-  reg                    look_valid_reg;
-  reg     [         2:0] look_slot_reg;
+  reg     [Contexts-1:0] ctx_ready_reg;
+  reg     [Contexts-1:0] ctx_early_reg;
   reg     [    TagW-1:0] ctx_tag_reg       [0:Contexts-1];
   reg     [Contexts-1:0] ctx_inverse_reg;
   reg     [   LognW-1:0] ctx_logn_reg      [0:Contexts-1];
@@ -138,23 +134,11 @@ module gb_ntt (
 
   wire                   cmd_fire;
   wire                   prep_valid;
-  wire                   prep_from_ctx;
-  wire                   look_start;
-  wire    [         2:0] prep_slot;
-  wire    [   CoefW-1:0] prep_root;
-  wire    [   CoefW-1:0] prep_q;
-  wire    [     MuW-1:0] prep_mu;
-  wire    [   LognW-1:0] prep_logn;
-  reg     [   Slots-1:0] slot_owned;
-  reg                    slot_free_found;
-  reg     [         2:0] slot_free;
-  wire    [Contexts-1:0] ctx_ready;
-  wire    [Contexts-1:0] ctx_early;
   wire                   prep_ready;
   wire                   prep_done_valid;
-  wire    [         2:0] prep_done_slot;
+  wire    [         1:0] prep_done_ctx;
   wire                   prep_early_valid;
-  wire    [         2:0] prep_early_slot;
+  wire    [         1:0] prep_early_ctx;
   wire                   ready_seeds;
   wire                   head_done;
 
@@ -253,7 +237,6 @@ module gb_ntt (
   wire    [         1:0] drain_ctx;
 
   integer                free_scan;
-  integer                slot_scan;
   integer                ctx_scan;
   integer                rsp_age;
   integer                tok_age;
@@ -313,79 +296,15 @@ module gb_ntt (
       ctx_logn_reg[head_reg]
   ));
 
-  // Find a seed slot that neither a context nor the look-ahead holds
-  always @(*) begin
-    slot_owned = {Slots{1'b0}};
-    for (slot_scan = 0; slot_scan < Contexts; slot_scan = slot_scan + 1) begin
-      if (ctx_valid_reg[slot_scan]) begin
-        slot_owned[ctx_slot_reg[slot_scan]] = 1'b1;
-      end
-    end
-    if (look_valid_reg) begin
-      slot_owned[look_slot_reg] = 1'b1;
-    end
-    slot_free_found = 1'b0;
-    slot_free = 3'd0;
-    for (slot_scan = Slots - 1; slot_scan >= 0; slot_scan = slot_scan - 1) begin
-      if (!slot_owned[slot_scan]) begin
-        slot_free_found = 1'b1;
-        slot_free = slot_scan[2:0];
-      end
-    end
-  end
-
-  // Start twiddle seeds in command order, then for a command that waits for a context
-  // The waiting command is held stable until taken, so its seeds can be derived before it is.
-  assign prep_from_ctx = ctx_valid_reg[prep_ptr_reg] && !ctx_prep_sent_reg[prep_ptr_reg];
-  assign look_start = !prep_from_ctx && cmd_valid && !cmd_ready && !look_valid_reg && slot_free_found;
-  assign prep_valid = prep_from_ctx || look_start;
-  assign prep_slot = prep_from_ctx ? ctx_slot_reg[prep_ptr_reg] : slot_free;
-  assign prep_root = prep_from_ctx ? ctx_root_reg[prep_ptr_reg] : cmd_data[`GB_NTTC_ROOT];
-  assign prep_q = prep_from_ctx ? ctx_q_reg[prep_ptr_reg] : cmd_data[`GB_NTTC_Q];
-  assign prep_mu = prep_from_ctx ? ctx_mu_reg[prep_ptr_reg] : cmd_data[`GB_NTTC_MU];
-  assign prep_logn = prep_from_ctx ? ctx_logn_reg[prep_ptr_reg] : cmd_data[`GB_NTTC_LOGN];
-
-  // Seed state of each context through its slot
-  generate
-    for (k = 0; k < Contexts; k = k + 1) begin : g_ctx_seed
-      assign ctx_ready[k] = slot_ready_reg[ctx_slot_reg[k]];
-      assign ctx_early[k] = slot_early_reg[ctx_slot_reg[k]];
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      slot_ready_reg <= {Slots{1'b0}};
-      slot_early_reg <= {Slots{1'b0}};
-      look_valid_reg <= 1'b0;
-      look_slot_reg  <= 3'd0;
-    end else begin
-      if (prep_done_valid) begin
-        slot_ready_reg[prep_done_slot] <= 1'b1;
-      end
-      if (prep_early_valid) begin
-        slot_early_reg[prep_early_slot] <= 1'b1;
-      end
-      if (cmd_fire && !look_valid_reg) begin
-        slot_ready_reg[slot_free] <= 1'b0;
-        slot_early_reg[slot_free] <= 1'b0;
-      end
-      if (look_start && prep_ready) begin
-        slot_ready_reg[slot_free] <= 1'b0;
-        slot_early_reg[slot_free] <= 1'b0;
-        look_valid_reg <= 1'b1;
-        look_slot_reg <= slot_free;
-      end
-      if (cmd_fire) begin
-        look_valid_reg <= 1'b0;
-      end
-    end
-  end
+  // Start twiddle seeds in command order
+  assign prep_valid = ctx_valid_reg[prep_ptr_reg] && !ctx_prep_sent_reg[prep_ptr_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ctx_valid_reg <= {Contexts{1'b0}};
       ctx_prep_sent_reg <= {Contexts{1'b0}};
+      ctx_ready_reg <= {Contexts{1'b0}};
+      ctx_early_reg <= {Contexts{1'b0}};
       head_reg <= 2'd0;
       tail_reg <= 2'd0;
       prep_ptr_reg <= 2'd0;
@@ -400,16 +319,23 @@ module gb_ntt (
       done_valid_reg <= 1'b0;
       if (cmd_fire) begin
         ctx_valid_reg[tail_reg] <= 1'b1;
-        ctx_prep_sent_reg[tail_reg] <= look_valid_reg;
-        ctx_slot_reg[tail_reg] <= look_valid_reg ? look_slot_reg : slot_free;
+        ctx_prep_sent_reg[tail_reg] <= 1'b0;
+        ctx_ready_reg[tail_reg] <= 1'b0;
+        ctx_early_reg[tail_reg] <= 1'b0;
         ctx_fill_stage_reg[tail_reg] <= FillFirst;
         ctx_fill_index_reg[tail_reg] <= 4'd0;
         ctx_drained_reg[tail_reg] <= 6'd0;
         tail_reg <= tail_reg + 2'd1;
       end
-      if ((prep_from_ctx && prep_ready) || (cmd_fire && look_valid_reg)) begin
+      if (prep_valid && prep_ready) begin
         ctx_prep_sent_reg[prep_ptr_reg] <= 1'b1;
         prep_ptr_reg <= prep_ptr_reg + 2'd1;
+      end
+      if (prep_done_valid) begin
+        ctx_ready_reg[prep_done_ctx] <= 1'b1;
+      end
+      if (prep_early_valid) begin
+        ctx_early_reg[prep_early_ctx] <= 1'b1;
       end
       if (head_done) begin
         ctx_valid_reg[head_reg] <= 1'b0;
@@ -458,29 +384,29 @@ module gb_ntt (
       .rst_n(rst_n),
       .prep_valid(prep_valid),
       .prep_ready(prep_ready),
-      .prep_slot(prep_slot),
-      .prep_root(prep_root),
-      .prep_q(prep_q),
-      .prep_mu(prep_mu),
-      .prep_logn(prep_logn),
+      .prep_ctx(prep_ptr_reg),
+      .prep_root(ctx_root_reg[prep_ptr_reg]),
+      .prep_q(ctx_q_reg[prep_ptr_reg]),
+      .prep_mu(ctx_mu_reg[prep_ptr_reg]),
+      .prep_logn(ctx_logn_reg[prep_ptr_reg]),
       .prep_done_valid(prep_done_valid),
-      .prep_done_slot(prep_done_slot),
+      .prep_done_ctx(prep_done_ctx),
       .prep_early_valid(prep_early_valid),
-      .prep_early_slot(prep_early_slot),
+      .prep_early_ctx(prep_early_ctx),
       .stream_valid(stream_valid),
-      .stream_slot(ctx_slot_reg[stream_ctx]),
+      .stream_ctx(stream_ctx),
       .stream_exp(stream_exp),
       .stream_out_valid(stream_out_valid),
       .stream_out(stream_out),
       .head_valid(lead_valid),
-      .head_slot(ctx_slot_reg[lead_ctx]),
+      .head_ctx(lead_ctx),
       .head_exp(lead_exp),
       .head_tag(lead_tag),
       .head_out_valid(lead_out_valid),
       .head_out(lead_out),
       .head_out_tag(lead_out_tag),
       .lane_valid(tok_scalar[TokValid]),
-      .lane_slot(ctx_slot_reg[tok_scalar[TokCtx+:2]]),
+      .lane_ctx(tok_scalar[TokCtx+:2]),
       .lane_shift(tok_scalar[TokShift+:3]),
       .lane_scalar(scalar),
       .tw_out_valid(twiddle_valid),
@@ -527,7 +453,7 @@ module gb_ntt (
       .buf_ctx(buf_ctx_flat),
       .buf_phase_b(buf_exp_phase_b),
       .buf_index(buf_index_flat),
-      .ctx_ready(ctx_early),
+      .ctx_ready(ctx_early_reg),
       .ctx_inverse(ctx_inverse_reg),
       .ctx_logn(ctx_logn_flat),
       .head_valid(lead_valid),
@@ -710,8 +636,8 @@ module gb_ntt (
   assign ready_pop = slot_bind;
 
   // Inverse blocks start at stage 11, which reads every lane seed
-  assign ready_seeds = ctx_inverse_reg[buf_ctx_reg[ready_head]] ? ctx_ready[buf_ctx_reg[ready_head]] :
-                                                                  ctx_early[buf_ctx_reg[ready_head]];
+  assign ready_seeds = ctx_inverse_reg[buf_ctx_reg[ready_head]] ? ctx_ready_reg[buf_ctx_reg[ready_head]] :
+                                                                  ctx_early_reg[buf_ctx_reg[ready_head]];
   assign cur_buf   = tok_next[TokBuf+:2];
 
   // Carry each token down the pipeline

@@ -7,24 +7,24 @@ module gb_twid (
     // Seed derivation for one limb context
     input  wire                      prep_valid,
     output wire                      prep_ready,
-    input  wire [               2:0] prep_slot,
+    input  wire [               1:0] prep_ctx,
     input  wire [    `GB_COEF_W-1:0] prep_root,
     input  wire [    `GB_COEF_W-1:0] prep_q,
     input  wire [      `GB_MU_W-1:0] prep_mu,
     input  wire [    `GB_LOGN_W-1:0] prep_logn,
     output wire                      prep_done_valid,
-    output wire [               2:0] prep_done_slot,
+    output wire [               1:0] prep_done_ctx,
     output wire                      prep_early_valid,
-    output wire [               2:0] prep_early_slot,
+    output wire [               1:0] prep_early_ctx,
     // Scalar powers for continuing blocks, one per cycle
     input  wire                      stream_valid,
-    input  wire [               2:0] stream_slot,
+    input  wire [               1:0] stream_ctx,
     input  wire [              15:0] stream_exp,
     output wire                      stream_out_valid,
     output wire [    `GB_COEF_W-1:0] stream_out,
     // Scalar powers for the first window of a new block
     input  wire                      head_valid,
-    input  wire [               2:0] head_slot,
+    input  wire [               1:0] head_ctx,
     input  wire [              15:0] head_exp,
     input  wire [               6:0] head_tag,
     output wire                      head_out_valid,
@@ -32,7 +32,7 @@ module gb_twid (
     output wire [               6:0] head_out_tag,
     // Lane multiply, one twiddle vector per cycle
     input  wire                      lane_valid,
-    input  wire [               2:0] lane_slot,
+    input  wire [               1:0] lane_ctx,
     input  wire [               2:0] lane_shift,
     input  wire [    `GB_COEF_W-1:0] lane_scalar,
     output wire                      tw_out_valid,
@@ -44,7 +44,7 @@ module gb_twid (
   localparam integer LognW = `GB_LOGN_W;
   localparam integer Lanes = 128;
   localparam integer LaneBits = 7;
-  localparam integer Slots = 5;
+  localparam integer Contexts = 4;
   localparam integer Powers = 16;
   localparam integer PowLevels = 4;
   localparam integer TagW = 7;
@@ -56,26 +56,26 @@ module gb_twid (
   localparam [1:0] ChainHold = 2'd2;
 
   // Per-context constants and seeds
-  reg     [       CoefW-1:0] q_reg               [0:Slots-1];
-  reg     [         MuW-1:0] mu_reg              [0:Slots-1];
-  reg     [       LognW-1:0] logn_reg            [0:Slots-1];
-  reg     [Powers*CoefW-1:0] power_reg           [0:Slots-1];
-  reg     [ Lanes*CoefW-1:0] lane_seed_reg       [0:Slots-1];
+  reg     [       CoefW-1:0] q_reg               [0:Contexts-1];
+  reg     [         MuW-1:0] mu_reg              [0:Contexts-1];
+  reg     [       LognW-1:0] logn_reg            [0:Contexts-1];
+  reg     [Powers*CoefW-1:0] power_reg           [0:Contexts-1];
+  reg     [ Lanes*CoefW-1:0] lane_seed_reg       [0:Contexts-1];
 
   // Squaring chain
   reg     [             1:0] chain_state_reg;
-  reg     [             2:0] chain_slot_reg;
+  reg     [             1:0] chain_ctx_reg;
   reg     [             3:0] chain_index_reg;
   reg                        chain_issue_reg;
   reg     [       CoefW-1:0] chain_value_reg;
 
   // Lane seed fill
   reg                        fill_busy_reg;
-  reg     [             2:0] fill_slot_reg;
+  reg     [             1:0] fill_ctx_reg;
   reg     [      LaneBits:0] fill_issue_reg;
   reg     [    LaneBits-1:0] fill_write_reg;
   reg                        done_valid_reg;
-  reg     [             2:0] done_slot_reg;
+  reg     [             1:0] done_ctx_reg;
   reg                        early_valid_reg;
 
   // Lane stage
@@ -118,13 +118,13 @@ module gb_twid (
   assign chain_next = chain_index_reg + 4'd1;
 
   // Stop at psi^(2^(logn-1)), the highest power that an exponent below N uses
-  assign chain_last = logn_reg[chain_slot_reg] - 5'd2;
+  assign chain_last = logn_reg[chain_ctx_reg] - 5'd2;
   assign fill_start = (chain_state_reg == ChainHold) && !fill_busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       chain_state_reg <= ChainIdle;
-      chain_slot_reg   <= 3'd0;
+      chain_ctx_reg   <= 2'd0;
       chain_index_reg <= 4'd0;
       chain_issue_reg <= 1'b0;
     end else begin
@@ -133,7 +133,7 @@ module gb_twid (
         ChainIdle: begin
           if (prep_valid) begin
             chain_state_reg <= ChainRun;
-            chain_slot_reg   <= prep_slot;
+            chain_ctx_reg   <= prep_ctx;
             chain_index_reg <= 4'd0;
             chain_issue_reg <= 1'b1;
           end
@@ -161,13 +161,13 @@ module gb_twid (
   // Store constants and each new power of the root
   always @(posedge clk) begin
     if (prep_valid && prep_ready) begin
-      q_reg[prep_slot] <= prep_q;
-      mu_reg[prep_slot] <= prep_mu;
-      logn_reg[prep_slot] <= prep_logn;
-      power_reg[prep_slot][0+:CoefW] <= prep_root;
+      q_reg[prep_ctx] <= prep_q;
+      mu_reg[prep_ctx] <= prep_mu;
+      logn_reg[prep_ctx] <= prep_logn;
+      power_reg[prep_ctx][0+:CoefW] <= prep_root;
       chain_value_reg <= prep_root;
     end else if (chain_product_valid && (chain_state_reg == ChainRun)) begin
-      power_reg[chain_slot_reg][chain_next*CoefW+:CoefW] <= chain_product;
+      power_reg[chain_ctx_reg][chain_next*CoefW+:CoefW] <= chain_product;
       chain_value_reg <= chain_product;
     end
   end
@@ -180,8 +180,8 @@ module gb_twid (
       .in_valid(chain_issue_reg),
       .in_a(chain_value_reg),
       .in_b(chain_value_reg),
-      .in_q(q_reg[chain_slot_reg]),
-      .in_mu(mu_reg[chain_slot_reg]),
+      .in_q(q_reg[chain_ctx_reg]),
+      .in_mu(mu_reg[chain_ctx_reg]),
       .out_valid(chain_product_valid),
       .out_r(chain_product)
   );
@@ -196,23 +196,23 @@ module gb_twid (
   endgenerate
 
   // Place the exponent at theta = psi^(2^(logn-7))
-  assign fill_exp = {{(Powers - LaneBits) {1'b0}}, fill_reversed} << (logn_reg[fill_slot_reg] - 7);
+  assign fill_exp = {{(Powers - LaneBits) {1'b0}}, fill_reversed} << (logn_reg[fill_ctx_reg] - 7);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_busy_reg  <= 1'b0;
-      fill_slot_reg   <= 3'd0;
+      fill_ctx_reg   <= 2'd0;
       fill_issue_reg <= {(LaneBits + 1) {1'b0}};
       fill_write_reg <= {LaneBits{1'b0}};
       done_valid_reg <= 1'b0;
-      done_slot_reg   <= 3'd0;
+      done_ctx_reg   <= 2'd0;
       early_valid_reg <= 1'b0;
     end else begin
       done_valid_reg <= 1'b0;
       early_valid_reg <= seed_valid && (fill_write_reg == EarlyLast);
       if (fill_start) begin
         fill_busy_reg  <= 1'b1;
-        fill_slot_reg   <= chain_slot_reg;
+        fill_ctx_reg   <= chain_ctx_reg;
         fill_issue_reg <= {(LaneBits + 1) {1'b0}};
         fill_write_reg <= {LaneBits{1'b0}};
       end else begin
@@ -224,7 +224,7 @@ module gb_twid (
           if (&fill_write_reg) begin
             fill_busy_reg  <= 1'b0;
             done_valid_reg <= 1'b1;
-            done_slot_reg   <= fill_slot_reg;
+            done_ctx_reg   <= fill_ctx_reg;
           end
         end
       end
@@ -234,7 +234,7 @@ module gb_twid (
   // Write each lane seed as it leaves the tree
   always @(posedge clk) begin
     if (seed_valid) begin
-      lane_seed_reg[fill_slot_reg][fill_write_reg*CoefW+:CoefW] <= seed_pow;
+      lane_seed_reg[fill_ctx_reg][fill_write_reg*CoefW+:CoefW] <= seed_pow;
     end
   end
 
@@ -247,22 +247,22 @@ module gb_twid (
       .rst_n(rst_n),
       .in_valid(fill_issue),
       .in_exp(fill_exp),
-      .in_base(power_reg[fill_slot_reg]),
-      .in_q(q_reg[fill_slot_reg]),
-      .in_mu(mu_reg[fill_slot_reg]),
-      .in_tag({4'd0, fill_slot_reg}),
+      .in_base(power_reg[fill_ctx_reg]),
+      .in_q(q_reg[fill_ctx_reg]),
+      .in_mu(mu_reg[fill_ctx_reg]),
+      .in_tag({5'd0, fill_ctx_reg}),
       .out_valid(seed_valid),
       .out_pow(seed_pow),
       .out_tag(seed_tag)
   );
 
   assign prep_done_valid = done_valid_reg;
-  assign prep_done_slot   = done_slot_reg;
+  assign prep_done_ctx   = done_ctx_reg;
 
   // Forward blocks may start once the first seeds are written, because stage k reads only
   // the first 2^(k-4) seeds and the rest arrive one per cycle long before they are read
   assign prep_early_valid = early_valid_reg;
-  assign prep_early_slot   = fill_slot_reg;
+  assign prep_early_ctx   = fill_ctx_reg;
 
   // Form psi^exp for continuing blocks
   gb_twid_pow #(
@@ -274,10 +274,10 @@ module gb_twid (
       .rst_n(rst_n),
       .in_valid(stream_valid),
       .in_exp(stream_exp),
-      .in_base(power_reg[stream_slot]),
-      .in_q(q_reg[stream_slot]),
-      .in_mu(mu_reg[stream_slot]),
-      .in_tag({4'd0, stream_slot}),
+      .in_base(power_reg[stream_ctx]),
+      .in_q(q_reg[stream_ctx]),
+      .in_mu(mu_reg[stream_ctx]),
+      .in_tag({5'd0, stream_ctx}),
       .out_valid(stream_out_valid),
       .out_pow(stream_out),
       .out_tag(stream_tag)
@@ -293,9 +293,9 @@ module gb_twid (
       .rst_n(rst_n),
       .in_valid(head_valid),
       .in_exp(head_exp),
-      .in_base(power_reg[head_slot]),
-      .in_q(q_reg[head_slot]),
-      .in_mu(mu_reg[head_slot]),
+      .in_base(power_reg[head_ctx]),
+      .in_q(q_reg[head_ctx]),
+      .in_mu(mu_reg[head_ctx]),
       .in_tag(head_tag),
       .out_valid(head_out_valid),
       .out_pow(head_out),
@@ -313,11 +313,11 @@ module gb_twid (
 
   always @(posedge clk) begin
     for (b = 0; b < Lanes; b = b + 1) begin
-      lane_pick_reg[b*CoefW+:CoefW] <= lane_seed_reg[lane_slot][(b>>lane_shift)*CoefW+:CoefW];
+      lane_pick_reg[b*CoefW+:CoefW] <= lane_seed_reg[lane_ctx][(b>>lane_shift)*CoefW+:CoefW];
     end
     lane_scalar_reg <= lane_scalar;
-    lane_q_reg <= q_reg[lane_slot];
-    lane_mu_reg <= mu_reg[lane_slot];
+    lane_q_reg <= q_reg[lane_ctx];
+    lane_mu_reg <= mu_reg[lane_ctx];
   end
 
   // Multiply every lane seed by the scalar
