@@ -8,7 +8,10 @@ export DESIGN_NICKNAME = $(SYN_TOP)
 
 export NTT_SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 export VERILOG_FILES = $(NTT_SYN_ROOT)/rtl/common/gb_modmul.v \
-                       $(NTT_SYN_ROOT)/rtl/units/gb_ntt_bfly.v
+                       $(NTT_SYN_ROOT)/rtl/units/gb_ntt_bfly.v \
+                       $(NTT_SYN_ROOT)/rtl/units/gb_ntt_exp.v \
+                       $(NTT_SYN_ROOT)/rtl/units/gb_ntt_sched.v \
+                       $(NTT_SYN_ROOT)/rtl/units/gb_ntt_lead.v
 export VERILOG_INCLUDE_DIRS = $(NTT_SYN_ROOT)/rtl/include
 export SDC_FILE = $(NTT_SYN_ROOT)/syn/ntt/constraints.sdc
 

@@ -5,10 +5,11 @@ SYN_NTT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/ntt/config.mk WORK_HOME=$(abspath $(SYN_NTT_DIR))
 SYN_NTT_TOPS := gb_modmul gb_ntt_bfly
 
-.PHONY: syn-modmul
-syn-modmul:
-	@mkdir -p $(SYN_NTT_DIR)
-	@set -e; for top in $(SYN_NTT_TOPS); do \
+.PHONY: syn-modmul syn-ntt-ctrl
+
+# Synthesize each top of the list given as $(1), then time it at the slow corner
+syn_ntt_run = mkdir -p $(SYN_NTT_DIR); \
+	set -e; for top in $(1); do \
 	  echo "synthesizing $$top"; \
 	  $(SYN_NTT_FLOW) SYN_TOP=$$top synth > $(SYN_NTT_DIR)/$$top.flow.log 2>&1 \
 	    || { tail -20 $(SYN_NTT_DIR)/$$top.flow.log; exit 1; }; \
@@ -20,3 +21,10 @@ syn-modmul:
 	  grep -E "^(worst slack|tns)" $(SYN_NTT_DIR)/$$top.sta.log; \
 	  grep -q "^worst slack max [0-9]" $(SYN_NTT_DIR)/$$top.sta.log; \
 	done
+
+syn-modmul:
+	@$(call syn_ntt_run,$(SYN_NTT_TOPS))
+
+# The window scheduler and first-window power sets of the engine
+syn-ntt-ctrl:
+	@$(call syn_ntt_run,gb_ntt_sched gb_ntt_lead)
