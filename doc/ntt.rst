@@ -370,6 +370,18 @@ flip-flops.
        register
    * - gb_ntt_bfly
      - 1,064.8 ps (twiddle register to first partial products)
+   * - gb_ntt_sched
+     - 1,059.8 ps (buffer context input to the token output)
+   * - gb_ntt_lead
+     - 1,163.8 ps
+
+``make syn-ntt-ctrl`` synthesizes and times the window scheduler and the
+first-window power sets in the same way. The whole engine, with its
+transpose buffer and twiddle generator, has not been synthesized: it holds
+more than 256 Barrett multipliers, and the lane count is not a parameter, so
+no reduced build exists yet. Its longest new control path, from the read
+token through the buffer table to the bank enables of gb_xpose, is therefore
+not yet timed.
 
 Verification
 ------------
