@@ -68,7 +68,7 @@ move whole lines.
 Four-step transforms
 --------------------
 
-For ``N = 2^n`` above 8,192 the limb is an ``N/4096 x 4096`` matrix in row
+For ``N = 2^n`` above 4,096 the limb is an ``N/4096 x 4096`` matrix in row
 order. Phase A runs the first ``n-12`` stages on column blocks, each holding
 ``16 * 4096 / N`` consecutive lines of every row. Phase B runs the last 12
 stages on each row. The forward transform runs phase A from the source and
@@ -76,10 +76,11 @@ writes the destination, then phase B in place on the destination. The
 inverse transform runs phase B first and phase A second, because
 Gentleman-Sande from bit-reversed input strides 1 up to N/2. The twiddles of
 both phases are the merged negacyclic ones of the whole transform, so there
-is no separate twiddle pass. A phase starts to read only after every line of
-the previous phase of the same command has been written back. While a
-command waits at that point, blocks of the next commands are filled and
-computed.
+is no separate twiddle pass. From N = 16,384 up, a phase starts to read
+only after every line of the previous phase of the same command has been
+written back. While a command waits at that point, blocks of the next
+commands are filled and computed. At N = 8,192 both phases run on the same
+two buffers, as described next.
 
 Resident limbs
 --------------
@@ -91,7 +92,10 @@ goes to the leader buffer and row 1 to the partner buffer. The single column
 stage pairs line l of the leader with line l of the partner. It runs as two
 cross windows, which read one half-line from each buffer per cycle (lines 0
 to 7 in one window, lines 8 to 15 in the other) and write the results back 16
-cycles later into the bank that was not read in that cycle.
+cycles later. In the second cross window each buffer is read in one bank
+and written in the other, because line l and line l + 8 have opposite
+parity. The cross windows use the phase A twiddle of local stage 0, which is
+``psi^4096`` for every butterfly.
 
 The limb binds to both slots at one window boundary, the leader to the coming
 window and the partner to the one after it. Each slot then follows a fixed
@@ -129,12 +133,7 @@ command's root while earlier limbs run (a squaring chain of n-1 products and
 one product tree of 15 multipliers). At N = 8,192 the chain takes about 110
 cycles and the 128 lane seeds follow one per cycle.
 
-A forward block may bind once the chain is done and the first 16 lane seeds
-are written. Stage k reads only the seeds below ``2^(k-4)`` (one seed up to
-stage 4), and the remaining seeds arrive one per cycle, far ahead of the
-window that first reads them. An inverse block starts at stage 11, which
-reads every seed, so it waits for all 128. The checker asserts that no lane
-reads a seed that is not yet written (``a_lane_seed_written``). A butterfly's
+A butterfly's
 twiddle is the product of a lane seed (selected by the butterfly's group
 within the line) and a scalar power that is the same for all 128 butterflies
 of the cycle. The scalar power is formed by a product tree over the exponent
@@ -144,6 +143,13 @@ window of a block, the 16 scalar powers are computed into a small set as
 soon as the block is chosen for filling. The block binds to a slot only when
 every power of its set will have landed before the window reads it, 31
 cycles after the first request.
+
+A forward block may bind once the chain is done and the first 16 lane seeds
+are written. Stage k reads only the seeds below ``2^(k-4)`` (one seed up to
+stage 4), and the remaining seeds arrive one per cycle, far ahead of the
+window that first reads them. An inverse block starts at stage 11, which
+reads every seed, so it waits for all 128. The checker asserts that no lane
+reads a seed that is not yet written (``a_lane_seed_written``).
 
 The per-cycle exponent at local stage k, for block line l (the first line of
 a pair), is
