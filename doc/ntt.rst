@@ -190,8 +190,8 @@ which the butterflies take operands of a valid block.
      -
      - 96.3 %
    * - latency from command to done, idle engine, forward limb
-     - 601
-     - 700
+     - 612
+     - 694
 
 The figures come from ``make test-ntt``. The stream alternates forward and
 inverse limbs of different primes, and the scratchpad model grants each
@@ -201,8 +201,8 @@ limbs 8 and 24 (counting from 0) of a stream of 32. The burst stream offers
 48 limbs at N = 2^13, a third of them inverse, in bursts of one to three,
 each burst once at most one limb is left in flight and after a random gap
 of up to 256 cycles; its utilization is taken between the completions of
-limbs 4 and 43. A lone limb at N = 2^12 first waits about 160 cycles for
-its twiddle seeds and then runs one stage in each of its slot's windows,
+limbs 4 and 43. A lone forward limb at N = 2^12 first waits about 160
+cycles for its twiddle seeds and then runs one stage in each of its slot's windows,
 384 cycles for 12 stages, because the other slot stays empty. A lone limb at
 N = 2^13 uses both slots. A stream hides the seeds, which are derived in
 command order as soon as a context is free.
