@@ -242,6 +242,7 @@ module gb_ntt (
   integer                tok_age;
   integer                c;
   integer                f;
+  integer                buffer_index;
   genvar g;
   genvar k;
 
@@ -805,22 +806,22 @@ module gb_ntt (
         buf_state_reg[f] <= BufFree;
       end
     end else begin
-      for (f = 0; f < Buffers; f = f + 1) begin
-        if (fill_start && ((free_buf == f[1:0]) || (pick_pair && (free_second == f[1:0])))) begin
-          buf_state_reg[f] <= BufFill;
-        end else if (fill_last_grant && ((fill_buf_reg == f[1:0]) ||
-                                         (fill_pair_reg && (fill_partner_reg == f[1:0])))) begin
-          buf_state_reg[f] <= BufReady;
-        end else if (slot_bind && ((ready_head == f[1:0]) ||
-                                   (buf_pair_reg[ready_head] && (buf_partner_reg[ready_head] == f[1:0])))) begin
-          buf_state_reg[f] <= BufCompute;
+      for (buffer_index = 0; buffer_index < Buffers; buffer_index = buffer_index + 1) begin
+        if (fill_start && ((free_buf == buffer_index[1:0]) || (pick_pair && (free_second == buffer_index[1:0])))) begin
+          buf_state_reg[buffer_index] <= BufFill;
+        end else if (fill_last_grant && ((fill_buf_reg == buffer_index[1:0]) ||
+                                         (fill_pair_reg && (fill_partner_reg == buffer_index[1:0])))) begin
+          buf_state_reg[buffer_index] <= BufReady;
+        end else if (slot_bind && ((ready_head == buffer_index[1:0]) ||
+                                   (buf_pair_reg[ready_head] && (buf_partner_reg[ready_head] == buffer_index[1:0])))) begin
+          buf_state_reg[buffer_index] <= BufCompute;
         end else if (tok_next[TokValid] && tok_next[TokLast] &&
-                     ((cur_buf == f[1:0]) || (tok_next[TokCross] && (tok_next[TokPartner+:2] == f[1:0])))) begin
-          buf_state_reg[f] <= BufWriteback;
-        end else if (drain_push && (release_buf == f[1:0])) begin
-          buf_state_reg[f] <= BufDrain;
-        end else if (drain_last_grant && (drain_buf_reg == f[1:0])) begin
-          buf_state_reg[f] <= BufFree;
+                     ((cur_buf == buffer_index[1:0]) || (tok_next[TokCross] && (tok_next[TokPartner+:2] == buffer_index[1:0])))) begin
+          buf_state_reg[buffer_index] <= BufWriteback;
+        end else if (drain_push && (release_buf == buffer_index[1:0])) begin
+          buf_state_reg[buffer_index] <= BufDrain;
+        end else if (drain_last_grant && (drain_buf_reg == buffer_index[1:0])) begin
+          buf_state_reg[buffer_index] <= BufFree;
         end
       end
     end
