@@ -7,9 +7,25 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
+# Shipped builds, each with its file list rtl/gb_NAME.f and its KSR value
+BUILDS ?= ks ksr
+KSR_ks := 0
+KSR_ksr := 1
+BUILD_ARGS = $(foreach b,$(BUILDS),$(b):$(KSR_$(b)))
+
+# Compile the model at -O1 and its constructors at -O0; the CI runs are short, so the build dominates
 INC := -Irtl/include
+VL_OPT ?= -O1
+VL_EXTRA ?=
 VL_SIM_FLAGS := $(INC) --x-assign unique --x-initial unique --assert -O2 \
-	-CFLAGS "-O2 -std=c++17" -Wno-fatal -j $(JOBS) --output-split 20000 --output-split-cfuncs 1000
+	-CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=-O0" \
+	-Wno-fatal -j $(JOBS) --output-split 20000 --output-split-cfuncs 1000 $(VL_EXTRA)
+
+# Compile through ccache where it is installed, so mutants and reruns reuse unchanged objects
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 
 # Unit and top-level tests register themselves here
 UNIT_TESTS :=
@@ -20,25 +36,40 @@ include $(sort $(wildcard dv/model/test.mk))
 include $(sort $(wildcard dv/formal/*/test.mk))
 include $(sort $(wildcard syn/*/syn.mk syn/syn.mk))
 
+# Quick top-level suite on every shipped build, with the 4 MiB scratchpad
+TOP_QUICK := $(addprefix test-top-,$(BUILDS))
+UNIT_TESTS := $(filter-out top,$(UNIT_TESTS)) $(addprefix top-,$(BUILDS))
+
+.PHONY: $(TOP_QUICK)
+$(TOP_QUICK): test-top-%: test-top-mem
+	@test -f rtl/gb_$*.f || { echo "build $*: file list rtl/gb_$*.f is missing"; exit 1; }
+	$(call top_build,$*,$*,$(KSR_$*),304,0)
+	$(BUILD)/top/$*/Vtb_top +verilator+rand+reset+2 +seed=$(TOP_SEED) \
+		+known=$(shell $(PYTHON) dv/scripts/flow.py top-known) +suite=quick
+
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt spad kexp
 
-.PHONY: all ci lint test elab mutants formal clean
+.PHONY: all ci lint test elab mutants coverage formal clean
 all: lint test elab
 
 ci: lint test elab mutants
 
 lint:
-	@$(PYTHON) dv/scripts/lint.py
+	@$(PYTHON) dv/scripts/lint.py $(BUILD_ARGS)
 
 test:
 	@$(PYTHON) dv/scripts/run_tests.py $(UNIT_TESTS)
 
 elab:
-	@$(PYTHON) dv/scripts/elab.py
+	@$(PYTHON) dv/scripts/elab.py $(BUILD_ARGS)
 
 mutants:
 	@$(PYTHON) dv/scripts/mutants.py run $(MUTANT_UNITS)
+
+# Line, branch and cover-point coverage of the unit tests and the quick top-level suite
+coverage:
+	@$(PYTHON) dv/scripts/coverage.py $(UNIT_TESTS)
 
 formal: $(FORMAL_TARGETS)
 

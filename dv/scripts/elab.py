@@ -1,40 +1,38 @@
 #!/usr/bin/env python3
-"""Elaborate each shipped build and unit in Yosys and reject latches, loops and bad drivers."""
+"""Elaborate each shipped build in Yosys and reject latches, loops and bad drivers."""
 import concurrent.futures
 import glob
 import os
+import re
 import subprocess
 import sys
 import tempfile
+import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILDS = {"gb_ks.f": "-G KSR=0", "gb_ksr.f": "-G KSR=1"}
+from flow import ROOT, builds, fail, flist_files
 
-
-def flist_files(flist):
-    files = []
-    for line in open(os.path.join(ROOT, flist)):
-        line = line.split("//")[0].strip()
-        if line and not line.startswith("+") and not line.startswith("-"):
-            files.append(line)
-    return files
+# Scratchpad rows of the 4 MiB configuration, which elaborates in minutes rather than the full 4,864
+SPAD_ROWS = 304
 
 
-def script_for(top, files, params=""):
+def script_for(tops, files, params=""):
     return "\n".join([
         # Read the behavioral RAM bodies; the macro mapping is checked by the flow
-        f"read_slang -U SYNTHESIS -I rtl/include {params} --top {top} " + " ".join(files),
-        f"hierarchy -check -top {top}",
+        f"read_slang -U SYNTHESIS -I rtl/include {params} " + " ".join(f"--top {t}" for t in tops)
+        + " " + " ".join(files),
+        "hierarchy -check" + (f" -top {tops[0]}" if len(tops) == 1 else ""),
         "proc",
         "flatten",
         "opt_clean",
         "check -assert -noinit",
         "select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr",
-        "stat -top " + top,
+        "stat",
     ]) + "\n"
 
 
 def elaborate(name, script):
+    print(f"[{time.strftime('%H:%M:%S')}] {name} started\n", end="", flush=True)
+    start = time.time()
     with tempfile.NamedTemporaryFile("w", suffix=".ys", delete=False) as handle:
         handle.write(script)
         path = handle.name
@@ -42,40 +40,47 @@ def elaborate(name, script):
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                           env=dict(os.environ, TMPDIR="/tmp"))
     os.unlink(path)
-    return proc.returncode, proc.stdout
+    return proc.returncode, proc.stdout, time.time() - start
 
 
-def main():
+def main(args):
+    try:
+        shipped = builds(args)
+    except ValueError as err:
+        return fail(f"FAIL {err}")
     jobs = []
-    units = sorted(glob.glob(os.path.join(ROOT, "rtl/units/*.v")))
-    common = sorted(glob.glob(os.path.join(ROOT, "rtl/common/*.v")))
-    all_files = [os.path.relpath(p, ROOT) for p in common + units]
-    for path in common + units:
-        module = os.path.splitext(os.path.basename(path))[0]
-        jobs.append((f"unit {module}", script_for(module, all_files)))
-    builds = [f for f in BUILDS if os.path.exists(os.path.join(ROOT, "rtl", f))]
-    for flist in builds:
-        jobs.append((f"build {flist}", script_for("gb_top", flist_files(f"rtl/{flist}"), BUILDS[flist])))
+    covered = set()
+    for name, flist, ksr in shipped:
+        files = flist_files(flist)
+        covered.update(files)
+        jobs.append((f"build {name}", script_for(["gb_top"], files, f"-G KSR={ksr} -G SPAD_ROWS={SPAD_ROWS}")))
+
+    # Modules that no shipped build reads are elaborated on their own, each at its defaults
+    sources = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "rtl/common/*.v"))
+                     + glob.glob(os.path.join(ROOT, "rtl/units/*.v")))
+    rest = [p for p in sources if p not in covered]
+    modules = {os.path.splitext(os.path.basename(p))[0]: open(os.path.join(ROOT, p)).read() for p in rest}
+    tops = [m for m in modules if not any(re.search(rf"\b{m}\b", text) for o, text in modules.items() if o != m)]
+    if rest:
+        jobs.append((f"modules outside every build ({', '.join(tops)})", script_for(tops, sources)))
+
     passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=int(os.environ.get("JOBS", "2"))) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(jobs)) as pool:
         futures = {pool.submit(elaborate, name, script): name for name, script in jobs}
-        for future in futures:
+        for future in concurrent.futures.as_completed(futures):
             name = futures[future]
-            rc, out = future.result()
+            rc, out, took = future.result()
             bad = [l for l in out.splitlines() if "Warning" in l or "ERROR" in l]
             if rc == 0 and not bad:
                 passed += 1
-                print(f"PASS {name}", flush=True)
+                print(f"[{time.strftime('%H:%M:%S')}] PASS {name} in {took:.0f} s", flush=True)
             else:
                 failed += 1
-                print(f"FAIL {name}", flush=True)
+                print(f"[{time.strftime('%H:%M:%S')}] FAIL {name} in {took:.0f} s", flush=True)
                 print("\n".join("    " + line for line in (bad or out.strip().splitlines())[:30]))
-    if not builds:
-        failed += 1
-        print("FAIL no shipped build to elaborate")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(sys.argv[1:]))

@@ -5,9 +5,10 @@ import glob
 import os
 import subprocess
 import sys
+import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILDS = {"gb_ks.f": ["-GKSR=0"], "gb_ksr.f": ["-GKSR=1"]}
+from flow import ROOT, builds, fail
+
 LIBS = ["rtl/common", "rtl/units"]
 
 
@@ -27,32 +28,35 @@ def unit_checks(path):
     ]
 
 
-def build_checks(flist, params):
+def build_checks(name, flist, ksr):
+    params = [f"-GKSR={ksr}"]
     checks = [
-        (f"verilator build {flist}", ["verilator", "--lint-only", "-Wall", *params,
-                                      "-f", f"rtl/{flist}", "--top-module", "gb_top"]),
-        (f"slang build {flist}", ["slang", "-q", *params, "-f", f"rtl/{flist}", "--top", "gb_top"]),
+        (f"verilator build {name}", ["verilator", "--lint-only", "-Wall", *params,
+                                     "-f", flist, "--top-module", "gb_top"]),
+        (f"slang build {name}", ["slang", "-q", *params, "-f", flist, "--top", "gb_top"]),
     ]
     if os.path.exists(os.path.join(ROOT, "rtl/gb_sva.f")):
-        checks.append((f"verilator checkers {flist}",
-                       ["verilator", "--lint-only", "--assert", "-Wno-fatal", *params, "-f", f"rtl/{flist}",
+        checks.append((f"verilator checkers {name}",
+                       ["verilator", "--lint-only", "--assert", "-Wno-fatal", *params, "-f", flist,
                         "-f", "rtl/gb_sva.f", "--top-module", "gb_top"]))
     return checks
 
 
-def main():
+def main(args):
+    try:
+        shipped = builds(args)
+    except ValueError as err:
+        return fail(f"FAIL {err}")
     checks = []
+    for name, flist, ksr in shipped:
+        checks += build_checks(name, flist, ksr)
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl/common/*.v")) + glob.glob(os.path.join(ROOT, "rtl/units/*.v"))):
         checks += unit_checks(os.path.relpath(path, ROOT))
-    builds = [f for f in BUILDS if os.path.exists(os.path.join(ROOT, "rtl", f))]
-    for flist in builds:
-        checks += build_checks(flist, BUILDS[flist])
-    if not builds:
-        print("no build file list (rtl/gb_ks.f) yet: only units are linted")
+    print(f"[{time.strftime('%H:%M:%S')}] {len(checks)} lint checks", flush=True)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=int(os.environ.get("JOBS", "2")) * 2) as pool:
         futures = {pool.submit(run, cmd): name for name, cmd in checks}
-        for future in futures:
+        for future in concurrent.futures.as_completed(futures):
             name = futures[future]
             rc, out = future.result()
             if rc == 0:
@@ -62,12 +66,9 @@ def main():
                 failed += 1
                 print(f"FAIL {name}", flush=True)
                 print("\n".join("    " + line for line in out.strip().splitlines()[:40]))
-    if not builds:
-        failed += 1
-        print("FAIL no shipped build to lint")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(sys.argv[1:]))

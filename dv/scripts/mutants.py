@@ -7,10 +7,14 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from flow import BUILD, ROOT, fail, known_failures
+
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
@@ -130,7 +134,38 @@ def draw(unit, seed):
     return 0
 
 
-def run_one(row, work):
+# A line that reports a failing check or the cycle watchdog; the run is stopped there and the mutant is killed
+STOP = re.compile(r"\bFAIL\b|\bERROR\b|MISMATCH|mismatch at|Assertion failed|watchdog|timeout:|never completed")
+
+
+def make(copy, target, timeout, stop=None):
+    """Run make in copy; return (status, text) with status ok, error, stopped or time-out."""
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", os.path.join(BUILD, "ccache"))
+    env.setdefault("CCACHE_BASEDIR", ROOT)
+    proc = subprocess.Popen(["stdbuf", "-oL", "-eL", "make", "--no-print-directory", target, "BUILD=build"],
+                            cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            errors="replace", start_new_session=True, env=env)
+    timer = threading.Timer(timeout, os.killpg, (proc.pid, signal.SIGKILL))
+    timer.start()
+    lines = []
+    for line in proc.stdout:
+        lines.append(line)
+        if stop and stop.search(line):
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            timer.cancel()
+            return "stopped", line.strip()
+    rc = proc.wait()
+    timed_out = not timer.is_alive()
+    timer.cancel()
+    text = "".join(lines[-40:])
+    if timed_out:
+        return "time-out", text
+    return ("ok" if rc == 0 else "error"), text
+
+
+def run_one(row, work, timeout):
     copy = os.path.join(work, row["id"])
     if os.path.exists(copy):
         shutil.rmtree(copy)
@@ -152,21 +187,18 @@ def run_one(row, work):
         index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
-    try:
-        proc = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}", "BUILD=build"], cwd=copy,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=900)
-        out = proc.stdout
-    except subprocess.TimeoutExpired:
-        return row, "time-out (no kill)", ""
-    result = re.search(r"^(\d+) passed, (\d+) failed", out, re.M)
-    if "Exiting due to" in out and not result:
-        return row, "does not build", out[-2000:]
-    if proc.returncode != 0 and (re.search(r"watchdog", out, re.I) or "Assertion failed" in out
-                                 or (result and int(result.group(2)) > 0)):
-        return row, "killed", ""
-    if proc.returncode == 0:
+
+    # Build first, so that a build error is never taken for a kill
+    status, text = make(copy, f"{row['test']}-build", 1800)
+    if status != "ok":
+        return row, "does not build" if status == "error" else "build time-out (no kill)", text
+    status, text = make(copy, f"test-{row['test']}", timeout, STOP)
+    if status == "stopped":
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, "killed", "first failing check: " + text
+    if status == "ok":
         return row, "SURVIVED", ""
-    return row, "crashed (no kill)", out[-2000:]
+    return row, "time-out (no kill)" if status == "time-out" else "crashed (no kill)", text
 
 
 def read_waivers():
@@ -179,35 +211,75 @@ def read_waivers():
     return waived
 
 
-def read_known():
-    known = {}
-    path = os.path.join(ROOT, "dv", "known_failures.txt")
+def test_results():
+    """Return {test: seconds} of the passing tests and the set of failing ones from the last make test."""
+    passed, failed = {}, set()
+    path = os.path.join(BUILD, "logs", "results.txt")
     if os.path.exists(path):
         for line in open(path):
-            name, _, reason = line.strip().partition(" ")
-            if name.startswith("mutant-"):
-                known[name[len("mutant-"):]] = reason.strip()
-    return known
+            name, verdict, seconds = line.split()
+            if verdict == "passed":
+                passed[name] = float(seconds)
+            else:
+                failed.add(name)
+    return passed, failed
+
+
+def gate(test, passed, failed):
+    """Run the test first when make test has not; return why its mutants cannot run, or None."""
+    if test in failed:
+        return f"test-{test} failed"
+    if test not in passed:
+        print(f"test-{test} has no result from make test; running it first", flush=True)
+        log = os.path.join(BUILD, "logs", test + ".log")
+        os.makedirs(os.path.dirname(log), exist_ok=True)
+        start = time.time()
+        with open(log, "w") as handle:
+            rc = subprocess.call(["make", "--no-print-directory", f"test-{test}"], cwd=ROOT,
+                                 stdout=handle, stderr=subprocess.STDOUT)
+        if rc != 0:
+            return f"test-{test} failed (see {os.path.relpath(log, ROOT)})"
+        passed[test] = time.time() - start
+    # A stop line in a passing run would count every mutant as killed
+    for line in open(os.path.join(BUILD, "logs", test + ".log"), errors="replace"):
+        if STOP.search(line):
+            return f"the passing run of test-{test} prints a stop line: {line.strip()}"
+    return None
 
 
 def run(units, jobs):
     waived = read_waivers()
-    known = read_known()
+    try:
+        known = {n[len("mutant-"):]: r for n, r in known_failures().items() if n.startswith("mutant-")}
+    except (OSError, ValueError) as err:
+        return fail(f"cannot read the known failures: {err}")
     if len(waived) > 2:
-        print(f"{len(waived)} waivers listed; at most two are allowed")
-        print("0 passed, 1 failed")
-        return 1
+        return fail(f"{len(waived)} waivers listed; at most two are allowed")
     rows = [r for r in read_table() if not units or r["unit"] in units]
     if not rows:
-        print("no mutant rows to run")
-        print("0 passed, 1 failed")
-        return 1
-    work = os.path.join(ROOT, "build", "mutants")
+        return fail("no mutant rows to run")
+    passed, failed = test_results()
+    blocked = {}
+    for test in sorted({r["test"] for r in rows}):
+        reason = gate(test, passed, failed)
+        if reason:
+            blocked[test] = reason
+    work = os.path.join(BUILD, "mutants")
     os.makedirs(work, exist_ok=True)
+
+    # Start the mutants of the slowest tests first; each run may take three times its clean run
+    runnable = sorted((r for r in rows if r["test"] not in blocked), key=lambda r: -passed[r["test"]])
     killed = other = known_survivors = 0
+    for row in rows:
+        if row["test"] in blocked:
+            print(f"{row['id']} {row['unit']} not run: {blocked[row['test']]}", flush=True)
+            other += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, detail in pool.map(lambda r: run_one(r, work), rows):
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}", flush=True)
+        futures = [pool.submit(run_one, r, work, 3 * passed[r["test"]] + 300) for r in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, detail = future.result()
+            print(f"[{time.strftime('%H:%M:%S')}] {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}",
+                  flush=True)
             if detail:
                 print("\n".join("    " + l for l in detail.strip().splitlines()[-10:]))
             if verdict == "SURVIVED" and row["id"] in waived:
@@ -220,8 +292,8 @@ def run(units, jobs):
                 killed += 1
             else:
                 other += 1
-    print(f"{known_survivors} known survivors or unkilled mutants do not fail the run")
-    print(f"{killed} passed, {other + known_survivors} failed")
+    print(f"{known_survivors} known failures, listed in dv/known_failures.txt, do not fail the run")
+    print(f"{killed} passed, {other} failed")
     return 1 if other else 0
 
 
@@ -233,7 +305,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=2026)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="*")
-    run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
+    run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_WORKERS", "1")))
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args.unit, args.seed)

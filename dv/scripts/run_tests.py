@@ -6,39 +6,27 @@ import subprocess
 import sys
 import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
-
-
-def load_known():
-    known = {}
-    if os.path.exists(KNOWN):
-        for line in open(KNOWN):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip()
-    return known
+from flow import BUILD, ROOT, fail, known_failures
 
 
 def main(names):
     if not names:
-        print("no test targets registered")
-        print("0 passed, 1 failed")
-        return 1
-    known = load_known()
-    build = os.environ.get("BUILD", "build")
-    log_dir = os.path.join(ROOT, build, "logs")
+        return fail("no test targets registered")
+    try:
+        known = known_failures()
+    except (OSError, ValueError) as err:
+        return fail(f"cannot read the known failures: {err}")
+    log_dir = os.path.join(BUILD, "logs")
     os.makedirs(log_dir, exist_ok=True)
     passed, failed, known_failed, surprises = [], [], [], []
+    seconds = {}
     workers = max(1, int(os.environ.get("TEST_WORKERS", "1")))
-    # Start the longest run first so the pool drains evenly
-    names = sorted(names, key=lambda name: name != "top")
+    # Start the top-level runs first, the longest, so the pool drains evenly
+    names = sorted(names, key=lambda name: not name.startswith("top"))
 
     def run_one(name):
         log_path = os.path.join(log_dir, name + ".log")
-        print(f"[{time.strftime('%H:%M:%S')}] test-{name} started", flush=True)
+        print(f"[{time.strftime('%H:%M:%S')}] test-{name} started\n", end="", flush=True)
         start = time.time()
         with open(log_path, "w") as log:
             rc = subprocess.call(["make", "--no-print-directory", f"test-{name}"],
@@ -47,7 +35,9 @@ def main(names):
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         for name, rc, took, log_path in pool.map(run_one, names):
-            tail = open(log_path).read().strip().splitlines()[-3:]
+            seconds[name] = took
+            lines = open(log_path, errors="replace").read().strip().splitlines()
+            tail = [l for l in lines[:-3] if "KNOWN FAIL" in l] + lines[-3:]
             verdict = "PASS" if rc == 0 else "FAIL"
             if rc == 0:
                 passed.append(name)
@@ -66,8 +56,12 @@ def main(names):
         print(f"known failure, listed in dv/known_failures.txt: test-{name}: {known[name]}")
     for name in surprises:
         print(f"test-{name} passed but is listed as a known failure; remove it from the list")
-    print(f"{len(known_failed)} of the failures are known and do not fail the run")
-    print(f"{len(passed)} passed, {len(failed) + len(known_failed)} failed")
+    results = os.path.join(log_dir, "results.txt")
+    with open(results, "w") as handle:
+        handle.write("".join(f"{name} passed {seconds[name]:.0f}\n" for name in passed))
+        handle.write("".join(f"{name} failed {seconds[name]:.0f}\n" for name in failed + known_failed))
+    print(f"{len(known_failed)} known failures, listed in dv/known_failures.txt, do not fail the run")
+    print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 

@@ -9,7 +9,9 @@ $(BUILD)/auto/tb_auto: $(AUTO_RTL) $(AUTO_SVA) dv/unit/auto/tb_auto.cpp
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_auto \
 		-Mdir $(BUILD)/auto -o tb_auto $(AUTO_RTL) $(AUTO_SVA) $(CURDIR)/dv/unit/auto/tb_auto.cpp
 
-.PHONY: test-auto test-auto-long
+.PHONY: test-auto test-auto-long auto-build
+auto-build: $(BUILD)/auto/tb_auto
+
 test-auto: $(BUILD)/auto/tb_auto
 	$(BUILD)/auto/tb_auto +verilator+rand+reset+2
 

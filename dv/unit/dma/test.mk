@@ -3,12 +3,14 @@ UNIT_TESTS += dma
 DMA_RTL := rtl/common/gb_fifo.v rtl/common/gb_ram_1r1w.v $(sort $(wildcard rtl/units/gb_dma*.v))
 DMA_SVA := rtl/sva/gb_fifo_chk.sv rtl/sva/gb_axi_chk.sv rtl/sva/gb_dma_chk.sv
 
-.PHONY: test-dma
-test-dma:
+.PHONY: test-dma dma-build
+dma-build:
 	@mkdir -p $(BUILD)/dma
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_dma \
 		-Mdir $(BUILD)/dma -o tb_dma \
 		$(DMA_RTL) $(DMA_SVA) $(CURDIR)/dv/unit/dma/tb_dma.cpp
+
+test-dma: dma-build
 	$(BUILD)/dma/tb_dma +verilator+rand+reset+2
 
 # Every case on eight more seeds, outside CI

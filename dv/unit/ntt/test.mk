@@ -12,7 +12,9 @@ $(BUILD)/ntt/tb_ntt: $(NTT_RTL) $(NTT_SVA) dv/unit/ntt/tb_ntt.cpp dv/unit/ntt/nt
 		-Mdir $(BUILD)/ntt -o tb_ntt -CFLAGS -I$(CURDIR)/dv/unit/ntt \
 		$(NTT_RTL) $(NTT_SVA) $(CURDIR)/dv/unit/ntt/tb_ntt.cpp
 
-.PHONY: test-ntt test-ntt-long
+.PHONY: test-ntt test-ntt-long ntt-build
+ntt-build: $(BUILD)/ntt/tb_ntt
+
 test-ntt: $(BUILD)/ntt/tb_ntt
 	$(BUILD)/ntt/tb_ntt +verilator+rand+reset+2
 
