@@ -98,23 +98,35 @@ def main(tests):
         return fail("no coverage data to merge")
     subprocess.call(["verilator_coverage", "-annotate", os.path.join(WORK, "annotated"), merged],
                     stdout=subprocess.DEVNULL)
+    lines = collections.defaultdict(int)
     points = collections.defaultdict(int)
     for fields, count in parse(merged):
         path = fields.get("f", "")
-        if not path.startswith("rtl/"):
-            continue
         kind = fields.get("t", "")
-        if kind in ("line", "branch") and (path.startswith("rtl/sva/") or int(fields["l"]) in excluded[path]):
+        if not path.startswith("rtl/") or (path.startswith("rtl/sva/") and kind in ("line", "branch")):
             continue
-        name = fields.get("h", "") if kind in ("user", "covergroup") else fields.get("o", "")
-        key = (unit_of(path), kind, path, fields.get("l"), fields.get("n"), name)
-        points[key] = max(points[key], count)
+        unit = unit_of(path)
+        if kind == "line":
+            # A line is covered when a block that holds it ran, in any instance
+            for part in fields.get("S", fields["l"]).split(","):
+                first, _, last = part.partition("-")
+                for number in range(int(first), int(last or first) + 1):
+                    if number not in excluded[path]:
+                        lines[(unit, path, number)] |= count > 0
+        elif kind == "branch" and int(fields["l"]) not in excluded[path]:
+            key = (unit, "branch", path, fields["l"], fields.get("n"), fields.get("o"))
+            points[key] = max(points[key], count)
+        elif kind in ("user", "covergroup"):
+            key = (unit, "cover", path, fields["l"], fields.get("n"), fields.get("h"))
+            points[key] = max(points[key], count)
 
     # Line and branch figures per unit, and the cover points of the bound checkers
     table = collections.defaultdict(lambda: collections.defaultdict(lambda: [0, 0]))
+    for (unit, _, _), hit in lines.items():
+        table[unit]["line"][0] += hit
+        table[unit]["line"][1] += 1
     unhit = []
     for (unit, kind, path, line, _, name), count in sorted(points.items()):
-        kind = "cover" if kind in ("user", "covergroup") else kind
         table[unit][kind][0] += count > 0
         table[unit][kind][1] += 1
         if kind == "cover" and count == 0:
