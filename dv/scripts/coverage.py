@@ -21,6 +21,11 @@ HOOK = ["dv/coverage/gb_cov_dump.sv", os.path.join(ROOT, "dv/coverage/gb_cov_dum
 
 
 def unit_of(path):
+    # A bound checker counts with the unit it checks
+    match = re.fullmatch(r"rtl/sva/(gb_\w+)_chk\.sv", path)
+    if match:
+        found = glob.glob(os.path.join(ROOT, "rtl", "*", match.group(1) + ".v"))
+        path = os.path.relpath(found[0], ROOT) if found else path
     for unit, (_, globs, _) in UNITS.items():
         if any(fnmatch.fnmatch(path, g) for g in globs):
             return unit
@@ -117,7 +122,8 @@ def main(tests):
             key = (unit, "branch", path, fields["l"], fields.get("n"), fields.get("o"))
             points[key] = max(points[key], count)
         elif kind in ("user", "covergroup"):
-            key = (unit, "cover", path, fields["l"], fields.get("n"), fields.get("h"))
+            name = fields.get("bin") or fields.get("h", "").split(".")[-1]
+            key = (unit, "cover", path, fields["l"], fields.get("n"), name)
             points[key] = max(points[key], count)
 
     # Line and branch figures per unit, and the cover points of the bound checkers
