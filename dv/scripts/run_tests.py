@@ -34,7 +34,9 @@ def main(names):
         return name, rc, time.time() - start, log_path
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for name, rc, took, log_path in pool.map(run_one, names):
+        futures = [pool.submit(run_one, name) for name in names]
+        for future in concurrent.futures.as_completed(futures):
+            name, rc, took, log_path = future.result()
             seconds[name] = took
             lines = open(log_path, errors="replace").read().strip().splitlines()
             tail = [l for l in lines[:-3] if "KNOWN FAIL" in l] + lines[-3:]
