@@ -13,7 +13,7 @@ KSR_ks := 0
 KSR_ksr := 1
 BUILD_ARGS = $(foreach b,$(BUILDS),$(b):$(KSR_$(b)))
 
-# Compile the model at -O1 and its constructors at -O0; the CI runs are short, so the build dominates
+# Compile the simulation at -O1 and its constructors at -O0, because the build takes longer than the CI runs
 INC := -Irtl/include
 VL_OPT ?= -O1
 VL_EXTRA ?=
