@@ -76,7 +76,8 @@ def main(args):
                 print(f"[{time.strftime('%H:%M:%S')}] PASS {name} in {took:.0f} s", flush=True)
             else:
                 failed += 1
-                print(f"[{time.strftime('%H:%M:%S')}] FAIL {name} in {took:.0f} s", flush=True)
+                why = f"killed by signal {-rc}, out of memory if 9" if rc < 0 else f"exit code {rc}"
+                print(f"[{time.strftime('%H:%M:%S')}] FAIL {name} in {took:.0f} s ({why})", flush=True)
                 print("\n".join("    " + line for line in (bad or out.strip().splitlines())[:30]))
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
