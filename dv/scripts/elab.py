@@ -76,7 +76,7 @@ def main(args):
                 print(f"[{time.strftime('%H:%M:%S')}] PASS {name} in {took:.0f} s", flush=True)
             else:
                 failed += 1
-                why = f"killed by signal {-rc}, out of memory if 9" if rc < 0 else f"exit code {rc}"
+                why = f"exit code {rc}" if rc >= 0 else f"killed by signal {-rc}" + (", likely out of memory" if rc == -9 else "")
                 print(f"[{time.strftime('%H:%M:%S')}] FAIL {name} in {took:.0f} s ({why})", flush=True)
                 print("\n".join("    " + line for line in (bad or out.strip().splitlines())[:30]))
     print(f"{passed} passed, {failed} failed")
