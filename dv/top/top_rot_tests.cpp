@@ -24,23 +24,38 @@ std::vector<uint32_t> galois_elements(int logn, int count) {
   return k;
 }
 
-// Image whose first key sets are rotation keys for the Galois elements given, each with
-// the target sigma_k(s); key sets in `extra` follow without stored keys
-gbm::Image rot_image(Env& env, int logn, int nq, int np, int dnum, int lmax,
-                     const std::vector<uint32_t>& galois, uint64_t seed,
-                     const std::vector<KeyDef>& extra = {}) {
-  std::vector<KeyDef> keys(galois.size(), KeyDef{dnum, lmax});
+struct RotSet {
+  int dnum, lmax;
+  uint32_t galois;
+};
+
+// Image whose first key sets are rotation keys, each with the target sigma_k(s); key sets in
+// `extra` follow without stored keys
+gbm::Image rot_image(Env& env, int logn, int nq, int np, const std::vector<RotSet>& sets,
+                     uint64_t seed, const std::vector<KeyDef>& extra = {}) {
+  std::vector<KeyDef> keys;
+  for (const RotSet& r : sets) keys.push_back({r.dnum, r.lmax});
   keys.insert(keys.end(), extra.begin(), extra.end());
   gbm::Image img = make_image(env, logn, nq, np, keys, seed, false);
   gbm::Rng rng(seed * 31 + 7);
   gbm::IntPoly s = rng.ternary(img.n(), gbm::kSecretWeight);
   uint64_t lb = gbm::limb_bytes(logn);
-  for (size_t r = 0; r < galois.size(); r++) {
-    img.keyset[r].galois = galois[r];
-    gbm::store_keyset(env.model_mem, img, int(r), s, gbm::automorphism_coeff(s, galois[r]), rng);
-    env.sync_to_design(img.keyset[r].b_base, uint64_t(dnum) * img.basis() * lb);
+  for (size_t r = 0; r < sets.size(); r++) {
+    img.keyset[r].galois = sets[r].galois;
+    gbm::store_keyset(env.model_mem, img, int(r), s, gbm::automorphism_coeff(s, sets[r].galois),
+                      rng);
+    env.sync_to_design(img.keyset[r].b_base, uint64_t(sets[r].dnum) * img.basis() * lb);
   }
   return img;
+}
+
+// The same with one dnum and l_max for every rotation key set
+gbm::Image rot_image(Env& env, int logn, int nq, int np, int dnum, int lmax,
+                     const std::vector<uint32_t>& galois, uint64_t seed,
+                     const std::vector<KeyDef>& extra = {}) {
+  std::vector<RotSet> sets;
+  for (uint32_t k : galois) sets.push_back({dnum, lmax, k});
+  return rot_image(env, logn, nq, np, sets, seed, extra);
 }
 
 // Distance between successive outputs, and the destination of R outputs filled with kFill
@@ -361,6 +376,91 @@ void test_rot_abort(Env& env) {
   expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
 }
 
+// Rotation jobs of several shapes on four queues at once, beside KS jobs: a short last digit,
+// dnum 1, a rescale at level 1, the identity among the Galois elements
+void test_rot_mixed(Env& env) {
+  env.set_deadline(3 * kQuickBudget);
+  std::mt19937_64 rng(env.seed + 20);
+  standard_setup(env);
+  const int logn = 12;
+  const uint64_t two_n = uint64_t(2) << logn;
+  std::vector<RotSet> sets;
+  for (int r = 0; r < 4; r++) sets.push_back({3, 6, uint32_t(rng() % two_n) | 1});  // 3, 3, 1
+  sets.push_back({1, 3, 1});
+  for (int r = 0; r < 3; r++) sets.push_back({1, 3, uint32_t(rng() % two_n) | 1});
+  for (int r = 0; r < 2; r++) sets.push_back({2, 1, uint32_t(rng() % two_n) | 1});
+  for (const RotSet& r : sets) progress("key set dnum %llu l_max %llu Galois element %llu", r.dnum, r.lmax, r.galois);
+  progress("building ten rotation key sets (N = 2^12, 7 Q and 4 P primes)");
+  gbm::Image img = rot_image(env, logn, 7, 4, sets, 101);
+  load_ok(env, 0, 0, img, 0x150);
+
+  size_t n = env.records.size();
+  env.enqueue(0, rot_desc(env, img, 0, 0, 4, 6, true, 0x151, rng));
+  env.enqueue(1, rot_desc(env, img, 0, 4, 4, 3, false, 0x152, rng));
+  env.enqueue(2, rot_desc(env, img, 0, 8, 2, 1, true, 0x153, rng));
+  env.enqueue(3, ks_desc(env, img, 0, 0, 6, true, true, 0x154, rng));
+  env.enqueue(3, rot_desc(env, img, 0, 1, 2, 6, false, 0x155, rng));
+  env.enqueue(2, ks_desc(env, img, 0, 5, 3, false, false, 0x156, rng));
+  env.enqueue(1, rot_desc(env, img, 0, 6, 1, 3, true, 0x157, rng));
+  for (int q = 0; q < 4; q++) env.doorbell(q);
+  uint64_t c = env.cycle;
+  env.wait_records(n + 7);
+  progress("seven jobs on four queues in %llu cycles", env.cycle - c);
+  for (size_t i = n; i < env.records.size(); i++)
+    progress("tag %#llx: status %llu ROTS_DONE %llu", env.records[i].rec.host_tag,
+             env.records[i].rec.status, env.records[i].rec.rots_done);
+}
+
+// Read errors on the input and c0 of a rotation job, and write errors in its outputs
+void test_rot_errors(Env& env) {
+  env.set_deadline(3 * kQuickBudget);
+  std::mt19937_64 rng(env.seed + 21);
+  standard_setup(env);
+  progress("building four rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
+  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 4), 102);
+  load_ok(env, 0, 0, img, 0x160);
+  const uint64_t lb = gbm::limb_bytes(img.logn);
+
+  auto clear = [&] {
+    env.ct.clear_errors();
+    env.emap.clear();
+  };
+  auto check = [&](const SeenRecord& s, uint8_t status, int rots_done, const char* what) {
+    expect_eq(env, s.rec.status, status, std::string(what) + ": status");
+    expect_eq(env, s.rec.rots_done, rots_done, std::string(what) + ": ROTS_DONE");
+  };
+
+  // SLVERR on the last input limb: nothing written
+  gbm::Desc d = rot_desc(env, img, 0, 0, 3, 3, true, 0x161, rng);
+  uint64_t bad = d.input + 3 * lb;
+  env.ct.add_error({bad, bad + lb, GB_RESP_SLVERR, true, false, -1});
+  env.emap.add_read(gbm::PORT_CT, bad, lb, gbm::RESP_SLVERR);
+  check(run_one(env, 0, d, "SLVERR on the input"), gbm::ST_MEM_ERROR, 0, "input read error");
+  expect_untouched(env, d, 0, "after the input read error");
+  clear();
+
+  // DECERR on the second c0 limb: nothing written
+  d = rot_desc(env, img, 0, 0, 3, 3, false, 0x162, rng);
+  bad = d.c0 + lb;
+  env.ct.add_error({bad, bad + lb, GB_RESP_DECERR, true, false, -1});
+  env.emap.add_read(gbm::PORT_CT, bad, lb, gbm::RESP_DECERR);
+  check(run_one(env, 0, d, "DECERR on c0"), gbm::ST_MEM_ERROR, 0, "c0 read error");
+  expect_untouched(env, d, 0, "after the c0 read error");
+  clear();
+
+  // SLVERR on the c1' half of output 1: outputs 0 whole
+  d = rot_desc(env, img, 0, 0, 4, 3, true, 0x163, rng);
+  bad = d.dest + d.stride + 4 * lb;
+  env.ct.add_error({bad, bad + lb, GB_RESP_SLVERR, false, true, -1});
+  env.emap.add_write(bad, lb, gbm::RESP_SLVERR);
+  check(run_one(env, 0, d, "SLVERR writing output 1"), gbm::ST_WRITE_ERROR, 1, "write error");
+  clear();
+
+  // The queue goes on
+  check(run_one(env, 0, rot_desc(env, img, 0, 0, 4, 3, true, 0x164, rng), "the next job"),
+        gbm::ST_OK, 4, "next job");
+}
+
 // A rotation job that cannot keep its extended digits: N = 2^12, l+1 = 48, K = 12 on the
 // 4 MiB build takes 211 of 228 limbs, and its kept digits would need 192 more
 void test_rot_recompute(Env& env) {
@@ -509,6 +609,8 @@ const std::vector<TestDef>& rot_tests() {
       {"top_rot_checks", test_rot_checks, false, true},
       {"top_rot_key_error", test_rot_key_error, false, true},
       {"top_rot_abort", test_rot_abort, false, true},
+      {"top_rot_mixed", test_rot_mixed, false, true},
+      {"top_rot_errors", test_rot_errors, false, true},
       {"top_rot_recompute", test_rot_recompute, true, true},
 #if GB_TB_SPAD_ROWS >= 4864
       // These need the full scratchpad, so only its build lists them
