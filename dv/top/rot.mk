@@ -7,14 +7,17 @@ test-top-ksr: test-top-mem
 	$(call top_build,ksr,ksr,1,304,0)
 	$(BUILD)/top/ksr/Vtb_top $(TOP_RUN) +suite=quick
 
-# The largest rotation jobs on the full scratchpad, then a job that cannot keep its
-# extended digits on the 4 MiB build; both parts run even when the first fails
+# The largest rotation jobs on the full scratchpad, a job that cannot keep its extended
+# digits on the 4 MiB build, and rotations with every ring one limb deep; every part runs
+# even when an earlier one fails
 test-top-rot-long:
 	@rc=0; \
 	{ $(call top_build,ksr_full,ksr,1,4864,0); } || rc=1; \
 	$(BUILD)/top/ksr_full/Vtb_top $(TOP_RUN) +tests=top_rot_n16_r1,top_rot_n16_r8 || rc=1; \
 	{ $(call top_build,ksr,ksr,1,304,0); } || rc=1; \
 	$(BUILD)/top/ksr/Vtb_top $(TOP_RUN) +tests=top_rot_recompute || rc=1; \
+	{ $(call top_build,ksr_one_limb,ksr,1,304,1); } || rc=1; \
+	$(BUILD)/top/ksr_one_limb/Vtb_top $(TOP_RUN) +tests=top_rot,top_rot_key_error,top_rot_mixed || rc=1; \
 	exit $$rc
 
 # Use case 6 needs the full scratchpad at N = 2^13 with 24 Q limbs
