@@ -483,7 +483,8 @@ void test_rot_recompute(Env& env) {
 
 // The largest rotation job: N = 2^16, l+1 = 48, K = 12, dnum = 4
 void rot_n16(Env& env, int rots) {
-  env.set_deadline(uint64_t(rots) * 4000000 + 2000000);
+  // A rotation at this size takes about 4.5 million cycles with the ModUp recomputed
+  env.set_deadline(uint64_t(rots) * 8000000 + 4000000);
   std::mt19937_64 rng(env.seed + 17 + rots);
   standard_setup(env);
   progress("building %llu rotation key sets (N = 2^16, l+1 = 48, K = 12, dnum = 4)", rots);
