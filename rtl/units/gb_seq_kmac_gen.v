@@ -89,8 +89,8 @@ module gb_seq_kmac_gen #(
   wire [            4:0] ka_slot = count_reg[4:0] & ka_mask;
   wire [            8:0] tr_off = off_tr + {6'd0, tr_reg[2:0] & ring_mask};
   // A rotation job reads sigma_k of the limb from the automorphism ring
-  wire [            8:0] x_off = rot ? (off_x + {6'd0, ring_slot}) :
-                                 walk_own ? {3'd0, walk_pos} : tr_off;
+  wire [            8:0] x_ring_off = off_x + {6'd0, ring_slot};
+  wire [            8:0] x_off = rot ? x_ring_off : (walk_own ? {3'd0, walk_pos} : tr_off);
   wire                   build = const_ready && !have_reg && !s1_valid_reg && !stop && !walk_done;
   wire                   build_fire = build && lookup_grant;
   wire                   ready;
@@ -179,8 +179,7 @@ module gb_seq_kmac_gen #(
   // Check the sources
   // Start a digit only after the previous digit's accumulations have completed, so that
   // no accumulator line is read while gb_kmac still writes it
-  wire x_ok = rot ? x_full[ring_slot_reg] :
-              own_reg ? in_ok[in_index_reg] : (tr_ntt_done >= th_reg);
+  wire x_ok = rot ? x_full[ring_slot_reg] : own_reg ? in_ok[in_index_reg] : (tr_ntt_done >= th_reg);
 
   assign ready = x_ok &&
                  (kmac_done >= digit_th_reg) &&

@@ -36,6 +36,8 @@ constexpr uint64_t kImageAddr = 0x10000000;
 constexpr uint64_t kImageAddrBig = 0x10100000;
 constexpr uint64_t kKeyBase = 0x20000000;
 constexpr uint64_t kDataBase = 0x40000000;
+// A scenario ends early when no command, launch or record happens for this long
+constexpr uint64_t kWatchdogCycles = 300000;
 
 // Field access on packed words
 uint64_t get_bits(const uint32_t* w, int lsb, int width) {
@@ -138,6 +140,7 @@ struct Harness {
   std::vector<uint64_t> record_busy;
   uint64_t ntt_idle_since = 0;
   std::map<uint32_t, uint64_t> idle_by_kind;
+  std::array<uint64_t, U_COUNT> issued{};
   std::vector<uint64_t> record_cycles;
   int acq_pending_slot = 0;
 
@@ -685,6 +688,7 @@ struct Harness {
           reads_in_flight[tag >> 11]++;
         }
       }
+      issued[u]++;
       unit[u].queue.push_back(p);
     }
   }
@@ -721,6 +725,7 @@ struct Harness {
     acq_pending = false;
     port_free.fill(0);
     idle_by_kind.clear();
+    issued.fill(0);
     ntt_idle_since = cycle + 16;
     ntt_busy = 0;
     record_cycles.clear();
@@ -779,6 +784,8 @@ struct Harness {
     size_t expected = 0;
     for (const JobSpec& j : sc.jobs) expected += j.lost_by_reset ? 0 : 1;
 
+    uint64_t last_progress = cycle;
+    uint64_t progress_marks = 0;
     while (records < expected && cycle - start < sc.max_cycles) {
       // Reset in mid-traffic; the jobs already launched are forgotten
       if (reset_at != 0 && cycle == reset_at) {
@@ -900,6 +907,18 @@ struct Harness {
         records++;
       }
       if (job_fire) next_job++;
+
+      // Stop a hung scenario early
+      uint64_t marks = records + next_job;
+      for (int u = 0; u < U_COUNT; u++) marks += issued[u];
+      if (marks != progress_marks) {
+        progress_marks = marks;
+        last_progress = cycle;
+      } else if (cycle - last_progress > kWatchdogCycles) {
+        fail("watchdog: no command, launch or record for " + std::to_string(kWatchdogCycles) +
+             " cycles");
+        break;
+      }
       tick();
     }
 
@@ -981,6 +1000,11 @@ struct Harness {
                 static_cast<unsigned long long>(idle_cycles),
                 first_fetch ? static_cast<long long>(first_fetch - first_launch) : -1LL,
                 first_transform ? static_cast<long long>(first_transform - first_launch) : -1LL);
+    std::printf("  commands:");
+    for (int u = 0; u < U_COUNT; u++) {
+      std::printf(" %s %llu", kUnitName[u], static_cast<unsigned long long>(issued[u]));
+    }
+    std::printf("\n");
     std::fflush(stdout);
   }
 };
@@ -1063,15 +1087,27 @@ struct World {
     spec.q_primes.assign(primes.begin(), primes.begin() + 24);
     spec.p_primes.assign(primes.begin() + 24, primes.end());
     spec.seed_base = 5;
-    spec.keysets.resize(1);
-    spec.keysets[0].dnum = 3;
-    spec.keysets[0].lmax = 23;
+    // Key set 0 relinearizes, 1 to 8 rotate by 5^r
+    spec.keysets.resize(9);
+    uint32_t galois = 1;
+    for (int e = 0; e < 9; e++) {
+      spec.keysets[e].dnum = 3;
+      spec.keysets[e].lmax = 23;
+      spec.keysets[e].galois = galois;
+      spec.keysets[e].b_base = kKeyBase + uint64_t(e) * 0x1000000;
+      galois = uint32_t((uint64_t(galois) * 5) % 16384);
+    }
     spec.keysets[0].galois = 5;
-    spec.keysets[0].b_base = kKeyBase;
     a = gbm::build_image(spec);
     gbm::IntPoly secret = rng.ternary(a.n(), gbm::kSecretWeight);
     gbm::IntPoly s2 = gbm::negacyclic_mul(secret, secret);
     gbm::store_keyset(h.mem, a, 0, secret, s2, rng);
+    if (KSR != 0) {
+      for (int e = 1; e < 9; e++) {
+        gbm::IntPoly rotated = gbm::automorphism_coeff(secret, a.keyset[e].galois);
+        gbm::store_keyset(h.mem, a, e, secret, rotated, rng);
+      }
+    }
     h.mem.write(kImageAddr, a.encode());
 
     // The largest KS job: N = 2^16, 48 Q limbs, K = 12, dnum = 4
@@ -1084,7 +1120,7 @@ struct World {
     big.keysets.resize(1);
     big.keysets[0].dnum = 4;
     big.keysets[0].lmax = 47;
-    big.keysets[0].galois = 5;
+    big.keysets[0].galois = 25;
     big.keysets[0].b_base = kKeyBase + 0x40000000;
     b = gbm::build_image(big);
     gbm::IntPoly secret_b = rng.ternary(b.n(), gbm::kSecretWeight);
@@ -1179,6 +1215,17 @@ int main(int argc, char** argv) {
       sc.jobs.push_back(job("uc2_" + std::to_string(k), k % 2, index++, w.ks(h, 0, 23, true, true)));
     }
     cases.push_back(sc);
+    if (KSR != 0) {
+      Scenario hoisted;
+      hoisted.name = "uc6_rot8";
+      hoisted.jobs.push_back(job("uc6_r8", 0, index++, w.rot(h, 1, 8, 23, true)));
+      cases.push_back(hoisted);
+      Scenario largest_rot;
+      largest_rot.name = "largest_rot_r1";
+      largest_rot.jobs.push_back(job("n65536_r1", 0, index++, w.rot(h, 0, 1, 47, true, 1)));
+      largest_rot.max_cycles = 8000000;
+      cases.push_back(largest_rot);
+    }
   } else {
     w.build(h);
   }
