@@ -1,4 +1,3 @@
-rtl/sva/gb_auto_chk.sv
 rtl/sva/gb_axi_chk.sv
 rtl/sva/gb_axil_chk.sv
 rtl/sva/gb_bconv_chk.sv

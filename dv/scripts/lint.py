@@ -36,9 +36,11 @@ def build_checks(name, flist, ksr):
         (f"slang build {name}", ["slang", "-q", *params, "-f", flist, "--top", "gb_top"]),
     ]
     if os.path.exists(os.path.join(ROOT, "rtl/gb_sva.f")):
+        own = f"rtl/gb_sva_{name}.f"
+        extra = ["-f", own] if os.path.exists(os.path.join(ROOT, own)) else []
         checks.append((f"verilator checkers {name}",
                        ["verilator", "--lint-only", "--assert", "-Wno-fatal", *params, "-f", flist,
-                        "-f", "rtl/gb_sva.f", "--top-module", "gb_top"]))
+                        "-f", "rtl/gb_sva.f", *extra, "--top-module", "gb_top"]))
     return checks
 
 

@@ -12,6 +12,7 @@ TOP_RUN := +verilator+rand+reset+2 +seed=$(TOP_SEED) +known=$(TOP_KNOWN)
 top_build = mkdir -p $(BUILD)/top/$(1) && rm -f $(BUILD)/top/$(1)/Vtb_top && \
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_top \
 		-f rtl/gb_$(2).f $(if $(wildcard rtl/gb_sva.f),-f rtl/gb_sva.f) \
+		$(if $(wildcard rtl/gb_sva_$(2).f),-f rtl/gb_sva_$(2).f) \
 		-GKSR=$(3) -GSPAD_ROWS=$(4) -GONE_LIMB_RINGS=$(5) \
 		-CFLAGS "$(TOP_TB_INC) -DGB_TB_KSR=$(3) -DGB_TB_SPAD_ROWS=$(4)" \
 		-Mdir $(BUILD)/top/$(1) -o Vtb_top \

@@ -1,0 +1,1 @@
+rtl/sva/gb_auto_chk.sv
