@@ -5,6 +5,7 @@ rtl/sva/gb_bconv_chk.sv
 rtl/sva/gb_cmd_chk.sv
 rtl/sva/gb_dma_chk.sv
 rtl/sva/gb_fifo_chk.sv
+rtl/sva/gb_handshake_chk.sv
 rtl/sva/gb_kexp_chk.sv
 rtl/sva/gb_kmac_chk.sv
 rtl/sva/gb_mdown_chk.sv

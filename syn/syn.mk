@@ -8,6 +8,8 @@ SYN_RESULTS = $(SYN_BUILD)/results/asap7
 SYN_UNITS := modmul cmd param dma auto ntt xpose twid bconv kmac mdown spad kexp seq
 SPAD_ROWS_FULL := 4864
 SPAD_ROWS_PNR := 304
+SYN_SPAD_ROWS ?= $(SPAD_ROWS_FULL)
+SYN_PARAMS ?=
 
 .PHONY: synth pnr
 
@@ -16,11 +18,14 @@ synth: synth-top
 # Synthesize one unit at full size and time it at the slow corner
 synth-%:
 	@mkdir -p $(SYN_BUILD)
-	@echo "synthesizing gb_$*"
-	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth SPAD_ROWS=$(SPAD_ROWS_FULL) synth \
+	@rm -rf $(foreach dir,results logs reports objects,$(SYN_BUILD)/$(dir)/asap7/gb_$*/synth)
+	@echo "synthesizing gb_$* $(SYN_PARAMS)"
+	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth SPAD_ROWS=$(SYN_SPAD_ROWS) GB_PARAMS="$(SYN_PARAMS)" synth \
 	  > $(SYN_BUILD)/gb_$*.synth.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.synth.log; exit 1; }
 	@grep -E "Chip area for module|cells$$" $(SYN_BUILD)/reports/asap7/gb_$*/synth/synth_stat.txt | head -2
+	@awk '$$2 ~ /DFF/ {flops += $$1} $$2 ~ /^fake/ {macros += $$1} END {print flops+0, "flip-flops,", macros+0, "RAM macros"}' \
+	  $(SYN_BUILD)/reports/asap7/gb_$*/synth/synth_stat.txt
 	@echo "timing gb_$* at the slow corner"
 	@STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
 	  STA_DB=$(SYN_RESULTS)/gb_$*/synth/1_synth.odb \

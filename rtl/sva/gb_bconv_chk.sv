@@ -31,16 +31,15 @@ module gb_bconv_chk (
   localparam int Entries = 16;
   localparam int OutDepth = 8;
 
-  // Commands accepted and not yet reported
-  logic [Entries-1:0][`GB_TAG_W-1:0] tag_q;
+  // Source span of every command accepted and not yet reported
   logic [Entries-1:0][`GB_SLOT_W-1:0] base_q;
   logic [Entries-1:0][`GB_SLOT_W:0] span_q;
-  logic [3:0] head_reg;
-  logic [3:0] tail_reg;
-  logic [4:0] count_reg;
+  logic [3:0] head;
+  logic [4:0] count;
   logic [1:0][3:0] bank_count_reg;
 
   wire cmd_fire = cmd_valid && cmd_ready;
+  wire [3:0] tail = head + count[3:0];
   wire [1:0] cmd_op = cmd_data[`GB_BCC_OP];
   wire [8:0] cmd_lines = 9'd1 << (cmd_data[`GB_BCC_LOGN] - 5'd8);
   wire [3:0] cmd_sources = cmd_data[`GB_BCC_SRC_COUNT] + {3'd0, cmd_data[`GB_BCC_EXTRA_EN]};
@@ -55,25 +54,45 @@ module gb_bconv_chk (
     endcase
   end
 
+  gb_handshake_chk #(
+      .CMD_W    (`GB_BCC_W),
+      .ENTRIES  (Entries),
+      .INDEX_W  (4),
+      .OUT_DEPTH(OutDepth),
+      .CREDIT_W (4)
+  ) u_handshake (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_valid        (cmd_valid),
+      .cmd_ready        (cmd_ready),
+      .cmd_data         (cmd_data),
+      .cmd_tag          (cmd_data[`GB_BCC_TAG]),
+      .done_valid       (done_valid),
+      .done_tag         (done_tag),
+      .spad_rd_req_valid(spad_rd_req_valid),
+      .spad_rd_req_ready(spad_rd_req_ready),
+      .spad_rd_req_slot (spad_rd_req_slot),
+      .spad_rd_rsp_valid(spad_rd_rsp_valid),
+      .read_ctl_valid   (read_ctl_valid),
+      .spad_wr_req_valid(spad_wr_req_valid),
+      .spad_wr_req_ready(spad_wr_req_ready),
+      .spad_wr_req_slot (spad_wr_req_slot),
+      .spad_wr_req_wdata(spad_wr_req_wdata),
+      .credit_used      (credit_used_reg),
+      .head             (head),
+      .count            (count)
+  );
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_reg  <= '0;
-      tail_reg  <= '0;
-      count_reg <= '0;
-    end else begin
-      if (cmd_fire) begin
-        tag_q[tail_reg] <= cmd_data[`GB_BCC_TAG];
-        base_q[tail_reg] <= cmd_data[`GB_BCC_SRC_SLOT];
-        span_q[tail_reg] <= cmd_span;
-        tail_reg <= tail_reg + 4'd1;
-      end
-      if (done_valid) begin
-        head_reg <= head_reg + 4'd1;
-      end
-      count_reg <= count_reg + {4'd0, cmd_fire} - {4'd0, done_valid};
-      if (cmd_fire && (cmd_op == `GB_BCOP_SETUP)) begin
-        bank_count_reg[cmd_data[`GB_BCC_BANK]] <= cmd_sources;
-      end
+    if (rst_n && cmd_fire) begin
+      base_q[tail] <= cmd_data[`GB_BCC_SRC_SLOT];
+      span_q[tail] <= cmd_span;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && cmd_fire && (cmd_op == `GB_BCOP_SETUP)) begin
+      bank_count_reg[cmd_data[`GB_BCC_BANK]] <= cmd_sources;
     end
   end
 
@@ -83,8 +102,8 @@ module gb_bconv_chk (
     logic [3:0] index;
     found = 1'b0;
     for (int k = 0; k < Entries; k++) begin
-      index = head_reg + k[3:0];
-      if ((k < count_reg) && ({1'b0, slot} >= {1'b0, base_q[index]})
+      index = head + k[3:0];
+      if ((k < count) && ({1'b0, slot} >= {1'b0, base_q[index]})
           && ({1'b0, slot} < {1'b0, base_q[index]} + span_q[index])) begin
         found = 1'b1;
       end
@@ -92,30 +111,7 @@ module gb_bconv_chk (
     return found;
   endfunction
 
-  // Handshakes hold until taken
-  a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && cmd_valid && !cmd_ready
-  ) || (cmd_valid && (cmd_data == $past(
-      cmd_data
-  ))));
-
-  a_rd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && spad_rd_req_valid && !spad_rd_req_ready
-  ) || (spad_rd_req_valid && (spad_rd_req_slot == $past(
-      spad_rd_req_slot
-  ))));
-
-  a_wr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && spad_wr_req_valid && !spad_wr_req_ready
-  ) || (spad_wr_req_valid && (spad_wr_req_slot == $past(
-      spad_wr_req_slot
-  )) && (spad_wr_req_wdata == $past(
-      spad_wr_req_wdata
-  ))));
-
+  // The constant read holds until taken
   a_prd_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       rst_n && prd_req_valid && !prd_req_ready
@@ -124,28 +120,11 @@ module gb_bconv_chk (
       {prd_req_slot, prd_req_image, prd_req_kind, prd_req_index_a, prd_req_index_b}
   ))));
 
-  // One completion per command, in order
-  a_done_has_command :
-  assert property (@(posedge clk) disable iff (!rst_n) !done_valid || (count_reg != 0));
-
-  a_done_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !done_valid || (done_tag == tag_q[head_reg]));
-
-  a_command_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg < 5'(Entries));
-
   // Reads only touch the sources of commands already taken
   a_read_in_source :
   assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_req_valid || read_allowed(
       spad_rd_req_slot
   ));
-
-  // Every response has its read control waiting
-  a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_rsp_valid || read_ctl_valid);
-
-  a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_used_reg <= 4'(OutDepth));
 
   // Source sets stay within the converter
   a_setup_sources :

@@ -22,45 +22,63 @@ module gb_kmac_chk (
     input logic                  rsp_trigger,
     input logic                  comp_active_reg,
     input logic [           1:0] comp_quarter_reg,
-    input logic [           2:0] credit_used_reg
+    input logic [           2:0] credit_used_reg,
+    input logic                  out_line_in,
+    input logic                  out_queue_ready
 );
 
   localparam int Entries = 8;
   localparam int OutDepth = 4;
   localparam int Kinds = 5;
 
-  // Commands accepted and not yet reported, with their five limbs
-  logic [Entries-1:0][`GB_TAG_W-1:0] tag_q;
+  // The five limbs of every command accepted and not yet reported
   logic [Entries-1:0][Kinds-1:0][`GB_SLOT_W-1:0] base_q;
   logic [Entries-1:0][8:0] lines_q;
   logic [Entries-1:0] first_q;
-  logic [2:0] head_reg;
-  logic [2:0] tail_reg;
-  logic [3:0] count_reg;
+  logic [2:0] head;
+  logic [3:0] count;
 
   wire cmd_fire = cmd_valid && cmd_ready;
+  wire [2:0] tail = head + count[2:0];
+
+  gb_handshake_chk #(
+      .CMD_W    (`GB_KMC_W),
+      .ENTRIES  (Entries),
+      .INDEX_W  (3),
+      .OUT_DEPTH(OutDepth),
+      .CREDIT_W (3)
+  ) u_handshake (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_valid        (cmd_valid),
+      .cmd_ready        (cmd_ready),
+      .cmd_data         (cmd_data),
+      .cmd_tag          (cmd_data[`GB_KMC_TAG]),
+      .done_valid       (done_valid),
+      .done_tag         (done_tag),
+      .spad_rd_req_valid(spad_rd_req_valid),
+      .spad_rd_req_ready(spad_rd_req_ready),
+      .spad_rd_req_slot (spad_rd_req_slot),
+      .spad_rd_rsp_valid(spad_rd_rsp_valid),
+      .read_ctl_valid   (read_ctl_valid),
+      .spad_wr_req_valid(spad_wr_req_valid),
+      .spad_wr_req_ready(spad_wr_req_ready),
+      .spad_wr_req_slot (spad_wr_req_slot),
+      .spad_wr_req_wdata(spad_wr_req_wdata),
+      .credit_used      (credit_used_reg),
+      .head             (head),
+      .count            (count)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_reg  <= '0;
-      tail_reg  <= '0;
-      count_reg <= '0;
-    end else begin
-      if (cmd_fire) begin
-        tag_q[tail_reg] <= cmd_data[`GB_KMC_TAG];
-        base_q[tail_reg][0] <= cmd_data[`GB_KMC_X_SLOT];
-        base_q[tail_reg][1] <= cmd_data[`GB_KMC_KB_SLOT];
-        base_q[tail_reg][2] <= cmd_data[`GB_KMC_KA_SLOT];
-        base_q[tail_reg][3] <= cmd_data[`GB_KMC_ACC0_SLOT];
-        base_q[tail_reg][4] <= cmd_data[`GB_KMC_ACC1_SLOT];
-        lines_q[tail_reg] <= 9'd1 << (cmd_data[`GB_KMC_LOGN] - 5'd8);
-        first_q[tail_reg] <= cmd_data[`GB_KMC_FIRST];
-        tail_reg <= tail_reg + 3'd1;
-      end
-      if (done_valid) begin
-        head_reg <= head_reg + 3'd1;
-      end
-      count_reg <= count_reg + {3'd0, cmd_fire} - {3'd0, done_valid};
+    if (rst_n && cmd_fire) begin
+      base_q[tail][0] <= cmd_data[`GB_KMC_X_SLOT];
+      base_q[tail][1] <= cmd_data[`GB_KMC_KB_SLOT];
+      base_q[tail][2] <= cmd_data[`GB_KMC_KA_SLOT];
+      base_q[tail][3] <= cmd_data[`GB_KMC_ACC0_SLOT];
+      base_q[tail][4] <= cmd_data[`GB_KMC_ACC1_SLOT];
+      lines_q[tail]   <= 9'd1 << (cmd_data[`GB_KMC_LOGN] - 5'd8);
+      first_q[tail]   <= cmd_data[`GB_KMC_FIRST];
     end
   end
 
@@ -70,9 +88,9 @@ module gb_kmac_chk (
     logic [2:0] index;
     found = 1'b0;
     for (int k = 0; k < Entries; k++) begin
-      index = head_reg + k[2:0];
+      index = head + k[2:0];
       for (int kind = 0; kind < Kinds; kind++) begin
-        if ((k < count_reg) && !(first_q[index] && (kind >= 3))
+        if ((k < count) && !(first_q[index] && (kind >= 3))
             && ({1'b0, slot} >= {1'b0, base_q[index][kind]})
             && ({1'b0, slot} < {1'b0, base_q[index][kind]} + {8'd0, lines_q[index]})) begin
           found = 1'b1;
@@ -82,52 +100,11 @@ module gb_kmac_chk (
     return found;
   endfunction
 
-  // Handshakes hold until taken
-  a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && cmd_valid && !cmd_ready
-  ) || (cmd_valid && (cmd_data == $past(
-      cmd_data
-  ))));
-
-  a_rd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && spad_rd_req_valid && !spad_rd_req_ready
-  ) || (spad_rd_req_valid && (spad_rd_req_slot == $past(
-      spad_rd_req_slot
-  ))));
-
-  a_wr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && spad_wr_req_valid && !spad_wr_req_ready
-  ) || (spad_wr_req_valid && (spad_wr_req_slot == $past(
-      spad_wr_req_slot
-  )) && (spad_wr_req_wdata == $past(
-      spad_wr_req_wdata
-  ))));
-
-  // One completion per command, in order
-  a_done_has_command :
-  assert property (@(posedge clk) disable iff (!rst_n) !done_valid || (count_reg != 0));
-
-  a_done_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !done_valid || (done_tag == tag_q[head_reg]));
-
-  a_command_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg < 4'(Entries));
-
   // Reads only touch the limbs of commands already taken
   a_read_in_limbs :
   assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_req_valid || read_allowed(
       spad_rd_req_slot
   ));
-
-  // Every response has its read control waiting
-  a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_rsp_valid || read_ctl_valid);
-
-  a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_used_reg <= 3'(OutDepth));
 
   // Operand lines change only after the last quarter has read them
   a_operand_free :
@@ -136,6 +113,10 @@ module gb_kmac_chk (
 
   a_trigger_free :
   assert property (@(posedge clk) disable iff (!rst_n) !rsp_trigger || !comp_active_reg);
+
+  // Credits keep a place in the output queue for every finished line pair
+  a_out_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_line_in || out_queue_ready);
 
 endmodule
 
@@ -160,5 +141,7 @@ bind gb_kmac gb_kmac_chk u_gb_kmac_chk (
     .rsp_trigger      (rsp_trigger),
     .comp_active_reg  (comp_active_reg),
     .comp_quarter_reg (comp_quarter_reg),
-    .credit_used_reg  (credit_used_reg)
+    .credit_used_reg  (credit_used_reg),
+    .out_line_in      (out_line_in),
+    .out_queue_ready  (out_queue_ready)
 );

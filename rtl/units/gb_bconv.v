@@ -1,7 +1,9 @@
 // Basis conversion unit
 `include "gb_defs.vh"
 
-module gb_bconv (
+module gb_bconv #(
+    parameter integer LANES = `GB_LINE_COEFS
+) (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      cmd_valid,
@@ -39,7 +41,7 @@ module gb_bconv (
   localparam integer OUT_DEPTH = 8;
   localparam integer OUT_ADDR_W = 3;
   localparam integer FINAL_GAP = 4;
-  localparam integer QUARTER_LANES = `GB_LINE_COEFS / 4;
+  localparam integer QUARTER_LANES = LANES / 4;
 
   // Line context carried with the last read of every line
   localparam integer LINE_CTX_W = SLOT_W + 1;
@@ -386,6 +388,7 @@ module gb_bconv (
   wire [          MAC_CTX_W-1:0] mac_ctx;
 
   gb_bconv_mac #(
+      .LANES(LANES),
       .CTX_W(MAC_CTX_W),
       .SUM_W(SUM_W)
   ) u_mac (
@@ -427,6 +430,7 @@ module gb_bconv (
 
   // Output lines and writes
   gb_bconv_out #(
+      .LANES (QUARTER_LANES),
       .DEPTH (OUT_DEPTH),
       .ADDR_W(OUT_ADDR_W)
   ) u_out (

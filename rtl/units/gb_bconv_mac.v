@@ -2,29 +2,30 @@
 `include "gb_defs.vh"
 
 module gb_bconv_mac #(
+    parameter integer LANES = `GB_LINE_COEFS,
     parameter integer CTX_W = 106,
     parameter integer SUM_W = 76
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              in_valid,
-    input  wire [            `GB_LINE_W-1:0] in_data,
-    input  wire [            `GB_COEF_W-1:0] in_const,
-    input  wire                              in_first,
-    input  wire                              in_final,
-    input  wire [                 CTX_W-1:0] in_ctx,
-    output wire                              out_valid,
-    output wire [                       1:0] out_quarter,
-    output wire [`GB_LINE_COEFS/4*SUM_W-1:0] out_sum,
-    output wire [                 CTX_W-1:0] out_ctx
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     in_valid,
+    input  wire [   `GB_LINE_W-1:0] in_data,
+    input  wire [   `GB_COEF_W-1:0] in_const,
+    input  wire                     in_first,
+    input  wire                     in_final,
+    input  wire [        CTX_W-1:0] in_ctx,
+    output wire                     out_valid,
+    output wire [              1:0] out_quarter,
+    output wire [LANES/4*SUM_W-1:0] out_sum,
+    output wire [        CTX_W-1:0] out_ctx
 );
 
-  localparam integer LANES = `GB_LINE_COEFS;
   localparam integer COEF_W = `GB_COEF_W;
   localparam integer HALF_W = COEF_W / 2;
   localparam integer PART_W = COEF_W + HALF_W;
   localparam integer ACC_W = `GB_ACC_W;
   localparam integer QUARTER_LANES = LANES / 4;
+  localparam integer LINE_QUARTER_LANES = `GB_LINE_COEFS / 4;
 
   // Control stages
   reg               s1_valid_reg;
@@ -77,7 +78,7 @@ module gb_bconv_mac #(
       wire [SUM_W-1:0] quarter_sum[0:3];
 
       for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
-        localparam integer LANE = quarter * QUARTER_LANES + out_lane;
+        localparam integer LANE = quarter * LINE_QUARTER_LANES + out_lane;
 
         reg [COEF_W-1:0] operand_reg;
         reg [PART_W-1:0] low_reg;

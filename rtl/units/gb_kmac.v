@@ -1,7 +1,9 @@
 // Key inner product unit
 `include "gb_defs.vh"
 
-module gb_kmac (
+module gb_kmac #(
+    parameter integer LANES = `GB_LINE_COEFS / 4
+) (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  cmd_valid,
@@ -26,8 +28,8 @@ module gb_kmac (
   localparam integer TAG_W = `GB_TAG_W;
   localparam integer LAT = `GB_MODMUL_LAT;
   localparam integer LINES_W = 9;
-  localparam integer LANES = `GB_LINE_COEFS / 4;
   localparam integer QUARTER_W = LANES * COEF_W;
+  localparam integer LINE_QUARTER_W = `GB_LINE_W / 4;
   localparam integer ACC_DEPTH = 4;
   localparam integer ACC_ADDR_W = 2;
   localparam integer OUT_DEPTH = 4;
@@ -45,6 +47,7 @@ module gb_kmac (
   localparam integer LINE_CTX_W = COEF_W + MU_W + 1 + 2 * SLOT_W + 1;
   localparam integer READ_CTL_W = 3 + LINE_CTX_W;
   localparam integer SIDE_W = 2 + 1 + ACC_ADDR_W + COEF_W + 2 * SLOT_W + 1;
+  localparam integer OUT_ENTRY_W = OUT_ADDR_W + 2 * SLOT_W + 1;
 
   // Accepted command
   reg cmd_hold_valid_reg;
@@ -83,12 +86,7 @@ module gb_kmac (
   reg [SIDE_W*LAT-1:0] side_reg;
 
   // Output lines
-  reg [OUT_ADDR_W-1:0] out_wr_ptr_reg;
-  reg [OUT_ADDR_W-1:0] out_rd_ptr_reg;
-  reg [OUT_ADDR_W:0] out_count_reg;
-  reg [SLOT_W-1:0] out_slot0_reg[0:OUT_DEPTH-1];
-  reg [SLOT_W-1:0] out_slot1_reg[0:OUT_DEPTH-1];
-  reg out_last_reg[0:OUT_DEPTH-1];
+  reg [OUT_ADDR_W-1:0] out_row_reg;
   reg wr_valid_reg;
   reg wr_second_reg;
   reg [SLOT_W-1:0] wr_slot0_reg;
@@ -322,10 +320,10 @@ module gb_kmac (
   wire [ACC_ADDR_W-1:0] issue_acc = rsp_trigger ? acc_rd_ptr_reg : comp_acc_reg;
   wire [COEF_W-1:0] issue_q = issue_ctx[LINE_CTX_W-1-:COEF_W];
   wire [MU_W-1:0] issue_mu = issue_ctx[LINE_CTX_W-1-COEF_W-:MU_W];
-  wire [QUARTER_W-1:0] issue_x = x_line_reg[issue_quarter*QUARTER_W+:QUARTER_W];
-  wire [QUARTER_W-1:0] issue_b = b_line_reg[issue_quarter*QUARTER_W+:QUARTER_W];
+  wire [QUARTER_W-1:0] issue_x = x_line_reg[issue_quarter*LINE_QUARTER_W+:QUARTER_W];
+  wire [QUARTER_W-1:0] issue_b = b_line_reg[issue_quarter*LINE_QUARTER_W+:QUARTER_W];
   wire [ QUARTER_W-1:0] issue_a = rsp_trigger ? spad_rd_rsp_data[QUARTER_W-1:0]
-                                              : a_line_reg[issue_quarter*QUARTER_W+:QUARTER_W];
+                                              : a_line_reg[issue_quarter*LINE_QUARTER_W+:QUARTER_W];
 
   // Side band in step with the multipliers
   wire [SIDE_W-1:0] issue_side = {
@@ -346,28 +344,30 @@ module gb_kmac (
 
   // The early tap only addresses the accumulator RAMs
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    SIDE_W-1:0] pre_side = side_reg[SIDE_W*(LAT-1)-1-:SIDE_W];
+  wire [     SIDE_W-1:0] pre_side = side_reg[SIDE_W*(LAT-1)-1-:SIDE_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [    SIDE_W-1:0] out_side = side_reg[SIDE_W*LAT-1-:SIDE_W];
-  wire                  pre_valid = side_valid_reg[LAT-2];
-  wire                  out_valid = side_valid_reg[LAT-1];
-  wire [           1:0] pre_quarter = pre_side[SIDE_W-1-:2];
-  wire [ACC_ADDR_W-1:0] pre_acc = pre_side[SIDE_W-4-:ACC_ADDR_W];
-  wire [           1:0] out_quarter = out_side[SIDE_W-1-:2];
-  wire                  out_first = out_side[SIDE_W-3];
-  wire [    COEF_W-1:0] out_q = out_side[2*SLOT_W+1+:COEF_W];
-  wire [    SLOT_W-1:0] out_slot0 = out_side[SLOT_W+1+:SLOT_W];
-  wire [    SLOT_W-1:0] out_slot1 = out_side[1+:SLOT_W];
-  wire                  out_last = out_side[0];
+  wire [     SIDE_W-1:0] out_side = side_reg[SIDE_W*LAT-1-:SIDE_W];
+  wire                   pre_valid = side_valid_reg[LAT-2];
+  wire                   out_valid = side_valid_reg[LAT-1];
+  wire [            1:0] pre_quarter = pre_side[SIDE_W-1-:2];
+  wire [ ACC_ADDR_W-1:0] pre_acc = pre_side[SIDE_W-4-:ACC_ADDR_W];
+  wire [            1:0] out_quarter = out_side[SIDE_W-1-:2];
+  wire                   out_first = out_side[SIDE_W-3];
+  wire [     COEF_W-1:0] out_q = out_side[2*SLOT_W+1+:COEF_W];
+  wire [     SLOT_W-1:0] out_slot0 = out_side[SLOT_W+1+:SLOT_W];
+  wire [     SLOT_W-1:0] out_slot1 = out_side[1+:SLOT_W];
+  wire                   out_last = out_side[0];
 
   // Accumulator lines, one RAM per kind and quarter
-  wire [ QUARTER_W-1:0] acc0_q                                        [0:3];
-  wire [ QUARTER_W-1:0] acc1_q                                        [0:3];
-  wire [ QUARTER_W-1:0] res0_q;
-  wire [ QUARTER_W-1:0] res1_q;
-  wire                  out_fetch;
-  wire [ QUARTER_W-1:0] out0_line                                     [0:3];
-  wire [ QUARTER_W-1:0] out1_line                                     [0:3];
+  wire [  QUARTER_W-1:0] acc0_q                                           [0:3];
+  wire [  QUARTER_W-1:0] acc1_q                                           [0:3];
+  wire [  QUARTER_W-1:0] res0_q;
+  wire [  QUARTER_W-1:0] res1_q;
+  wire                   out_fetch;
+  wire [OUT_ENTRY_W-1:0] out_head;
+  wire [ OUT_ADDR_W-1:0] out_rd_row = out_head[OUT_ENTRY_W-1-:OUT_ADDR_W];
+  wire [ `GB_LINE_W-1:0] out0_line;
+  wire [ `GB_LINE_W-1:0] out1_line;
 
   genvar quarter;
   generate
@@ -383,7 +383,7 @@ module gb_kmac (
           .rd_data(acc0_q[quarter]),
           .wr_en  (spad_rd_rsp_valid && (rsp_kind == KIND_ACC0)),
           .wr_addr(acc0_wr_ptr_reg),
-          .wr_data(spad_rd_rsp_data[quarter*QUARTER_W+:QUARTER_W])
+          .wr_data(spad_rd_rsp_data[quarter*LINE_QUARTER_W+:QUARTER_W])
       );
 
       gb_ram_1r1w #(
@@ -397,7 +397,7 @@ module gb_kmac (
           .rd_data(acc1_q[quarter]),
           .wr_en  (spad_rd_rsp_valid && (rsp_kind == KIND_ACC1)),
           .wr_addr(acc1_wr_ptr_reg),
-          .wr_data(spad_rd_rsp_data[quarter*QUARTER_W+:QUARTER_W])
+          .wr_data(spad_rd_rsp_data[quarter*LINE_QUARTER_W+:QUARTER_W])
       );
 
       gb_ram_1r1w #(
@@ -407,10 +407,10 @@ module gb_kmac (
       ) u_out0 (
           .clk    (clk),
           .rd_en  (out_fetch),
-          .rd_addr(out_rd_ptr_reg),
-          .rd_data(out0_line[quarter]),
+          .rd_addr(out_rd_row),
+          .rd_data(out0_line[quarter*LINE_QUARTER_W+:QUARTER_W]),
           .wr_en  (out_valid && (out_quarter == quarter)),
-          .wr_addr(out_wr_ptr_reg),
+          .wr_addr(out_row_reg),
           .wr_data(res0_q)
       );
 
@@ -421,12 +421,18 @@ module gb_kmac (
       ) u_out1 (
           .clk    (clk),
           .rd_en  (out_fetch),
-          .rd_addr(out_rd_ptr_reg),
-          .rd_data(out1_line[quarter]),
+          .rd_addr(out_rd_row),
+          .rd_data(out1_line[quarter*LINE_QUARTER_W+:QUARTER_W]),
           .wr_en  (out_valid && (out_quarter == quarter)),
-          .wr_addr(out_wr_ptr_reg),
+          .wr_addr(out_row_reg),
           .wr_data(res1_q)
       );
+
+      // Leave the coefficients of a reduced lane count at zero
+      if (QUARTER_W < LINE_QUARTER_W) begin : g_unused
+        assign out0_line[quarter*LINE_QUARTER_W+QUARTER_W+:LINE_QUARTER_W-QUARTER_W] = 0;
+        assign out1_line[quarter*LINE_QUARTER_W+QUARTER_W+:LINE_QUARTER_W-QUARTER_W] = 0;
+      end
     end
   endgenerate
 
@@ -481,37 +487,41 @@ module gb_kmac (
     end
   endgenerate
 
-  // Track finished line pairs
+  // Queue finished line pairs with their RAM row
   wire out_line_in = out_valid && (out_quarter == 2'd3);
-  assign out_fetch = (out_count_reg != {(OUT_ADDR_W + 1) {1'b0}}) && (!wr_valid_reg || line_written);
+  wire out_take = !wr_valid_reg || line_written;
+  wire out_queue_valid;
+  // Credits keep the queue from filling, which the checker confirms
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire out_queue_ready;
+  wire [OUT_ADDR_W:0] out_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_fetch = out_queue_valid && out_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_wr_ptr_reg <= {OUT_ADDR_W{1'b0}};
-      out_rd_ptr_reg <= {OUT_ADDR_W{1'b0}};
-      out_count_reg  <= {(OUT_ADDR_W + 1) {1'b0}};
-    end else begin
-      if (out_line_in) begin
-        out_wr_ptr_reg <= out_wr_ptr_reg + 1'b1;
-      end
-      if (out_fetch) begin
-        out_rd_ptr_reg <= out_rd_ptr_reg + 1'b1;
-      end
-      if (out_line_in && !out_fetch) begin
-        out_count_reg <= out_count_reg + 1'b1;
-      end else if (out_fetch && !out_line_in) begin
-        out_count_reg <= out_count_reg - 1'b1;
-      end
+      out_row_reg <= {OUT_ADDR_W{1'b0}};
+    end else if (out_line_in) begin
+      out_row_reg <= out_row_reg + 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    if (out_line_in) begin
-      out_slot0_reg[out_wr_ptr_reg] <= out_slot0;
-      out_slot1_reg[out_wr_ptr_reg] <= out_slot1;
-      out_last_reg[out_wr_ptr_reg]  <= out_last;
-    end
-  end
+  gb_fifo #(
+      .WIDTH (OUT_ENTRY_W),
+      .DEPTH (OUT_DEPTH),
+      .ADDR_W(OUT_ADDR_W)
+  ) u_out_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(out_line_in),
+      .push_ready(out_queue_ready),
+      .push_data ({out_row_reg, out_slot0, out_slot1, out_last}),
+      .pop_valid (out_queue_valid),
+      .pop_ready (out_take),
+      .pop_data  (out_head),
+      .count     (out_queue_count)
+  );
 
   // Write acc0 and then acc1 of every line
   always @(posedge clk) begin
@@ -529,17 +539,15 @@ module gb_kmac (
 
   always @(posedge clk) begin
     if (out_fetch) begin
-      wr_slot0_reg <= out_slot0_reg[out_rd_ptr_reg];
-      wr_slot1_reg <= out_slot1_reg[out_rd_ptr_reg];
-      wr_last_reg  <= out_last_reg[out_rd_ptr_reg];
+      wr_slot0_reg <= out_head[SLOT_W+1+:SLOT_W];
+      wr_slot1_reg <= out_head[1+:SLOT_W];
+      wr_last_reg  <= out_head[0];
     end
   end
 
   assign spad_wr_req_valid = rst_n && wr_valid_reg;
-  assign spad_wr_req_slot = wr_second_reg ? wr_slot1_reg : wr_slot0_reg;
-  assign spad_wr_req_wdata = wr_second_reg
-      ? {out1_line[3], out1_line[2], out1_line[1], out1_line[0]}
-      : {out0_line[3], out0_line[2], out0_line[1], out0_line[0]};
+  assign spad_wr_req_slot  = wr_second_reg ? wr_slot1_reg : wr_slot0_reg;
+  assign spad_wr_req_wdata = wr_second_reg ? out1_line : out0_line;
 
   // Report a command once its last line pair is written
   always @(posedge clk) begin

@@ -1,7 +1,9 @@
 // ModDown combine unit
 `include "gb_defs.vh"
 
-module gb_mdown (
+module gb_mdown #(
+    parameter integer LANES = `GB_LINE_COEFS / 4
+) (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  cmd_valid,
@@ -27,8 +29,8 @@ module gb_mdown (
   localparam integer LAT = `GB_MODMUL_LAT;
   localparam integer STAGES = LAT + 1;
   localparam integer LINES_W = 9;
-  localparam integer LANES = `GB_LINE_COEFS / 4;
   localparam integer QUARTER_W = LANES * COEF_W;
+  localparam integer LINE_QUARTER_W = `GB_LINE_W / 4;
   localparam integer LATE_DEPTH = 4;
   localparam integer LATE_ADDR_W = 2;
   localparam integer OUT_DEPTH = 8;
@@ -50,6 +52,7 @@ module gb_mdown (
   localparam integer LINE_CTX_W = 1 + 1 + COEF_W + MU_W + 2 * COEF_W + SLOT_W + 1;
   localparam integer READ_CTL_W = 2 + 1 + LINE_CTX_W;
   localparam integer SIDE_W = 2 + 1 + LATE_ADDR_W + COEF_W + SLOT_W + 1;
+  localparam integer OUT_ENTRY_W = OUT_ADDR_W + SLOT_W + 1;
 
   // Accepted command
   reg cmd_hold_valid_reg;
@@ -108,11 +111,7 @@ module gb_mdown (
   reg [MU_W-1:0] op_mu_reg;
 
   // Output lines
-  reg [OUT_ADDR_W-1:0] out_wr_ptr_reg;
-  reg [OUT_ADDR_W-1:0] out_rd_ptr_reg;
-  reg [OUT_ADDR_W:0] out_count_reg;
-  reg [SLOT_W-1:0] out_slot_reg[0:OUT_DEPTH-1];
-  reg out_last_reg[0:OUT_DEPTH-1];
+  reg [OUT_ADDR_W-1:0] out_row_reg;
   reg wr_valid_reg;
   reg [SLOT_W-1:0] wr_slot_reg;
   reg wr_last_reg;
@@ -431,11 +430,11 @@ module gb_mdown (
 
   // Take quarter 0 of the trigger line straight from the response
   wire [  QUARTER_W-1:0] acc_q = (rsp_trigger && (rsp_kind == KIND_ACC)) ? spad_rd_rsp_data[QUARTER_W-1:0]
-                                 : acc_line_reg[issue_quarter*QUARTER_W+:QUARTER_W];
+                                 : acc_line_reg[issue_quarter*LINE_QUARTER_W+:QUARTER_W];
   wire [  QUARTER_W-1:0] conv_q = (rsp_trigger && (rsp_kind == KIND_CONV)) ? spad_rd_rsp_data[QUARTER_W-1:0]
-                                  : conv_line_reg[issue_quarter*QUARTER_W+:QUARTER_W];
+                                  : conv_line_reg[issue_quarter*LINE_QUARTER_W+:QUARTER_W];
   wire [  QUARTER_W-1:0] c_q = (rsp_trigger && (rsp_kind == KIND_C)) ? spad_rd_rsp_data[QUARTER_W-1:0]
-                               : c_line_reg[issue_quarter*QUARTER_W+:QUARTER_W];
+                               : c_line_reg[issue_quarter*LINE_QUARTER_W+:QUARTER_W];
 
   // Side band in step with the multipliers
   wire [SIDE_W-1:0] issue_side = {
@@ -477,6 +476,8 @@ module gb_mdown (
   wire [  QUARTER_W-1:0] late_q                                           [0:3];
   wire [  QUARTER_W-1:0] res_q;
   wire                   out_fetch;
+  wire [OUT_ENTRY_W-1:0] out_head;
+  wire [ OUT_ADDR_W-1:0] out_rd_row = out_head[OUT_ENTRY_W-1-:OUT_ADDR_W];
 
   genvar quarter;
   generate
@@ -492,7 +493,7 @@ module gb_mdown (
           .rd_data(late_q[quarter]),
           .wr_en  (late_write),
           .wr_addr(late_wr_ptr_reg),
-          .wr_data(spad_rd_rsp_data[quarter*QUARTER_W+:QUARTER_W])
+          .wr_data(spad_rd_rsp_data[quarter*LINE_QUARTER_W+:QUARTER_W])
       );
 
       gb_ram_1r1w #(
@@ -502,12 +503,17 @@ module gb_mdown (
       ) u_out (
           .clk    (clk),
           .rd_en  (out_fetch),
-          .rd_addr(out_rd_ptr_reg),
-          .rd_data(spad_wr_req_wdata[quarter*QUARTER_W+:QUARTER_W]),
+          .rd_addr(out_rd_row),
+          .rd_data(spad_wr_req_wdata[quarter*LINE_QUARTER_W+:QUARTER_W]),
           .wr_en  (out_valid && (out_quarter == quarter)),
-          .wr_addr(out_wr_ptr_reg),
+          .wr_addr(out_row_reg),
           .wr_data(res_q)
       );
+
+      // Leave the coefficients of a reduced lane count at zero
+      if (QUARTER_W < LINE_QUARTER_W) begin : g_unused
+        assign spad_wr_req_wdata[quarter*LINE_QUARTER_W+QUARTER_W+:LINE_QUARTER_W-QUARTER_W] = 0;
+      end
     end
   endgenerate
 
@@ -574,36 +580,41 @@ module gb_mdown (
     end
   endgenerate
 
-  // Track finished lines
+  // Queue finished lines with their RAM row
   wire out_line_in = out_valid && (out_quarter == 2'd3);
-  assign out_fetch = (out_count_reg != {(OUT_ADDR_W + 1) {1'b0}}) && (!wr_valid_reg || wr_grant);
+  wire out_take = !wr_valid_reg || wr_grant;
+  wire out_queue_valid;
+  // Credits keep the queue from filling, which the checker confirms
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire out_queue_ready;
+  wire [OUT_ADDR_W:0] out_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_fetch = out_queue_valid && out_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_wr_ptr_reg <= {OUT_ADDR_W{1'b0}};
-      out_rd_ptr_reg <= {OUT_ADDR_W{1'b0}};
-      out_count_reg  <= {(OUT_ADDR_W + 1) {1'b0}};
-    end else begin
-      if (out_line_in) begin
-        out_wr_ptr_reg <= out_wr_ptr_reg + 1'b1;
-      end
-      if (out_fetch) begin
-        out_rd_ptr_reg <= out_rd_ptr_reg + 1'b1;
-      end
-      if (out_line_in && !out_fetch) begin
-        out_count_reg <= out_count_reg + 1'b1;
-      end else if (out_fetch && !out_line_in) begin
-        out_count_reg <= out_count_reg - 1'b1;
-      end
+      out_row_reg <= {OUT_ADDR_W{1'b0}};
+    end else if (out_line_in) begin
+      out_row_reg <= out_row_reg + 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    if (out_line_in) begin
-      out_slot_reg[out_wr_ptr_reg] <= out_slot;
-      out_last_reg[out_wr_ptr_reg] <= out_last;
-    end
-  end
+  gb_fifo #(
+      .WIDTH (OUT_ENTRY_W),
+      .DEPTH (OUT_DEPTH),
+      .ADDR_W(OUT_ADDR_W)
+  ) u_out_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(out_line_in),
+      .push_ready(out_queue_ready),
+      .push_data ({out_row_reg, out_slot, out_last}),
+      .pop_valid (out_queue_valid),
+      .pop_ready (out_take),
+      .pop_data  (out_head),
+      .count     (out_queue_count)
+  );
 
   // Write one line at a time
   always @(posedge clk) begin
@@ -618,8 +629,8 @@ module gb_mdown (
 
   always @(posedge clk) begin
     if (out_fetch) begin
-      wr_slot_reg <= out_slot_reg[out_rd_ptr_reg];
-      wr_last_reg <= out_last_reg[out_rd_ptr_reg];
+      wr_slot_reg <= out_head[1+:SLOT_W];
+      wr_last_reg <= out_head[0];
     end
   end
 

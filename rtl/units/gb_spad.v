@@ -2,22 +2,23 @@
 `include "gb_defs.vh"
 
 module gb_spad #(
-    parameter integer ROWS = `GB_SPAD_ROWS_FULL
+    parameter integer ROWS = `GB_SPAD_ROWS_FULL,
+    parameter integer BANK_COEFS = `GB_BANK_COEFS
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
-    input  wire [           `GB_SPAD_NUM_REQ-1:0] req_valid,
-    output wire [           `GB_SPAD_NUM_REQ-1:0] req_ready,
-    input  wire [           `GB_SPAD_NUM_REQ-1:0] req_write,
-    input  wire [`GB_SPAD_NUM_REQ*`GB_SLOT_W-1:0] req_slot,
-    input  wire [`GB_SPAD_NUM_REQ*`GB_LINE_W-1:0] req_wdata,
-    output wire [           `GB_SPAD_NUM_REQ-1:0] rsp_valid,
-    output reg  [`GB_SPAD_NUM_REQ*`GB_LINE_W-1:0] rsp_data
+    input  wire                                                                   clk,
+    input  wire                                                                   rst_n,
+    input  wire [                                           `GB_SPAD_NUM_REQ-1:0] req_valid,
+    output wire [                                           `GB_SPAD_NUM_REQ-1:0] req_ready,
+    input  wire [                                           `GB_SPAD_NUM_REQ-1:0] req_write,
+    input  wire [                                `GB_SPAD_NUM_REQ*`GB_SLOT_W-1:0] req_slot,
+    input  wire [`GB_SPAD_NUM_REQ*`GB_SPAD_GROUP_BANKS*BANK_COEFS*`GB_COEF_W-1:0] req_wdata,
+    output wire [                                           `GB_SPAD_NUM_REQ-1:0] rsp_valid,
+    output reg  [`GB_SPAD_NUM_REQ*`GB_SPAD_GROUP_BANKS*BANK_COEFS*`GB_COEF_W-1:0] rsp_data
 );
 
   localparam integer NumReq = `GB_SPAD_NUM_REQ;
   localparam integer Groups = `GB_SPAD_GROUPS;
-  localparam integer LineW = `GB_LINE_W;
+  localparam integer LineW = `GB_SPAD_GROUP_BANKS * BANK_COEFS * `GB_COEF_W;
   localparam integer SlotW = `GB_SLOT_W;
   localparam integer RowW = $clog2(ROWS);
 
@@ -138,8 +139,9 @@ module gb_spad #(
   generate
     for (gi = 0; gi < Groups; gi = gi + 1) begin : g_group
       gb_spad_bank_group #(
-          .ROWS (ROWS),
-          .ROW_W(RowW)
+          .ROWS      (ROWS),
+          .ROW_W     (RowW),
+          .BANK_COEFS(BANK_COEFS)
       ) u_bank_group (
           .clk    (clk),
           .en     (access_valid_reg[gi]),

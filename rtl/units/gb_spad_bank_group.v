@@ -2,22 +2,23 @@
 `include "gb_defs.vh"
 
 module gb_spad_bank_group #(
-    parameter integer ROWS  = `GB_SPAD_ROWS_FULL,
-    parameter integer ROW_W = 13
+    parameter integer ROWS = `GB_SPAD_ROWS_FULL,
+    parameter integer ROW_W = 13,
+    parameter integer BANK_COEFS = `GB_BANK_COEFS
 ) (
-    input  wire                  clk,
-    input  wire                  en,
-    input  wire                  write,
-    input  wire [     ROW_W-1:0] row,
-    input  wire [`GB_LINE_W-1:0] wdata,
-    input  wire                  capture,
-    output reg  [`GB_LINE_W-1:0] rdata
+    input  wire                                                  clk,
+    input  wire                                                  en,
+    input  wire                                                  write,
+    input  wire [                                     ROW_W-1:0] row,
+    input  wire [`GB_SPAD_GROUP_BANKS*BANK_COEFS*`GB_COEF_W-1:0] wdata,
+    input  wire                                                  capture,
+    output reg  [`GB_SPAD_GROUP_BANKS*BANK_COEFS*`GB_COEF_W-1:0] rdata
 );
 
   localparam integer Banks = `GB_SPAD_GROUP_BANKS;
-  localparam integer BankW = `GB_BANK_W;
+  localparam integer BankW = BANK_COEFS * `GB_COEF_W;
 
-  wire [`GB_LINE_W-1:0] bank_rdata;
+  wire [Banks*BankW-1:0] bank_rdata;
 
   // Banks of one group share the row
   genvar b;
