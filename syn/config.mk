@@ -32,11 +32,6 @@ GB_SPAD_PARAM_gb_spad = ROWS
 GB_PARAMS ?=
 export VERILOG_TOP_PARAMS = $(strip $(if $(GB_SPAD_PARAM_$(GB_UNIT)),$(GB_SPAD_PARAM_$(GB_UNIT)) $(SPAD_ROWS)) $(GB_PARAMS))
 
-# ABC maps a Keccak lane in minutes, so the lane is mapped once and instantiated
-GB_KEEP_gb_kexp = gb_kexp_lane
-GB_KEEP_gb_top = gb_kexp_lane
-export SYNTH_KEEP_MODULES = $(GB_KEEP_$(GB_UNIT))
-
 # RAM macros of the wrapper maps
 GB_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
 export ADDITIONAL_LEFS = $(foreach macro,$(GB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
