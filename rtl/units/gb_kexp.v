@@ -140,11 +140,9 @@ module gb_kexp #(
     first_row  = {RowW{1'b0}};
     first_data = {BankW{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      if (first_grant[l]) begin
-        first_bank = first_bank | seg_bank[l*3+:3];
-        first_row  = first_row | {l[LaneW-1:0], seg_buffer[l]};
-        first_data = first_data | seg_data[l*BankW+:BankW];
-      end
+      first_bank = first_bank | (seg_bank[l*3+:3] & {3{first_grant[l]}});
+      first_row  = first_row | ({l[LaneW-1:0], seg_buffer[l]} & {RowW{first_grant[l]}});
+      first_data = first_data | (seg_data[l*BankW+:BankW] & {BankW{first_grant[l]}});
     end
     for (l = 0; l < LANES; l = l + 1) begin
       second_pool[l] = seg_request[l] && !first_grant[l] && (seg_bank[l*3+:3] != first_bank);
@@ -153,11 +151,9 @@ module gb_kexp #(
     second_row  = {RowW{1'b0}};
     second_data = {BankW{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      if (second_grant[l]) begin
-        second_bank = second_bank | seg_bank[l*3+:3];
-        second_row  = second_row | {l[LaneW-1:0], seg_buffer[l]};
-        second_data = second_data | seg_data[l*BankW+:BankW];
-      end
+      second_bank = second_bank | (seg_bank[l*3+:3] & {3{second_grant[l]}});
+      second_row  = second_row | ({l[LaneW-1:0], seg_buffer[l]} & {RowW{second_grant[l]}});
+      second_data = second_data | (seg_data[l*BankW+:BankW] & {BankW{second_grant[l]}});
     end
   end
 
@@ -232,12 +228,10 @@ module gb_kexp #(
     read_last = 1'b0;
     read_tag  = {TagW{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      if (line_grant[l]) begin
-        read_row  = read_row | {l[LaneW-1:0], line_buffer[l]};
-        read_slot = read_slot | line_slot[l*SlotW+:SlotW];
-        read_last = read_last | line_last[l];
-        read_tag  = read_tag | lane_tag[l*TagW+:TagW];
-      end
+      read_row  = read_row | ({l[LaneW-1:0], line_buffer[l]} & {RowW{line_grant[l]}});
+      read_slot = read_slot | (line_slot[l*SlotW+:SlotW] & {SlotW{line_grant[l]}});
+      read_last = read_last | (line_last[l] && line_grant[l]);
+      read_tag  = read_tag | (lane_tag[l*TagW+:TagW] & {TagW{line_grant[l]}});
     end
   end
 
