@@ -24,7 +24,7 @@ synth-%:
 	  > $(SYN_BUILD)/gb_$*.synth.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.synth.log; exit 1; }
 	@grep -E "Chip area for module|cells$$" $(SYN_BUILD)/reports/asap7/gb_$*/synth/synth_stat.txt | head -2
-	@awk '$$2 ~ /DFF/ {flops += $$1} $$2 ~ /^fake/ {macros += $$1} END {print flops+0, "flip-flops,", macros+0, "RAM macros"}' \
+	@awk '$$3 ~ /DFF/ {flops += $$1} $$3 ~ /^fake/ {macros += $$1} END {print flops+0, "flip-flops,", macros+0, "RAM macros"}' \
 	  $(SYN_BUILD)/reports/asap7/gb_$*/synth/synth_stat.txt
 	@echo "timing gb_$* at the slow corner"
 	@STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
