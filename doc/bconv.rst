@@ -170,8 +170,10 @@ gb_kmac adds one extended-digit limb times the key halves into the two
 accumulators. For every line it reads acc0 and acc1 (skipped when ``FIRST``
 is set), then x, key b and key a. Key a completes the line: from its
 response on, 64 lanes issue one quarter per cycle into two ``gb_modmul``
-each, ``x*b`` and ``x*a``. The accumulator lines wait in quarter RAMs (four
-lines deep) until the products return eight cycles later, and the sums
+each, ``x*b`` and ``x*a``. Every quarter is registered before it enters
+the multipliers, because quarter 0 of key a comes straight from the read
+response. The accumulator lines wait in quarter RAMs (four lines deep) until
+the products return nine cycles after issue, and the sums
 modulo ``q`` go into an output buffer of four line pairs. The writer sends
 acc0 to ``ACC0_SLOT + l`` and then acc1 to ``ACC1_SLOT + l``. With
 ``FIRST`` set the products are written as they are.

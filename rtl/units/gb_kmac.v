@@ -27,6 +27,7 @@ module gb_kmac #(
   localparam integer SLOT_W = `GB_SLOT_W;
   localparam integer TAG_W = `GB_TAG_W;
   localparam integer LAT = `GB_MODMUL_LAT;
+  localparam integer STAGES = LAT + 1;
   localparam integer LINES_W = 9;
   localparam integer QUARTER_W = LANES * COEF_W;
   localparam integer LINE_QUARTER_W = `GB_LINE_W / 4;
@@ -82,8 +83,13 @@ module gb_kmac #(
   reg [1:0] comp_quarter_reg;
   reg [LINE_CTX_W-1:0] comp_ctx_reg;
   reg [ACC_ADDR_W-1:0] comp_acc_reg;
-  reg [LAT-1:0] side_valid_reg;
-  reg [SIDE_W*LAT-1:0] side_reg;
+  reg [STAGES-1:0] side_valid_reg;
+  reg [SIDE_W*STAGES-1:0] side_reg;
+  reg [QUARTER_W-1:0] op_x_reg;
+  reg [QUARTER_W-1:0] op_b_reg;
+  reg [QUARTER_W-1:0] op_a_reg;
+  reg [COEF_W-1:0] op_q_reg;
+  reg [MU_W-1:0] op_mu_reg;
 
   // Output lines
   reg [OUT_ADDR_W-1:0] out_row_reg;
@@ -332,23 +338,33 @@ module gb_kmac #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      side_valid_reg <= {LAT{1'b0}};
+      side_valid_reg <= {STAGES{1'b0}};
     end else begin
-      side_valid_reg <= {side_valid_reg[LAT-2:0], issue_valid};
+      side_valid_reg <= {side_valid_reg[STAGES-2:0], issue_valid};
     end
   end
 
   always @(posedge clk) begin
-    side_reg <= {side_reg[SIDE_W*(LAT-1)-1:0], issue_side};
+    side_reg <= {side_reg[SIDE_W*(STAGES-1)-1:0], issue_side};
+  end
+
+  // Register the operands, because the key-a quarter comes straight from the
+  // response and the response valid steers every lane
+  always @(posedge clk) begin
+    op_x_reg  <= issue_x;
+    op_b_reg  <= issue_b;
+    op_a_reg  <= issue_a;
+    op_q_reg  <= issue_q;
+    op_mu_reg <= issue_mu;
   end
 
   // The early tap only addresses the accumulator RAMs
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     SIDE_W-1:0] pre_side = side_reg[SIDE_W*(LAT-1)-1-:SIDE_W];
+  wire [     SIDE_W-1:0] pre_side = side_reg[SIDE_W*(STAGES-1)-1-:SIDE_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     SIDE_W-1:0] out_side = side_reg[SIDE_W*LAT-1-:SIDE_W];
-  wire                   pre_valid = side_valid_reg[LAT-2];
-  wire                   out_valid = side_valid_reg[LAT-1];
+  wire [     SIDE_W-1:0] out_side = side_reg[SIDE_W*STAGES-1-:SIDE_W];
+  wire                   pre_valid = side_valid_reg[STAGES-2];
+  wire                   out_valid = side_valid_reg[STAGES-1];
   wire [            1:0] pre_quarter = pre_side[SIDE_W-1-:2];
   wire [ ACC_ADDR_W-1:0] pre_acc = pre_side[SIDE_W-4-:ACC_ADDR_W];
   wire [            1:0] out_quarter = out_side[SIDE_W-1-:2];
@@ -455,11 +471,11 @@ module gb_kmac #(
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
-          .in_valid (issue_valid),
-          .in_a     (issue_x[lane*COEF_W+:COEF_W]),
-          .in_b     (issue_b[lane*COEF_W+:COEF_W]),
-          .in_q     (issue_q),
-          .in_mu    (issue_mu),
+          .in_valid (side_valid_reg[0]),
+          .in_a     (op_x_reg[lane*COEF_W+:COEF_W]),
+          .in_b     (op_b_reg[lane*COEF_W+:COEF_W]),
+          .in_q     (op_q_reg),
+          .in_mu    (op_mu_reg),
           .out_valid(prod_b_valid),
           .out_r    (prod_b)
       );
@@ -468,11 +484,11 @@ module gb_kmac #(
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
-          .in_valid (issue_valid),
-          .in_a     (issue_x[lane*COEF_W+:COEF_W]),
-          .in_b     (issue_a[lane*COEF_W+:COEF_W]),
-          .in_q     (issue_q),
-          .in_mu    (issue_mu),
+          .in_valid (side_valid_reg[0]),
+          .in_a     (op_x_reg[lane*COEF_W+:COEF_W]),
+          .in_b     (op_a_reg[lane*COEF_W+:COEF_W]),
+          .in_q     (op_q_reg),
+          .in_mu    (op_mu_reg),
           .out_valid(prod_a_valid),
           .out_r    (prod_a)
       );
