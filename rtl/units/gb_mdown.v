@@ -27,7 +27,7 @@ module gb_mdown #(
   localparam integer SLOT_W = `GB_SLOT_W;
   localparam integer TAG_W = `GB_TAG_W;
   localparam integer LAT = `GB_MODMUL_LAT;
-  localparam integer STAGES = LAT + 1;
+  localparam integer STAGES = LAT + 2;
   localparam integer LINES_W = 9;
   localparam integer QUARTER_W = LANES * COEF_W;
   localparam integer LINE_QUARTER_W = `GB_LINE_W / 4;
@@ -105,6 +105,14 @@ module gb_mdown #(
   reg [LATE_ADDR_W-1:0] comp_late_reg;
   reg [STAGES-1:0] side_valid_reg;
   reg [SIDE_W*STAGES-1:0] side_reg;
+  reg [QUARTER_W-1:0] sel_acc_reg;
+  reg [QUARTER_W-1:0] sel_conv_reg;
+  reg [QUARTER_W-1:0] sel_c_reg;
+  reg sel_combine_reg;
+  reg [COEF_W-1:0] sel_s1_reg;
+  reg [COEF_W-1:0] sel_s2_reg;
+  reg [COEF_W-1:0] sel_q_reg;
+  reg [MU_W-1:0] sel_mu_reg;
   reg [COEF_W-1:0] op_s1_reg;
   reg [COEF_W-1:0] op_s2_reg;
   reg [COEF_W-1:0] op_q_reg;
@@ -450,11 +458,27 @@ module gb_mdown #(
   end
 
   always @(posedge clk) begin
-    side_reg  <= {side_reg[SIDE_W*(STAGES-1)-1:0], issue_side};
-    op_s1_reg <= issue_s1;
-    op_s2_reg <= issue_s2;
-    op_q_reg  <= issue_q;
-    op_mu_reg <= issue_mu;
+    side_reg <= {side_reg[SIDE_W*(STAGES-1)-1:0], issue_side};
+  end
+
+  // Register the selected quarters, because quarter 0 comes straight from the
+  // read response and the response valid steers every lane
+  always @(posedge clk) begin
+    sel_acc_reg <= acc_q;
+    sel_conv_reg <= conv_q;
+    sel_c_reg <= issue_use_c ? c_q : {QUARTER_W{1'b0}};
+    sel_combine_reg <= issue_combine;
+    sel_s1_reg <= issue_s1;
+    sel_s2_reg <= issue_s2;
+    sel_q_reg <= issue_q;
+    sel_mu_reg <= issue_mu;
+  end
+
+  always @(posedge clk) begin
+    op_s1_reg <= sel_s1_reg;
+    op_s2_reg <= sel_s2_reg;
+    op_q_reg  <= sel_q_reg;
+    op_mu_reg <= sel_mu_reg;
   end
 
   // The early tap only addresses the pre-step RAMs
@@ -523,13 +547,13 @@ module gb_mdown #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [COEF_W-1:0] acc_coef = acc_q[lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] conv_coef = conv_q[lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] c_coef = issue_use_c ? c_q[lane*COEF_W+:COEF_W] : {COEF_W{1'b0}};
+      wire [COEF_W-1:0] acc_coef = sel_acc_reg[lane*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] conv_coef = sel_conv_reg[lane*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] c_coef = sel_c_reg[lane*COEF_W+:COEF_W];
       wire [  COEF_W:0] diff = {1'b0, acc_coef} - {1'b0, conv_coef};
-      wire [COEF_W-1:0] diff_mod = diff[COEF_W] ? diff[COEF_W-1:0] + issue_q : diff[COEF_W-1:0];
-      wire [COEF_W-1:0] first_a = issue_combine ? diff_mod : c_coef;
-      wire [COEF_W-1:0] second_a = issue_combine ? c_coef : {COEF_W{1'b0}};
+      wire [COEF_W-1:0] diff_mod = diff[COEF_W] ? diff[COEF_W-1:0] + sel_q_reg : diff[COEF_W-1:0];
+      wire [COEF_W-1:0] first_a = sel_combine_reg ? diff_mod : c_coef;
+      wire [COEF_W-1:0] second_a = sel_combine_reg ? c_coef : {COEF_W{1'b0}};
       reg  [COEF_W-1:0] first_a_reg;
       reg  [COEF_W-1:0] second_a_reg;
       wire [COEF_W-1:0] prod_first;
@@ -550,7 +574,7 @@ module gb_mdown #(
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
-          .in_valid (side_valid_reg[0]),
+          .in_valid (side_valid_reg[1]),
           .in_a     (first_a_reg),
           .in_b     (op_s1_reg),
           .in_q     (op_q_reg),
@@ -563,7 +587,7 @@ module gb_mdown #(
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
-          .in_valid (side_valid_reg[0]),
+          .in_valid (side_valid_reg[1]),
           .in_a     (second_a_reg),
           .in_b     (op_s2_reg),
           .in_q     (op_q_reg),
