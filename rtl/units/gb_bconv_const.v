@@ -38,6 +38,7 @@ module gb_bconv_const (
   localparam integer MU_W = `GB_MU_W;
   localparam integer CONST_W = COEF_W + 5;
   localparam integer LAT = `GB_MODMUL_LAT;
+  localparam integer MUL_STAGES = LAT + 1;
   localparam [3:0] DST_R0 = 4'd15;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -73,8 +74,12 @@ module gb_bconv_const (
   reg prime_mu_phase_reg;
 
   // Multiplier destinations in flight
-  reg [LAT-1:0] mul_valid_reg;
-  reg [4*LAT-1:0] mul_dst_reg;
+  reg [MUL_STAGES-1:0] mul_valid_reg;
+  reg [4*MUL_STAGES-1:0] mul_dst_reg;
+  reg [COEF_W-1:0] mul_a_reg;
+  reg [COEF_W-1:0] mul_b_reg;
+  reg [COEF_W-1:0] mul_q_reg;
+  reg [MU_W-1:0] mul_mu_reg;
 
   // Reducer constant division
   reg div_active_reg;
@@ -212,39 +217,48 @@ module gb_bconv_const (
   wire mul_out_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [COEF_W-1:0] mul_out_r;
-  wire [3:0] mul_out_dst = mul_dst_reg[4*LAT-1-:4];
+  wire [3:0] mul_out_dst = mul_dst_reg[4*MUL_STAGES-1-:4];
+
+  // Register the operands, because a table product takes them straight from
+  // the constant response
+  always @(posedge clk) begin
+    mul_a_reg  <= mul_a;
+    mul_b_reg  <= mul_b;
+    mul_q_reg  <= mul_q;
+    mul_mu_reg <= mul_mu;
+  end
 
   gb_modmul u_modmul (
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (mul_in_valid),
-      .in_a     (mul_a),
-      .in_b     (mul_b),
-      .in_q     (mul_q),
-      .in_mu    (mul_mu),
+      .in_valid (mul_valid_reg[0]),
+      .in_a     (mul_a_reg),
+      .in_b     (mul_b_reg),
+      .in_q     (mul_q_reg),
+      .in_mu    (mul_mu_reg),
       .out_valid(mul_out_valid),
       .out_r    (mul_out_r)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mul_valid_reg <= {LAT{1'b0}};
+      mul_valid_reg <= {MUL_STAGES{1'b0}};
     end else begin
-      mul_valid_reg <= {mul_valid_reg[LAT-2:0], mul_in_valid};
+      mul_valid_reg <= {mul_valid_reg[MUL_STAGES-2:0], mul_in_valid};
     end
   end
 
   always @(posedge clk) begin
-    mul_dst_reg <= {mul_dst_reg[4*LAT-5:0], mul_dst};
+    mul_dst_reg <= {mul_dst_reg[4*MUL_STAGES-5:0], mul_dst};
   end
 
-  wire mul_writeback = mul_valid_reg[LAT-1];
+  wire mul_writeback = mul_valid_reg[MUL_STAGES-1];
   wire issue_step = table_req ? prd_fire : target_mul;
   wire [7:0] pair_after = next_pair(round_k_reg, round_i_reg, count_reg);
   wire last_prime = prime_mu_phase_reg && (prime_pos_reg == count_reg - 4'd1);
   wire drained = (pending_reg == {SRC_MAX{1'b0}}) && (resp_count == 3'd0)
-      && (mul_valid_reg == {LAT{1'b0}}) && !mul_in_valid
+      && (mul_valid_reg == {MUL_STAGES{1'b0}}) && !mul_in_valid
       && ((op_reg == `GB_BCOP_SETUP) || const_ready_reg);
 
   // Sequence the phases
