@@ -226,6 +226,73 @@ drops every command in flight and the contents of the banks, so gb_seq must
 send a SETUP again before the next YSTEP or TARGET. A command offered in the
 first cycle after reset is accepted.
 
+Synthesis
+---------
+
+At full width the three units hold 256 MAC lanes with 64 reducers
+(gb_bconv) and 128 Barrett multipliers (gb_kmac and gb_mdown), several
+million cells each, which one ``make synth-UNIT`` run on the shared build
+machine does not finish in 40 minutes. They were synthesized with fewer
+lanes through their ``LANES`` parameter, which removes whole lanes and
+changes nothing else. Every lane is identical, so a reduced run times the
+lane paths, while the command, read, write and constant logic keep their
+full size. The fanout of the shared control signals to the lanes is
+smaller than in the full units, and the buffering that it needs is
+therefore not timed.
+
+You run a reduced synthesis with, for example,
+``make synth-bconv SYN_PARAMS="LANES 8"``. The slack is the worst setup
+slack at the slow corner against the 2,778 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lanes
+     - cells
+     - area (µm²)
+     - flip-flops
+     - RAM macros
+     - slack (ps)
+   * - gb_bconv, before the fix below
+     - 8 of 256 (2 reducers)
+     - 169,327
+     - 21,734
+     - 13,545
+     - 0
+     - -264.8
+   * - gb_kmac, before the fix below
+     - 2 of 64
+     - 134,167
+     - 17,270
+     - 11,545
+     - 0
+     - -98.2
+   * - gb_mdown, before the fix below
+     - 2 of 64
+     - 150,672
+     - 19,395
+     - 11,834
+     - 0
+     - -26.6
+
+The output and accumulator RAMs hold 72 to 288 bits per word at these
+sizes and stay in flops, while the full units tile them from register-file
+macros.
+
+Every failing path started at a read response valid (``prd_rsp_valid`` in
+gb_bconv's constant generator, ``spad_rd_rsp_valid`` in gb_kmac and
+gb_mdown). The valid arrives 833 ps into the cycle, selects the operands of
+every lane and fed the first multiplier stage (gb_bconv, gb_kmac) or the
+difference ``acc - conv`` (gb_mdown) in the same cycle. Each unit now
+registers the selected operands first, which adds one cycle of latency and
+leaves the line rates unchanged.
+
+In gb_bconv at eight lanes, the accumulator select ``s2_first_reg`` passed
+about 1.5 ns of buffers to reach 640 accumulator bits and met the clock by
+103 ps. At 256 lanes it would drive 20,480 bits. Every MAC lane now
+registers its own copy of the stage-2 valid, first and final flags.
+
 Verification
 ------------
 

@@ -34,7 +34,10 @@ module gb_bconv_mac #(
   reg  [ CTX_W-1:0] s1_ctx_reg;
   reg  [COEF_W-1:0] s1_const_reg;
   reg               s2_valid_reg;
+  // The lanes keep their own copy, and the checker counts products with this one
+  /* verilator lint_off UNUSEDSIGNAL */
   reg               s2_first_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg               s2_final_reg;
   reg  [ CTX_W-1:0] s2_ctx_reg;
 
@@ -85,10 +88,13 @@ module gb_bconv_mac #(
         reg [PART_W-1:0] high_reg;
         reg [ACC_W-1:0] acc_reg;
         reg [SUM_W-1:0] hold_reg;
+        reg lane_valid_reg;
+        reg lane_first_reg;
+        reg lane_final_reg;
 
         wire [PART_W-1:0] part_low = operand_reg * s1_const_reg[HALF_W-1:0];
         wire [PART_W-1:0] part_high = operand_reg * s1_const_reg[COEF_W-1:HALF_W];
-        wire [ACC_W-1:0] base = s2_first_reg ? {ACC_W{1'b0}} : acc_reg;
+        wire [ACC_W-1:0] base = lane_first_reg ? {ACC_W{1'b0}} : acc_reg;
         wire [ ACC_W-1:0] sum = base
             + {{(ACC_W - PART_W) {1'b0}}, low_reg}
             + {{(ACC_W - PART_W - HALF_W) {1'b0}}, high_reg, {HALF_W{1'b0}}};
@@ -104,10 +110,27 @@ module gb_bconv_mac #(
           end
         end
 
+        // Copy the stage-2 controls into every lane, because one register
+        // cannot drive the accumulators of all 256 lanes within the cycle
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            lane_valid_reg <= 1'b0;
+          end else begin
+            lane_valid_reg <= s1_valid_reg;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (s1_valid_reg) begin
+            lane_first_reg <= s1_first_reg;
+            lane_final_reg <= s1_final_reg;
+          end
+        end
+
         // Accumulate, or move the finished sum to the hold line
         always @(posedge clk) begin
-          if (s2_valid_reg) begin
-            if (s2_final_reg) begin
+          if (lane_valid_reg) begin
+            if (lane_final_reg) begin
               hold_reg <= sum[SUM_W-1:0];
             end else begin
               acc_reg <= sum;
