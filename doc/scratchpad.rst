@@ -237,3 +237,64 @@ so one group carries every case of contention. The task takes about 15
 minutes, so it runs on its own with ``make formal-spad-bmc`` and not as part
 of ``make formal-spad``. The same properties run as concurrent assertions in
 the scratchpad checker during every simulation of the full-size unit.
+
+Synthesis
+~~~~~~~~~
+
+Both units were synthesized with ``make synth-UNIT`` and timed at the slow
+corner against the 2,778 ps clock. Neither finishes at full size in the 40
+minutes that one unit run may take on the shared build machine, so each was
+synthesized through a parameter that narrows it and changes nothing else.
+
+gb_spad was synthesized with the 4 MiB depth (``SPAD_ROWS`` = 304) and one
+coefficient per bank (``BANK_COEFS`` = 1) instead of 32, so a line is 288
+bits wide. Every bit of the request and response crossbars is identical,
+so this times the slot decoders, the arbiter and the crossbar structure,
+but the selects of the full unit drive 32 times as many bits.
+
+gb_kexp does not finish at 24 lanes. Yosys flattens the unit and ABC maps
+it as one network. Alone, one Keccak round (8,064 gates before mapping)
+took 81 s to map and one sampler (7,363 gates) 60 s, and four lanes (about
+105,000 gates) took 17 minutes of synthesis, so 24 lanes (about 590,000
+gates) take well over 40 minutes. gb_kexp was synthesized with 4 lanes
+(``LANES`` = 4). This times the Keccak round, the sampler and the line
+buffer, while the lane arbitration is 4-way instead of 24-way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - size
+     - cells
+     - area (µm²)
+     - flip-flops
+     - RAM macros
+     - slack (ps)
+   * - gb_spad, before the arbiter change below
+     - 304 rows, 1 of 32 coefficients per bank
+     - 228,349
+     - 552,159
+     - 11,046
+     - 192 ``fakeram7_256x256``
+     - -112.7
+   * - gb_kexp
+     - 4 of 24 lanes
+     - 166,042
+     - 39,277
+     - 20,001
+     - 208 ``fakeregfile_32x46``
+     - +699.3
+
+You run these with ``make synth-spad SYN_SPAD_ROWS=304
+SYN_PARAMS="BANK_COEFS 1"`` and ``make synth-kexp SYN_PARAMS="LANES 4"``.
+At 4 lanes the assembly RAMs are 8 words deep and use ``fakeregfile_32x46``,
+where the full unit uses ``fakeregfile_64x64``.
+
+gb_spad failed on the path from a request slot through the group decoder
+and the arbiter to ``req_ready``, which is combinational from input to
+output and has 1,111 ps between the port delays. The arbiter formed one
+candidate set per group, picked its lowest aged or lowest numbered member
+and combined the twelve picks into the ready vector. It now compares the
+groups of the requests in pairs and blocks a request that another request
+for the same group beats, which gives the same grants with fewer levels.
+
