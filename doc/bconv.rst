@@ -293,6 +293,11 @@ about 1.5 ns of buffers to reach 640 accumulator bits and met the clock by
 103 ps. At 256 lanes it would drive 20,480 bits. Every MAC lane now
 registers its own copy of the stage-2 valid, first and final flags.
 
+The table gives the runs before these changes. ``make test-bconv``,
+``make test-kmac`` and ``make test-mdown`` pass with them, but synthesis was
+not run again after them, so the slack of the changed units is not yet
+measured.
+
 Verification
 ------------
 
