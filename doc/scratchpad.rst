@@ -270,7 +270,7 @@ buffer, while the lane arbitration is 4-way instead of 24-way.
      - flip-flops
      - RAM macros
      - slack (ps)
-   * - gb_spad, before the arbiter change below
+   * - gb_spad
      - 304 rows, 1 of 32 coefficients per bank
      - 228,349
      - 552,159
@@ -290,11 +290,13 @@ SYN_PARAMS="BANK_COEFS 1"`` and ``make synth-kexp SYN_PARAMS="LANES 4"``.
 At 4 lanes the assembly RAMs are 8 words deep and use ``fakeregfile_32x46``,
 where the full unit uses ``fakeregfile_64x64``.
 
-gb_spad failed on the path from a request slot through the group decoder
-and the arbiter to ``req_ready``, which is combinational from input to
-output and has 1,111 ps between the port delays. The arbiter formed one
-candidate set per group, picked its lowest aged or lowest numbered member
-and combined the twelve picks into the ready vector. It now compares the
-groups of the requests in pairs and blocks a request that another request
-for the same group beats, which gives the same grants with fewer levels.
-
+gb_spad fails on one path, from a request slot through the group decoder
+and the arbiter to ``req_ready``. It is combinational from input to output
+and has 1,111 ps between the port delays. The arbiter forms one candidate
+set per group, picks its lowest aged or lowest numbered member and combines
+the twelve picks into the ready vector. An arbiter that compares the groups
+of the requests in pairs and blocks a request that another request for the
+same group beats gives the same grants with fewer levels. It passed
+``make test-spad`` and the ``decode`` and ``prove_5`` tasks, but
+``prove_7`` did not finish within its 600 s limit on the loaded build
+machine, so the change was taken back and the path is still open.

@@ -20,38 +20,32 @@ module gb_spad_arb #(
   wire [     NUM_REQ-1:0] valid = req_valid & {NUM_REQ{rst_n}};
   reg  [NUM_REQ*AgeW-1:0] age_reg;
   reg  [     NUM_REQ-1:0] aged;
-  reg  [     NUM_REQ-1:0] blocked;
   reg  [     NUM_REQ-1:0] ready;
+  reg  [     NUM_REQ-1:0] candidate;
+  reg  [     NUM_REQ-1:0] old_candidate;
+  reg  [     NUM_REQ-1:0] pick;
 
-  reg                     beats;
-
-  // Grant a request unless a request for the same group beats it: an aged
-  // request beats one that is not aged, and otherwise the lower number wins.
-  // Comparing requests in pairs keeps the slot decode to ready path short.
+  // Pick one requester per group, aged requests first, then lowest number
   always @* begin : arbitrate
     integer g;
     integer r;
-    integer j;
 
     for (r = 0; r < NUM_REQ; r = r + 1) begin
       aged[r] = (age_reg[r*AgeW+:AgeW] == AgeMax);
     end
-    for (r = 0; r < NUM_REQ; r = r + 1) begin
-      blocked[r] = 1'b0;
-      for (j = 0; j < NUM_REQ; j = j + 1) begin
-        if (j < r) begin
-          beats = aged[j] || !aged[r];
-        end else begin
-          beats = aged[j] && !aged[r];
-        end
-        blocked[r] = blocked[r] || (beats && valid[j] && (req_group[j*4+:4] == req_group[r*4+:4]));
-      end
-      ready[r] = valid[r] && !blocked[r];
-    end
+    ready = {NUM_REQ{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (r = 0; r < NUM_REQ; r = r + 1) begin
-        grant[g*NUM_REQ+r] = ready[r] && (req_group[r*4+:4] == g[3:0]);
+        candidate[r] = valid[r] && (req_group[r*4+:4] == g[3:0]);
       end
+      old_candidate = candidate & aged;
+      if (old_candidate != {NUM_REQ{1'b0}}) begin
+        pick = old_candidate & (~old_candidate + 1'b1);
+      end else begin
+        pick = candidate & (~candidate + 1'b1);
+      end
+      grant[g*NUM_REQ+:NUM_REQ] = pick;
+      ready = ready | pick;
     end
   end
 
