@@ -170,8 +170,10 @@ gb_kmac adds one extended-digit limb times the key halves into the two
 accumulators. For every line it reads acc0 and acc1 (skipped when ``FIRST``
 is set), then x, key b and key a. Key a completes the line: from its
 response on, 64 lanes issue one quarter per cycle into two ``gb_modmul``
-each, ``x*b`` and ``x*a``. The accumulator lines wait in quarter RAMs (four
-lines deep) until the products return eight cycles later, and the sums
+each, ``x*b`` and ``x*a``. Every quarter is registered before it enters
+the multipliers, because quarter 0 of key a comes straight from the read
+response. The accumulator lines wait in quarter RAMs (four lines deep) until
+the products return nine cycles after issue, and the sums
 modulo ``q`` go into an output buffer of four line pairs. The writer sends
 acc0 to ``ACC0_SLOT + l`` and then acc1 to ``ACC1_SLOT + l``. With
 ``FIRST`` set the products are written as they are.
@@ -224,6 +226,78 @@ drops every command in flight and the contents of the banks, so gb_seq must
 send a SETUP again before the next YSTEP or TARGET. A command offered in the
 first cycle after reset is accepted.
 
+Synthesis
+---------
+
+At full width the three units hold 256 MAC lanes with 64 reducers
+(gb_bconv) and 128 Barrett multipliers (gb_kmac and gb_mdown), several
+million cells each, which one ``make synth-UNIT`` run on the shared build
+machine does not finish in 40 minutes. They were synthesized with fewer
+lanes through their ``LANES`` parameter, which removes whole lanes and
+changes nothing else. Every lane is identical, so a reduced run times the
+lane paths, while the command, read, write and constant logic keep their
+full size. The fanout of the shared control signals to the lanes is
+smaller than in the full units, and the buffering that it needs is
+therefore not timed.
+
+You run a reduced synthesis with, for example,
+``make synth-bconv SYN_PARAMS="LANES 8"``. The slack is the worst setup
+slack at the slow corner against the 2,778 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lanes
+     - cells
+     - area (µm²)
+     - flip-flops
+     - RAM macros
+     - slack (ps)
+   * - gb_bconv, before the fix below
+     - 8 of 256 (2 reducers)
+     - 169,327
+     - 21,734
+     - 13,545
+     - 0
+     - -264.8
+   * - gb_kmac, before the fix below
+     - 2 of 64
+     - 134,167
+     - 17,270
+     - 11,545
+     - 0
+     - -98.2
+   * - gb_mdown, before the fix below
+     - 2 of 64
+     - 150,672
+     - 19,395
+     - 11,834
+     - 0
+     - -26.6
+
+The output and accumulator RAMs hold 72 to 288 bits per word at these
+sizes and stay in flops, while the full units tile them from register-file
+macros.
+
+Every failing path started at a read response valid (``prd_rsp_valid`` in
+gb_bconv's constant generator, ``spad_rd_rsp_valid`` in gb_kmac and
+gb_mdown). The valid arrives 833 ps into the cycle, selects the operands of
+every lane and fed the first multiplier stage (gb_bconv, gb_kmac) or the
+difference ``acc - conv`` (gb_mdown) in the same cycle. Each unit now
+registers the selected operands first, which adds one cycle of latency and
+leaves the line rates unchanged.
+
+In gb_bconv at eight lanes, the accumulator select ``s2_first_reg`` passed
+about 1.5 ns of buffers to reach 640 accumulator bits and met the clock by
+103 ps. At 256 lanes it would drive 20,480 bits. Every MAC lane now
+registers its own copy of the stage-2 valid, first and final flags.
+
+The table gives the runs before these changes. ``make test-bconv``,
+``make test-kmac`` and ``make test-mdown`` pass with them, but synthesis was
+not run again after them, so the slack of the changed units is not yet
+measured.
+
 Verification
 ------------
 
@@ -240,13 +314,17 @@ digits of gb_kmac, and a reset in the middle of traffic. A Python script
 checks over the Chinese remainder theorem that every converted coefficient
 equals ``x + e*Src`` with one ``e`` in ``[0, S)`` for all targets.
 
-The bound checkers (``rtl/sva/gb_bconv_chk.sv``, ``gb_kmac_chk.sv`` and
-``gb_mdown_chk.sv``) check that requests hold until they are taken, that
-every command is reported once and in order, that every read falls in the
-source limbs of a command already taken, that every read response has its
-control entry waiting, that no operand line or hold register is
-overwritten before its last quarter has been used, that at most 13 products
-enter one sum, and that every reduced output lies below ``q``.
+The three units share one handshake checker (``rtl/sva/gb_handshake_chk.sv``),
+which each unit's own checker (``gb_bconv_chk.sv``, ``gb_kmac_chk.sv`` and
+``gb_mdown_chk.sv``) instantiates. It checks that requests hold until they
+are taken, that every command is reported once and in order, that every
+read response has its control entry waiting and that the output credits
+stay within the buffer. The unit checkers add that every read falls in the
+source limbs of a command already taken, that no operand line or hold
+register is overwritten before its last quarter has been used, that the
+credits always leave room in the output line queue (a ``gb_fifo``), that
+at most 13 products enter one sum, and that every reduced output lies
+below ``q``.
 
 .. list-table::
    :header-rows: 1

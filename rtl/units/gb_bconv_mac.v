@@ -2,29 +2,30 @@
 `include "gb_defs.vh"
 
 module gb_bconv_mac #(
+    parameter integer LANES = `GB_LINE_COEFS,
     parameter integer CTX_W = 106,
     parameter integer SUM_W = 76
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              in_valid,
-    input  wire [            `GB_LINE_W-1:0] in_data,
-    input  wire [            `GB_COEF_W-1:0] in_const,
-    input  wire                              in_first,
-    input  wire                              in_final,
-    input  wire [                 CTX_W-1:0] in_ctx,
-    output wire                              out_valid,
-    output wire [                       1:0] out_quarter,
-    output wire [`GB_LINE_COEFS/4*SUM_W-1:0] out_sum,
-    output wire [                 CTX_W-1:0] out_ctx
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     in_valid,
+    input  wire [   `GB_LINE_W-1:0] in_data,
+    input  wire [   `GB_COEF_W-1:0] in_const,
+    input  wire                     in_first,
+    input  wire                     in_final,
+    input  wire [        CTX_W-1:0] in_ctx,
+    output wire                     out_valid,
+    output wire [              1:0] out_quarter,
+    output wire [LANES/4*SUM_W-1:0] out_sum,
+    output wire [        CTX_W-1:0] out_ctx
 );
 
-  localparam integer LANES = `GB_LINE_COEFS;
   localparam integer COEF_W = `GB_COEF_W;
   localparam integer HALF_W = COEF_W / 2;
   localparam integer PART_W = COEF_W + HALF_W;
   localparam integer ACC_W = `GB_ACC_W;
   localparam integer QUARTER_LANES = LANES / 4;
+  localparam integer LINE_QUARTER_LANES = `GB_LINE_COEFS / 4;
 
   // Control stages
   reg               s1_valid_reg;
@@ -33,7 +34,10 @@ module gb_bconv_mac #(
   reg  [ CTX_W-1:0] s1_ctx_reg;
   reg  [COEF_W-1:0] s1_const_reg;
   reg               s2_valid_reg;
+  // The lanes keep their own copy, and the checker counts products with this one
+  /* verilator lint_off UNUSEDSIGNAL */
   reg               s2_first_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg               s2_final_reg;
   reg  [ CTX_W-1:0] s2_ctx_reg;
 
@@ -77,17 +81,20 @@ module gb_bconv_mac #(
       wire [SUM_W-1:0] quarter_sum[0:3];
 
       for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
-        localparam integer LANE = quarter * QUARTER_LANES + out_lane;
+        localparam integer LANE = quarter * LINE_QUARTER_LANES + out_lane;
 
         reg [COEF_W-1:0] operand_reg;
         reg [PART_W-1:0] low_reg;
         reg [PART_W-1:0] high_reg;
         reg [ACC_W-1:0] acc_reg;
         reg [SUM_W-1:0] hold_reg;
+        reg lane_valid_reg;
+        reg lane_first_reg;
+        reg lane_final_reg;
 
         wire [PART_W-1:0] part_low = operand_reg * s1_const_reg[HALF_W-1:0];
         wire [PART_W-1:0] part_high = operand_reg * s1_const_reg[COEF_W-1:HALF_W];
-        wire [ACC_W-1:0] base = s2_first_reg ? {ACC_W{1'b0}} : acc_reg;
+        wire [ACC_W-1:0] base = lane_first_reg ? {ACC_W{1'b0}} : acc_reg;
         wire [ ACC_W-1:0] sum = base
             + {{(ACC_W - PART_W) {1'b0}}, low_reg}
             + {{(ACC_W - PART_W - HALF_W) {1'b0}}, high_reg, {HALF_W{1'b0}}};
@@ -103,10 +110,27 @@ module gb_bconv_mac #(
           end
         end
 
+        // Copy the stage-2 controls into every lane, because one register
+        // cannot drive the accumulators of all 256 lanes within the cycle
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            lane_valid_reg <= 1'b0;
+          end else begin
+            lane_valid_reg <= s1_valid_reg;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (s1_valid_reg) begin
+            lane_first_reg <= s1_first_reg;
+            lane_final_reg <= s1_final_reg;
+          end
+        end
+
         // Accumulate, or move the finished sum to the hold line
         always @(posedge clk) begin
-          if (s2_valid_reg) begin
-            if (s2_final_reg) begin
+          if (lane_valid_reg) begin
+            if (lane_final_reg) begin
               hold_reg <= sum[SUM_W-1:0];
             end else begin
               acc_reg <= sum;
