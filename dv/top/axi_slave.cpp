@@ -237,6 +237,13 @@ void AxiSlave::sample(const AxiMasterOut& in, bool in_reset) {
   if (out_.rvalid && in.rready) {
     Burst& b = reads_[r_cur_];
     read_beats++;
+    for (auto& wr : read_watches) {
+      uint64_t a = b.addr + uint64_t(b.beat) * 64;
+      if (a < wr.hi && a + 64 > wr.lo) {
+        wr.beats++;
+        wr.last_cycle = cycle;
+      }
+    }
     if (b.beat == b.len) {
       reads_.erase(reads_.begin() + r_cur_);
       r_cur_ = -1;

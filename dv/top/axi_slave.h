@@ -92,6 +92,13 @@ class AxiSlave {
   const WatchRange& watch(size_t i) const { return watches_[i]; }
   void clear_watches() { watches_.clear(); }
 
+  // Read beats delivered inside [lo, hi), for tests that act at a point of a transfer
+  std::vector<WatchRange> read_watches;
+  size_t add_read_watch(uint64_t lo, uint64_t hi) {
+    read_watches.push_back({lo, hi, 0, 0});
+    return read_watches.size() - 1;
+  }
+
   const std::vector<std::string>& violations() const { return violations_; }
   void clear_violations() { violations_.clear(); }
   bool idle() const { return reads_.empty() && writes_.empty() && bq_.empty() && wq_.empty(); }

@@ -318,6 +318,19 @@ uint32_t Env::enqueue(int q, const gbm::Desc& d, const gbm::ErrorOracle& oracle)
   return index;
 }
 
+void Env::expect_again(int q, uint32_t index) {
+  uint8_t bytes[64];
+  mem.read(desc_addr(q, index), bytes, 64);
+  uint32_t prod = prod_[q];
+  prod_[q] = index;
+  enqueue(q, gbm::Desc::decode(bytes));
+  prod_[q] = prod;
+  if (index)
+    last_index_[q] = index - 1;
+  else
+    last_index_.erase(q);
+}
+
 void Env::wait_records(size_t total) {
   while (records.size() < total) step();
 }

@@ -92,6 +92,13 @@ class Env {
     records.clear();
   }
 
+  // Address of descriptor index in queue q's ring
+  uint64_t desc_addr(int q, uint32_t index) const {
+    return q_base_[q] + uint64_t(index & ((1u << q_size_[q]) - 1)) * 64;
+  }
+  // Expect one more record for a descriptor that the block fetches again (after DESC_ERROR)
+  void expect_again(int q, uint32_t index);
+
   // Parameter images and keys
   uint64_t place_image(const std::vector<uint8_t>& bytes);
   gbm::Desc load_desc(int slot, uint64_t image_addr, uint32_t tag);
