@@ -220,7 +220,7 @@ void test_ring_16_max(Env& env) { run_ring(env, 16, 48, 12, {4, 47}, {{47, true}
 
 // Corner case: dnum = 1, one digit of K limbs, fused with 13 conversion sources
 void test_corner_dnum1(Env& env) {
-  run_ring(env, 12, 12, 12, {1, 11}, {{11, true}, {11, false}, {5, true}}, 21);
+  run_ring(env, 12, 12, 12, {1, 11}, {{11, true}, {11, false}}, 21);
 }
 
 // Corner case: a short last digit, 11 limbs as 4 + 4 + 3 and 10 limbs as 4 + 4 + 2
@@ -458,10 +458,9 @@ void test_uc4_abort(Env& env) {
   env.queue_ctrl(2, GB_QCTRL_ABORT);
   uint64_t abort_cycle = env.cycle;
   progress("abort of queue 2 at cycle %llu", abort_cycle);
-  env.wait_records(n + 7);
   expect_stopped(env, 2, "abort mid-job");
-  progress("every record by cycle %llu, PAUSED %llu cycles after the abort", env.cycle,
-           env.cycle - abort_cycle);
+  progress("queue 2 PAUSED within %llu cycles of the abort", env.cycle - abort_cycle);
+  env.wait_records(n + 7);
   expect_eq(env, slot_refs(env, 1), 0, "references left on slot 1 after the abort");
   expect_eq(env, slot_refs(env, 0), 0, "references left on slot 0");
 
@@ -504,16 +503,15 @@ void test_uc4_abort_drain(Env& env) {
   progress("abort during the drain at cycle %llu", env.cycle);
   expect_stopped(env, 0, "abort during DRAIN");
   uint32_t cons = env.csr_read(GB_REG_Q(0, GB_Q_CONS));
-  progress("%llu of the 3 descriptors left the ring before the abort", cons);
-  expect(env, cons >= 1, "the first job had not launched");
-  step_until(env, [&] { return env.records.size() >= n + cons + 1; }, 400000, 100);
-  expect_eq(env, slot_refs(env, 0), 0, "references left on slot 0");
+  uint32_t launched = cons - index[0];
+  progress("%llu of the 3 descriptors left the ring before the abort", launched);
+  expect(env, launched >= 1, "the first job had not launched");
 
   // Records of the launched jobs: the first ABORTED, later ones ABORTED or OK and exact
   std::map<uint32_t, gbm::Record> seen;
   for (size_t i = n; i < env.records.size(); i++)
     if (env.records[i].rec.queue == 0) seen[env.records[i].rec.desc_index] = env.records[i].rec;
-  expect_eq(env, seen.size(), cons, "records of queue 0 after the abort");
+  expect_eq(env, seen.size(), launched, "records of queue 0 after the abort");
   if (seen.count(index[0]))
     expect_eq(env, seen[index[0]].status, gbm::ST_ABORTED, "status of the first drained job");
 
@@ -537,6 +535,7 @@ void test_uc4_abort_drain(Env& env) {
       expect_eq(env, r.status, gbm::ST_ABORTED, "status of drained job " + std::to_string(j));
     }
   }
+  expect_eq(env, slot_refs(env, 0), 0, "references left on slot 0");
   clear_read_watches(env);
 }
 

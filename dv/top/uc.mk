@@ -1,22 +1,48 @@
-# Use cases 1, 4 and 5 at every ring degree, on the full scratchpad build
-.PHONY: top-full-build test-top-uc1-13 test-top-rings test-top-corners
+# Use cases 1, 4 and 5 at every ring degree
+.PHONY: top-full-build test-top-uc1-13 test-top-rings test-top-corners test-top-commit-race
 
-# Shard k/n of a sweep, empty for the whole sweep in one process
-UC_SHARD ?=
-UC_SHARD_ARG := $(if $(UC_SHARD),+shard=$(UC_SHARD))
+# Shard UC_SHARD of UC_SHARDS runs every UC_SHARDS-th descriptor of the sweep
+UC_SHARD ?= 0
+UC_SHARDS ?= 1
 
 top-full-build:
 	$(call top_build_dir,$(BUILD)/top-full,4864)
 
+# Use cases 4 and 5 alone, on the quick suite's scratchpad size
+.PHONY: test-top-uc45
+test-top-uc45:
+	$(call top_build_dir,$(BUILD)/top-quick,304)
+	$(BUILD)/top-quick/Vtb_top $(TOP_RUN) +tests=$(subst $(eval) ,$(comma),$(UC45_TESTS))
+
 # Use case 1 at N = 2^13, with and without the fused rescale
 test-top-uc1-13: top-full-build
-	$(BUILD)/top-full/Vtb_top $(TOP_RUN) +tests=top_uc1_13 $(UC_SHARD_ARG)
+	$(BUILD)/top-full/Vtb_top $(TOP_RUN) +tests=top_uc1_13 +shard=$(UC_SHARD) +shards=$(UC_SHARDS)
 
 # Key switches at N = 2^14, 2^15 and 2^16, the largest KS job last
 test-top-rings: top-full-build
 	$(BUILD)/top-full/Vtb_top $(TOP_RUN) +tests=top_ring_14,top_ring_15,top_ring_16,top_ring_16_max
 
-# The corner cases of the requirements, each a named test
 test-top-corners: top-full-build
 	$(BUILD)/top-full/Vtb_top $(TOP_RUN) \
-		+tests=top_corner_dnum1,top_corner_short_digit,top_corner_rescale_l1,top_corner_barrett_max,top_corner_commit_race
+		+tests=top_corner_dnum1,top_corner_short_digit,top_corner_rescale_l1,top_corner_barrett_max
+
+# The commit race on a build with the checkers' cover points counted; prints gb_param's
+top-cov-build:
+	mkdir -p $(BUILD)/top-cov && rm -f $(BUILD)/top-cov/Vtb_top && \
+	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --coverage-user --top-module gb_top \
+		-f rtl/gb_ks.f $(if $(wildcard rtl/gb_sva.f),-f rtl/gb_sva.f) \
+		-GKSR=0 -GSPAD_ROWS=304 -GONE_LIMB_RINGS=0 \
+		-CFLAGS "$(TOP_TB_INC) -DGB_TB_KSR=0 -DGB_TB_SPAD_ROWS=304" \
+		-Mdir $(BUILD)/top-cov -o Vtb_top \
+		$(addprefix $(CURDIR)/,$(TOP_TB_SRC) $(TOP_MODEL_SRC))
+
+test-top-commit-race: top-cov-build
+	cd $(BUILD)/top-cov && rm -f coverage_seed*.dat && \
+		./Vtb_top $(TOP_RUN) +tests=top_corner_commit_race +race_window=$(RACE_WINDOW)
+	tr '\001\002' '|=' < $(BUILD)/top-cov/coverage_seed$(TOP_SEED).dat | grep -i 'param' | \
+		sed -n "s/.*h=\([^|']*\).*o=\([^|']*\).*' *\([0-9]*\)$$/  \1 \2: \3/p;s/.*o=\([^|']*\).*h=\([^|']*\).*' *\([0-9]*\)$$/  \2 \1: \3/p"
+RACE_WINDOW ?= 24
+
+comma := ,
+UC45_TESTS := top_uc4_abort top_uc4_abort_drain top_uc4_abort_waiting top_uc4_abort_parked_load \
+	top_uc4_abort_loading top_uc5_slverr top_uc5_decerr top_uc5_region top_uc5_write_desc
