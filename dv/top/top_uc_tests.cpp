@@ -65,6 +65,19 @@ void clear_read_watches(Env& env) {
   for (auto* s : {&env.ct, &env.key0, &env.key1}) s->read_watches.clear();
 }
 
+// Step until the record with this host tag arrives; report how long it waited after END
+const SeenRecord& wait_tag(Env& env, uint32_t tag) {
+  for (;;) {
+    for (const SeenRecord& r : env.records)
+      if (r.rec.host_tag == tag) {
+        std::printf("    record of tag %#x: END %llu, in the ring by %llu\n", tag,
+                    (unsigned long long)r.end, (unsigned long long)(r.cycle - env.cycle_base));
+        return r;
+      }
+    env.step();
+  }
+}
+
 // A queue that ends an abort is PAUSED with STOPPED set
 void expect_stopped(Env& env, int q, const std::string& what) {
   bool paused = step_until(env, [&] { return queue_state(env, q) == GB_QST_PAUSED; }, 200000, 50);
@@ -592,8 +605,8 @@ void test_uc4_abort_parked_load(Env& env) {
   expect(env, step_until(env, [&] { return env.csr_read(GB_REG_Q(0, GB_Q_CONS)) == 1; }, 20000, 20),
          "long job did not launch");
   env.submit(3, env.load_desc(3, env.place_image(y.encode()), 0x8302));
-  env.wait_records(n + 1);
-  expect_eq(env, env.records.back().rec.generation, 2, "generation of Y");
+  expect_eq(env, wait_tag(env, 0x8302).rec.generation, 2, "generation of Y");
+  expect_eq(env, env.csr_read(GB_REG_P(3, GB_P_GEN)), 2, "P_GEN after Y");
 
   // Queue 2's load of Z is parked, then queue 2 is aborted
   uint32_t zi = env.enqueue_unchecked(2, env.load_desc(3, env.place_image(z.encode()), 0x8303));
@@ -603,8 +616,8 @@ void test_uc4_abort_parked_load(Env& env) {
   expect(env, parked, "queue 2's load was not parked");
   env.queue_ctrl(2, GB_QCTRL_ABORT);
   progress("abort of queue 2 with its load parked at cycle %llu", env.cycle);
-  env.wait_records(n + 2);
-  const gbm::Record& zr = env.records.back().rec;
+  const gbm::Record zr = wait_tag(env, 0x8303).rec;
+  expect(env, env.records.size() < n + 3, "the long job finished before the parked load's record");
   expect_eq(env, zr.queue, 2, "record after the abort");
   expect_eq(env, zr.desc_index, zi, "index of the aborted load");
   expect_eq(env, zr.status, gbm::ST_ABORTED, "status of the parked load");
