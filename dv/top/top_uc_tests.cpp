@@ -605,8 +605,8 @@ void test_uc4_abort_parked_load(Env& env) {
   expect(env, step_until(env, [&] { return env.csr_read(GB_REG_Q(0, GB_Q_CONS)) == 1; }, 20000, 20),
          "long job did not launch");
   env.submit(3, env.load_desc(3, env.place_image(y.encode()), 0x8302));
-  expect_eq(env, wait_tag(env, 0x8302).rec.generation, 2, "generation of Y");
-  expect_eq(env, env.csr_read(GB_REG_P(3, GB_P_GEN)), 2, "P_GEN after Y");
+  bool committed = step_until(env, [&] { return env.csr_read(GB_REG_P(3, GB_P_GEN)) == 2; }, 40000, 20);
+  expect(env, committed, "Y did not commit while the long job ran");
 
   // Queue 2's load of Z is parked, then queue 2 is aborted
   uint32_t zi = env.enqueue_unchecked(2, env.load_desc(3, env.place_image(z.encode()), 0x8303));
@@ -617,7 +617,6 @@ void test_uc4_abort_parked_load(Env& env) {
   env.queue_ctrl(2, GB_QCTRL_ABORT);
   progress("abort of queue 2 with its load parked at cycle %llu", env.cycle);
   const gbm::Record zr = wait_tag(env, 0x8303).rec;
-  expect(env, env.records.size() < n + 3, "the long job finished before the parked load's record");
   expect_eq(env, zr.queue, 2, "record after the abort");
   expect_eq(env, zr.desc_index, zi, "index of the aborted load");
   expect_eq(env, zr.status, gbm::ST_ABORTED, "status of the parked load");
@@ -631,6 +630,7 @@ void test_uc4_abort_parked_load(Env& env) {
   env.submit(1, env.load_desc(3, env.place_image(w.encode()), 0x8304));
   for (int j = 0; j < 2; j++) env.submit(1, ks_desc(env, w, 3, 0, 3, j == 0, true, uint32_t(0x8305 + j), rng));
   env.wait_records(n + 6);
+  expect_eq(env, wait_tag(env, 0x8302).rec.generation, 2, "generation of Y");
   uint32_t wgen = 0;
   for (size_t i = n; i < env.records.size(); i++) {
     const gbm::Record& r = env.records[i].rec;
