@@ -10,9 +10,8 @@ top-full-build:
 
 # Use cases 4 and 5 alone, on the quick suite's scratchpad size
 .PHONY: test-top-uc45
-test-top-uc45:
-	$(call top_build_dir,$(BUILD)/top-quick,304)
-	$(BUILD)/top-quick/Vtb_top $(TOP_RUN) +tests=$(subst $(eval) ,$(comma),$(UC45_TESTS))
+test-top-uc45: top-cov-build
+	$(BUILD)/top-cov/Vtb_top $(TOP_RUN) +tests=$(subst $(eval) ,$(comma),$(UC45_TESTS))
 
 # Use case 1 at N = 2^13, with and without the fused rescale
 test-top-uc1-13: top-full-build
@@ -26,7 +25,8 @@ test-top-corners: top-full-build
 	$(BUILD)/top-full/Vtb_top $(TOP_RUN) \
 		+tests=top_corner_dnum1,top_corner_short_digit,top_corner_rescale_l1,top_corner_barrett_max
 
-# The commit race on a build with the checkers' cover points counted; prints gb_param's
+# The 4 MiB build with the checkers' cover points counted, for use cases 4 and 5 and the
+# commit race, which prints gb_param's cover points
 top-cov-build:
 	mkdir -p $(BUILD)/top-cov && rm -f $(BUILD)/top-cov/Vtb_top && \
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --coverage-user --top-module gb_top \
