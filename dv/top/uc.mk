@@ -36,11 +36,12 @@ top-cov-build:
 		-Mdir $(BUILD)/top-cov -o Vtb_top \
 		$(addprefix $(CURDIR)/,$(TOP_TB_SRC) $(TOP_MODEL_SRC))
 
+# Fails unless c_acquire_at_commit, a launch in the cycle of a commit on its slot, was hit
 test-top-commit-race: top-cov-build
 	cd $(BUILD)/top-cov && rm -f coverage_seed*.dat && \
 		./Vtb_top $(TOP_RUN) +tests=top_corner_commit_race +race_window=$(RACE_WINDOW)
-	tr '\001\002' '|=' < $(BUILD)/top-cov/coverage_seed$(TOP_SEED).dat | grep -i 'param' | \
-		sed -n "s/.*h=\([^|']*\).*o=\([^|']*\).*' *\([0-9]*\)$$/  \1 \2: \3/p;s/.*o=\([^|']*\).*h=\([^|']*\).*' *\([0-9]*\)$$/  \2 \1: \3/p"
+	grep -a c_acquire_at_commit $(BUILD)/top-cov/coverage_seed$(TOP_SEED).dat | \
+		sed "s/.*' *\([0-9]*\)$$/c_acquire_at_commit hit \1 times/" | grep -v ' 0 times'
 RACE_WINDOW ?= 24
 
 comma := ,
