@@ -205,7 +205,7 @@ void test_uc1_13(Env& env) {
   uint64_t start = env.cycle;
   env.set_deadline(2000000000);
   for (int q = 0; q < GB_NUM_QUEUES; q++) env.doorbell(q);
-  size_t ok = 0, rejected = 0;
+  size_t ok = 0, rejected = 0, shown = env.failures().size();
   for (size_t i = 0; i < submitted; i++) {
     env.wait_records(n + i + 1);
     const gbm::Record& r = env.records.back().rec;
@@ -213,6 +213,9 @@ void test_uc1_13(Env& env) {
     (r.status == gbm::ST_OK ? ok : rejected)++;
     std::printf("  rescale %u dnum %u level %u: status %u\n", r.host_tag / 1000,
                 r.host_tag / 100 % 10, r.host_tag % 100, r.status);
+    // Print failures as they come, since a long shard may be stopped before its summary
+    for (; shown < env.failures().size(); shown++)
+      std::printf("    failure: %s\n", env.failures()[shown].c_str());
     std::fflush(stdout);
   }
   progress("%llu OK and %llu rejected records, in %llu cycles", ok, rejected, env.cycle - start);
