@@ -19,6 +19,25 @@ const std::vector<KeyDef> kSmall = {{2, 3}};
 const std::vector<KeyDef> kWide = {{2, 23}};
 constexpr int kWideLevel = 23;
 
+// Let a bound checker's failure end only this test: the run goes on and the test fails
+class CheckerErrors {
+ public:
+  explicit CheckerErrors(Env& env)
+      : env_(env), count_(env.ctx.errorCount()), limit_(env.ctx.errorLimit()) {
+    env.ctx.errorLimit(count_ + 1000000);
+  }
+  ~CheckerErrors() {
+    if (env_.ctx.errorCount() != count_)
+      env_.fail(std::to_string(env_.ctx.errorCount() - count_) +
+                " bound checker assertion failures, printed above");
+    env_.ctx.errorLimit(limit_);
+  }
+
+ private:
+  Env& env_;
+  int count_, limit_;
+};
+
 uint64_t limb_bytes_of(const gbm::Image& img) { return gbm::limb_bytes(img.logn); }
 
 // Output bytes of a KS job
@@ -138,6 +157,7 @@ void run_ring(Env& env, int logn, int nq, int np, KeyDef key, const std::vector<
 
 // Use case 1 at N = 2^13: every level 1..24, dnum in {1,2,3,4,6}, with and without rescale
 void test_uc1_13(Env& env) {
+  CheckerErrors checker_errors(env);
   std::mt19937_64 rng(env.seed + 113);
   const uint64_t shards = plusarg_u64(env, "shards", 1), shard = plusarg_u64(env, "shard", 0);
   env.set_deadline(4000000);
@@ -223,6 +243,7 @@ void test_uc1_13(Env& env) {
 
 // Key switches at the larger ring degrees
 void test_ring_14(Env& env) {
+  CheckerErrors checker_errors(env);
   // K = 12 with rescale converts from 13 sources
   run_ring(env, 14, 16, 12, {2, 15}, {{15, true}, {15, false}}, 14);
 }
@@ -236,16 +257,19 @@ void test_ring_16_max(Env& env) { run_ring(env, 16, 48, 12, {4, 47}, {{47, true}
 
 // Corner case: dnum = 1, one digit of K limbs, fused with 13 conversion sources
 void test_corner_dnum1(Env& env) {
+  CheckerErrors checker_errors(env);
   run_ring(env, 12, 12, 12, {1, 11}, {{11, true}, {11, false}}, 21);
 }
 
 // Corner case: a short last digit, 11 limbs as 4 + 4 + 3 and 10 limbs as 4 + 4 + 2
 void test_corner_short_digit(Env& env) {
+  CheckerErrors checker_errors(env);
   run_ring(env, 12, 12, 4, {3, 11}, {{10, true}, {9, false}}, 22);
 }
 
 // Corner case: rescale at level 1, with one and with two digits
 void test_corner_rescale_l1(Env& env) {
+  CheckerErrors checker_errors(env);
   std::mt19937_64 rng(env.seed + 23);
   env.set_deadline(2000000);
   standard_setup(env, 6, 4);
@@ -260,6 +284,7 @@ void test_corner_rescale_l1(Env& env) {
 
 // Corner case: the largest primes under 2^36 and every input at q-1, so Barrett sees (q-1)^2
 void test_corner_barrett_max(Env& env) {
+  CheckerErrors checker_errors(env);
   env.set_deadline(4000000);
   standard_setup(env, 6, 4);
   const int logn = 12;
@@ -295,6 +320,7 @@ void test_corner_barrett_max(Env& env) {
 
 // Corner case: a launch swept across a commit on the same slot
 void test_corner_commit_race(Env& env) {
+  CheckerErrors checker_errors(env);
   std::mt19937_64 rng(env.seed + 25);
   MemoryTiming timing(env);
   timing.repeatable(20);
@@ -451,6 +477,7 @@ void test_corner_commit_race(Env& env) {
 
 // Use case 4: one queue aborted mid-job while the other three run key switches
 void test_uc4_abort(Env& env) {
+  CheckerErrors checker_errors(env);
   env.set_deadline(2000000);
   std::mt19937_64 rng(env.seed + 40);
   standard_setup(env);
@@ -493,6 +520,7 @@ void test_uc4_abort(Env& env) {
 
 // Use case 4: abort of a draining queue
 void test_uc4_abort_drain(Env& env) {
+  CheckerErrors checker_errors(env);
   env.set_deadline(2000000);
   std::mt19937_64 rng(env.seed + 41);
   standard_setup(env);
@@ -557,6 +585,7 @@ void test_uc4_abort_drain(Env& env) {
 
 // Use case 4: abort of a queue whose job waits for a scratchpad region
 void test_uc4_abort_waiting(Env& env) {
+  CheckerErrors checker_errors(env);
   env.set_deadline(2000000);
   std::mt19937_64 rng(env.seed + 42);
   standard_setup(env);
@@ -593,6 +622,7 @@ void test_uc4_abort_waiting(Env& env) {
 
 // Use case 4: the abort cancels a parked load, and the slot goes to another queue
 void test_uc4_abort_parked_load(Env& env) {
+  CheckerErrors checker_errors(env);
   env.set_deadline(3000000);
   std::mt19937_64 rng(env.seed + 43);
   standard_setup(env);
@@ -649,6 +679,7 @@ void test_uc4_abort_parked_load(Env& env) {
 
 // Use case 4: abort while the load's image is being read
 void test_uc4_abort_loading(Env& env) {
+  CheckerErrors checker_errors(env);
   env.set_deadline(2000000);
   std::mt19937_64 rng(env.seed + 44);
   standard_setup(env);
@@ -767,6 +798,7 @@ void test_uc5_decerr(Env& env) { run_mem_errors(env, GB_RESP_DECERR, 52); }
 
 // Use case 5: a failed job's region is freed, shown by a job that fits only the empty scratchpad
 void test_uc5_region(Env& env) {
+  CheckerErrors checker_errors(env);
   env.set_deadline(2000000);
   std::mt19937_64 rng(env.seed + 53);
   standard_setup(env);
@@ -789,6 +821,7 @@ void test_uc5_region(Env& env) {
 
 // Use case 5: a write-back error and a descriptor fetch error
 void test_uc5_write_desc(Env& env) {
+  CheckerErrors checker_errors(env);
   env.set_deadline(2000000);
   std::mt19937_64 rng(env.seed + 54);
   standard_setup(env);
