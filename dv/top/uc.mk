@@ -1,5 +1,5 @@
 # Use cases 1, 4 and 5 at every ring degree
-.PHONY: top-full-build test-top-uc1-13 test-top-rings test-top-corners test-top-commit-race
+.PHONY: top-full-build top-cov-build test-top-uc1-13 test-top-rings test-top-corners test-top-commit-race
 
 # Shard UC_SHARD of UC_SHARDS runs every UC_SHARDS-th descriptor of the sweep
 UC_SHARD ?= 0
