@@ -5,10 +5,10 @@ Before design work started, the architecture plan was reviewed by reviewers
 who had not written it and worked only from the requirements and the plan.
 They worked concrete cases through it and reported each fault with its
 failing case. The plan was fixed for every finding below, and a second review
-of the fixed plan added the rows R2-1 to R2-3.
+of the fixed plan added the rows R2-1 to R2-5.
 
 The last column names the test or run that covers a finding. Top-level tests
-are targets of ``make test-top`` and ``make test-top-long``.
+are named with the make target that runs them.
 
 .. list-table::
    :header-rows: 1
@@ -33,10 +33,12 @@ are targets of ``make test-top`` and ``make test-top-long``.
        image.
      - top_two_loads (two loads to one slot from two queues while a third
        queue launches on it, each job exact under the image of its
-       generation). A launch in the exact commit cycle is not forced there,
-       but test-param forces an acquire in the commit cycle, and
-       ``make formal-param`` proves no mixed generation, no reference-count
-       underflow and no lost commit (unbounded)
+       generation), top_corner_commit_race in ``make test-top-commit-race``
+       (49 launches swept across commits, each exact under its record's
+       generation, the checker's cover point of a launch in the commit cycle
+       hit twice), test-param's acquire in the commit cycle, and
+       ``make formal-param`` (no mixed generation, no reference-count
+       underflow, no lost commit, unbounded)
    * - DR-2
      - Queue 0 holds J1, a relinearization into D, then J2, a rotation of D.
        J2 starts in the free context, reads D before J1 has written it and
@@ -59,10 +61,9 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - INTT one digit ahead into 2*alpha coefficient-form limbs. The
        footprint formula is published. gb_kexp starts no more lanes than the
        a-ring has free limbs.
-     - test-seq-perf runs that job to completion bit-exact with gb_seq and
-       functional unit models. A top-level run of it with the RTL units and
-       a unit check of the footprint against the allocator have not been
-       run
+     - top_ring_16_max in ``make test-top-rings`` runs that job on the RTL,
+       fused, bit-exact (2,417,974 cycles). A unit check of the footprint
+       against the allocator has not been run
    * - DR-4
      - A rotation at N = 2^16 stored permuted copies of every extended digit
        and kept every digit, over 280 limbs for one rotation, so no rotation
@@ -71,8 +72,10 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - gb_auto streams into small rings. When the kept digits do not fit,
        the ModUp is recomputed for each rotation, which gives the same bits.
        The size limits are stated.
-     - planned: KSR top-level tests at N = 2^16 with R = 1 and with forced
-       recomputation, bit-exact to the model, not yet run
+     - top_rot_n16_r1 (N = 2^16, l+1 = 48, K = 12, R = 1) and
+       top_rot_recompute (a job that cannot keep its digits), both
+       bit-exact in ``make test-top-rot-long``, run part by part on the
+       design before the extended digits were kept across rotations
    * - DR-5
      - Use case 1 asks for dnum = 1 at levels 12 to 24 and dnum = 2 at level
        24, where alpha > K = 12, which the legality rules must reject.
@@ -82,8 +85,9 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - Every key set carries l_max. The image check requires
        ceil((l_max+1)/dnum) <= K and a launch rejects l > l_max. The sweep
        runs the legal combinations and tests the others as rejections.
-     - top_uc1_sweep (every legal level and dnum bit-exact, the 14 others
-       rejected with BAD_LEVEL, and an image with alpha > K rejected) and
+     - top_uc1_sweep at N = 2^12 and top_uc1_13 at N = 2^13
+       (``make test-top-uc1-13``, 212 legal jobs with and without rescale
+       bit-exact, the 28 others rejected with BAD_LEVEL), and
        top_param_illegal
    * - DR-6
      - A hoisted job with R = 8 held every write-back until every read of the
@@ -124,8 +128,10 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - gb_bconv takes 13 sources, and its output reducers take the whole sum
        with their own constant.
      - test-bconv (every input at q-1 over 13 sources with primes just
-       under 2^36) and test-model's fused job at K = 12. A fused top-level
-       job at K = 12 has not been run
+       under 2^36), test-model's fused job at K = 12, and on the RTL
+       top_ring_14 (N = 2^14, K = 12, fused, ``make test-top-rings``) and
+       top_corner_barrett_max (every input at q-1 under primes just below
+       2^36, ``make test-top-corners``)
    * - DR-10
      - With 16 gb_kexp lanes, eight hoisted rotations took 281,000 cycles of
        expansion plus a ModDown tail of 31,000, over 55 % of eight separate
@@ -184,5 +190,43 @@ are targets of ``make test-top`` and ``make test-top-long``.
      - major
      - Launch rejects with OVERLAP when R > 1 and an output range overlaps
        the input or c0.
-     - planned: top_rot on the KSR build (R = 2 with DEST on c0), not yet
-       run
+     - top_rot_checks in ``make test-top-ksr`` (R = 2 with DEST on c0 gets
+       OVERLAP, among 17 launch-check cases)
+   * - R2-4
+     - Queue 2's PARAM_LOAD for slot 3 is parked behind references. The host
+       aborts queue 2 and gives slot 3 to queue 1, which loads its own image
+       and submits jobs. A load in flight was not aborted, so queue 2's old
+       load could commit after queue 1's, and queue 1's jobs ran on the
+       aborted tenant's primes and keys with status OK.
+     - major
+     - An abort cancels its queue's parked load and a running load that has
+       not committed, with an ABORTED record and the active image and
+       generation untouched. A load that already committed reports its
+       commit. The abort completes after the load's record.
+     - top_uc4_abort_parked_load (this case) and top_uc4_abort_loading
+       (abort after 100 of 520 image beats) in ``make test-top-ks``,
+       test-param's abort sweep across the commit, test-cmd, and
+       ``make formal-param`` (a cancelled load never commits, unbounded)
+   * - R2-5
+     - A ROT job at N = 2^16, l+1 = 48, K = 12 needs 240 limbs for two
+       accumulator pairs against 228, so it was rejected TOO_LARGE even at
+       R = 1. The must-fit rule covered KS jobs only.
+     - major
+     - TOO_LARGE uses the one-pair footprint, and a job takes a second pair
+       and keeps its extended digits only when they fit, so the largest ROT
+       job runs.
+     - top_rot_n16_r1 in ``make test-top-rot-long`` (bit-exact, 3,595,301
+       cycles) and the model's footprint self-test at R = 1 and R = 8.
+       top_rot_n16_r8 (about 30 million cycles) has not been run
+
+Changes made after the review
+-----------------------------
+
+Two units were reorganized after the review to meet their targets, and
+neither change has had a review of its own. gb_ntt keeps an N = 2^13 limb
+resident in two block buffers through all 13 stages instead of draining and
+refilling it between the column and row phases, and starts forward blocks as
+soon as their first lane seeds exist. gb_dma keeps its line buffers in
+register-file macros with one line register per engine instead of
+flip-flop slices.
+
