@@ -156,6 +156,9 @@ A ROT job adds two rings after the c ring, and possibly the kept digits.
    * - kept digits
      - beta*(l+1+K) - (l+1)
      - the transformed targets of every digit in key order, when kept
+   * - acc2, acc3
+     - l+1+K each
+     - the second accumulator pair, used by odd rotations, when taken
 
 With D = D_a = 1 and no kept digits this is the footprint of the
 Microarchitecture guide, 3(l+1) + 2*alpha + 3K + 5 limbs for a KS job and
@@ -210,7 +213,14 @@ keeps them when the footprint plus the kept digits fits the free space under
 the same half rule, and the ring depths are then chosen on top of that. The
 decision is registered, and the job requests its region from the second
 cycle of the wait, so the plan never changes in the grant cycle. An R = 1
-job never keeps its digits. The second accumulator pair is never taken.
+job never keeps its digits.
+
+A job that keeps its digits also takes the second accumulator pair when the
+footprint plus the kept digits plus 2*(l+1+K) limbs fits the free space under
+the same half rule and comes to at most 445 limbs. Without kept digits the
+second pair is never taken, because every rotation then needs gb_ntt and
+gb_bconv for its own ModUp. The pair count is decided in the same registered
+step as the kept digits.
 
 Regions are placed either right after the other context's region or at slot
 0, and free space is compared in lines, so a partial grain at the end of the
@@ -348,9 +358,9 @@ when the counts reach thresholds computed with the command.
    * - c fetch
      - the c ring has a free limb
    * - write-back
-     - every read of the job (of the rotation, for a ROT job) has completed
-       OKAY, every COMBINE has completed, and no older job of the same queue
-       is still in a context
+     - every input and c read of the job (of the rotation, for a ROT job)
+       has completed OKAY, the COMBINE of that output limb has completed,
+       and no older job of the same queue is still in a context
    * - automorphism of a digit limb
      - its source is complete (input limb, transformed target, or a kept
        target) and the kmac that read the x ring limb before has completed
@@ -381,8 +391,7 @@ flight.
 Rotation jobs
 -------------
 
-A ROT job runs its R rotations one after another, as passes of the key
-switch above. Pass r uses key set KEYSET + r for its key b limbs, key a
+A ROT job runs its R rotations as passes of the key switch above. Pass r uses key set KEYSET + r for its key b limbs, key a
 expansion and Galois element k, and writes its output to DEST + r*STRIDE
 with ADD_C1 clear. gb_auto sits between the extended digits and gb_kmac:
 each digit limb, own or target, goes through sigma_k into the x ring, and
@@ -394,21 +403,52 @@ The input is fetched once, in pass 0, and stays in the region. When the job
 keeps its digits, pass 0 writes each transformed target to its own limb of
 the kept buffer instead of the target ring, and later passes skip the ModUp
 (INTT, conversion and NTT) and start at the ModDown. Otherwise every pass
-recomputes the ModUp from the kept input, which gives the same bits. A pass
-ends when its last output limb is written. The context then waits until
-every unit has reported every command, reads the next key set's Galois
-element and key b base from its copy of the key directory, and restarts the
-generators and the scoreboard counters for the next pass.
+recomputes the ModUp from the kept input, which gives the same bits.
 
-Because pass r+1 reads nothing before pass r is written, a read error in
-pass r leaves outputs 0 to r-1 written whole and r onward untouched, and
-ROTS_DONE is r. A write error in pass r gives ROTS_DONE = r. An abort ends
-the job ABORTED between or during passes, with ROTS_DONE the number of
-outputs written whole.
+Each pass has a front and a back, with their own pass number, generator
+restart and scoreboard counters.
 
-The job uses one accumulator pair. The second pair, which would let pass r+1
-run its key inner product under pass r's ModDown and write-back, is not
-built, so the passes do not overlap.
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - commands
+     - counters and rings
+   * - front
+     - gb_kmac, gb_kexp, the key b fetches of gb_dma, the digit limbs of
+       gb_auto
+     - key inner product count, key b, key a and x rings
+   * - back
+     - gb_ntt, gb_bconv, gb_mdown, the input, c fetches and write-back of
+       gb_dma, the c limbs of gb_auto
+     - every other count, the c and automorphism c rings, input and c reads,
+       write-back count
+
+Pass r uses accumulator pair r mod 2 when the job has two pairs. The front
+of pass r+1 starts as soon as every key inner product of pass r has
+completed and the back has reached pass r, so the key b fetch, key a
+expansion, automorphisms and key inner product of pass r+1 run under the
+ModDown and write-back of pass r. The back of pass r+1 starts when the last
+output limb of pass r is written and its front has started. While the front
+is a pass ahead, the back's generators see the key inner product count as
+complete, and gb_auto builds the c limbs of the pass behind ahead of the
+digit limbs of the pass ahead. The Galois element of the front is passed to
+the back when the back advances.
+
+With one pair the front and back advance together: a pass ends when its
+last output limb is written, the context waits until every unit has
+reported every command, and both restart for the next pass with the next
+key set's Galois element and key b base from the context's copy of the key
+directory.
+
+A read error in pass r leaves outputs 0 to r-1 written whole and r onward
+untouched, and ROTS_DONE is r. A key b read error of a front running ahead
+stops the front and lets the back finish the pass behind, so ROTS_DONE
+counts that pass. An input or c read error, or a key b error of the pass the
+back is running, stops both at once. A write error in pass r gives ROTS_DONE
+= r. An abort ends the job ABORTED between or during passes, with ROTS_DONE
+the number of outputs written whole. The record's DETAIL is the first error
+response in every case.
 
 Abort and error teardown
 ------------------------
@@ -444,8 +484,8 @@ destination are compared with the reference model's ``run_job``. The bound
 checker ``gb_seq_chk`` checks the command, record and constant handshakes,
 one reference released per reference taken, per-queue record order, that
 the younger job offers no new transform while two are in flight, that no
-write-back is issued while a read of its context is outstanding or after a
-failed read, and that an automorphism command holds until taken, has an odd
+write-back is issued while an input or c read of its context is outstanding
+or after such a read failed, and that an automorphism command holds until taken, has an odd
 k and never has its source equal to its destination.
 
 .. list-table:: Cases of ``make test-seq``

@@ -7,14 +7,19 @@ module gb_seq_auto_gen #(
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    start,
-    input  wire                    stop,
+    input  wire                    front_start,
+    input  wire                    back_start,
+    input  wire                    stop_front,
+    input  wire                    stop_back,
+    input  wire                    x_ahead,
     input  wire                    rot,
     input  wire                    keep,
     input  wire                    skip_up,
     input  wire [  `GB_LOGN_W-1:0] logn,
     input  wire [             3:0] shift,
     input  wire [  `GB_SLOT_W-1:0] base,
-    input  wire [`GB_GALOIS_W-1:0] galois,
+    input  wire [`GB_GALOIS_W-1:0] galois_x,
+    input  wire [`GB_GALOIS_W-1:0] galois_c,
     input  wire [ `GB_BASIS_W-1:0] limbs,
     input  wire [             3:0] specials,
     input  wire [ `GB_BASIS_W-1:0] alpha,
@@ -78,16 +83,21 @@ module gb_seq_auto_gen #(
   wire [2:0] c_slot = c_reg[2:0] & ring_mask;
   wire [8:0] tr_off = keep ? (off_keep + tr_reg[8:0]) : (off_tr + {6'd0, tr_reg[2:0] & ring_mask});
   wire [8:0] x_src = walk_own ? {3'd0, walk_pos} : tr_off;
-  wire want_x = !walk_done;
-  wire want_c = walk_done && !c_done_reg;
-  wire build = rot && !have_reg && !stop && (want_x || want_c);
+  // The c limbs of a pass follow its own digit limbs. When the front runs a pass ahead they
+  // go first, because the back of the pass behind waits for them.
+  wire want_x = !walk_done && !stop_front;
+  wire want_c = (walk_done || x_ahead) && !c_done_reg && !stop_back;
+  wire pick_c = want_c && (x_ahead || !want_x);
+  wire build = rot && !have_reg && (want_x || want_c);
+  wire x_next = start || front_start;
+  wire c_next = start || back_start;
   wire ready;
 
   gb_seq_walk u_walk (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (start),
-      .step      (build && want_x),
+      .start     (x_next),
+      .step      (build && !pick_c),
       .with_own  (1'b1),
       .limbs     (limbs),
       .specials  (specials),
@@ -103,45 +113,58 @@ module gb_seq_auto_gen #(
 
   // Walk the extended digits in key order, then the c0 ring in fetch order
   always @(posedge clk) begin
-    if (!rst_n || start) begin
-      x_reg      <= 10'd0;
-      tr_reg     <= 10'd0;
+    if (!rst_n || x_next) begin
+      x_reg  <= 10'd0;
+      tr_reg <= 10'd0;
+    end else if (build && !pick_c) begin
+      x_reg <= x_reg + 10'd1;
+      if (!walk_own) begin
+        tr_reg <= tr_reg + 10'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || c_next) begin
       c_reg      <= 10'd0;
       c_done_reg <= 1'b0;
-      have_reg   <= 1'b0;
-      held_reg   <= 1'b0;
+    end else if (build && pick_c) begin
+      c_reg      <= c_reg + 10'd1;
+      c_done_reg <= (c_reg[`GB_BASIS_W-1:0] == limbs - 1'b1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      have_reg <= 1'b0;
+      held_reg <= 1'b0;
     end else begin
       held_reg <= cmd_valid && !cmd_issue;
       if (cmd_issue) begin
         have_reg <= 1'b0;
       end
       if (build) begin
-        have_reg                <= 1'b1;
-        cmd_reg                 <= {`GB_AUC_W{1'b0}};
-        cmd_reg[`GB_AUC_LOGN]   <= logn;
-        cmd_reg[`GB_AUC_GALOIS] <= galois;
-        is_c_reg                <= want_c;
-        own_reg                 <= walk_own;
-        kept_reg                <= skip_up;
-        in_index_reg            <= walk_pos;
-        tr_th_reg               <= tr_reg + 10'd1;
-        c_slot_reg              <= c_slot;
-        if (want_x) begin
+        have_reg              <= 1'b1;
+        cmd_reg               <= {`GB_AUC_W{1'b0}};
+        cmd_reg[`GB_AUC_LOGN] <= logn;
+        is_c_reg              <= pick_c;
+        own_reg               <= walk_own;
+        kept_reg              <= skip_up;
+        in_index_reg          <= walk_pos;
+        tr_th_reg             <= tr_reg + 10'd1;
+        c_slot_reg            <= c_slot;
+        if (!pick_c) begin
+          cmd_reg[`GB_AUC_GALOIS]   <= galois_x;
           cmd_reg[`GB_AUC_TAG]      <= {CTX, 1'b0, !walk_own && !skip_up, 6'd0, x_slot};
           cmd_reg[`GB_AUC_SRC_SLOT] <= slot_of(x_src, shift, base);
           cmd_reg[`GB_AUC_DST_SLOT] <= slot_of(off_x + {6'd0, x_slot}, shift, base);
           free_th_reg               <= x_reg;
-          x_reg                     <= x_reg + 10'd1;
-          if (!walk_own) begin
-            tr_reg <= tr_reg + 10'd1;
-          end
         end else begin
+          cmd_reg[`GB_AUC_GALOIS]   <= galois_c;
           cmd_reg[`GB_AUC_TAG]      <= {CTX, 1'b1, 1'b0, 6'd0, c_slot};
           cmd_reg[`GB_AUC_SRC_SLOT] <= slot_of(off_c + {6'd0, c_slot}, shift, base);
           cmd_reg[`GB_AUC_DST_SLOT] <= slot_of(off_ac + {6'd0, c_slot}, shift, base);
           free_th_reg               <= c_reg;
-          c_reg                     <= c_reg + 10'd1;
-          c_done_reg                <= (c_reg[`GB_BASIS_W-1:0] == limbs - 1'b1);
         end
       end
     end
@@ -154,7 +177,7 @@ module gb_seq_auto_gen #(
 
   assign ready = is_c_reg ? (c_full[c_slot_reg] && c_free) : (x_src_ok && x_free);
 
-  assign cmd_valid = have_reg && (held_reg || (ready && !stop));
+  assign cmd_valid = have_reg && (held_reg || (ready && !(is_c_reg ? stop_back : stop_front)));
   assign cmd_data = cmd_reg;
 
 endmodule

@@ -5,7 +5,8 @@ module gb_seq_board (
     input  wire                 clk,
     input  wire                 rst_n,
     input  wire                 start,
-    input  wire                 pass_start,
+    input  wire                 front_start,
+    input  wire                 back_start,
     input  wire                 rot,
     input  wire                 ntt_issue,
     input  wire                 bconv_issue,
@@ -18,6 +19,7 @@ module gb_seq_board (
     input  wire                 kexp_issue,
     input  wire                 dma_issue,
     input  wire                 dma_issue_write,
+    input  wire                 dma_issue_key,
     input  wire                 auto_issue,
     input  wire [`GB_TAG_W-1:0] auto_issue_tag,
     input  wire                 ntt_done,
@@ -61,6 +63,9 @@ module gb_seq_board (
     output reg  [          6:0] wr_done,
     output reg                  rd_error,
     output reg                  wr_error,
+    output reg                  kb_bad,
+    output reg                  ct_bad,
+    output reg                  wr_bad,
     output reg  [         31:0] error_detail,
     output wire                 units_idle
 );
@@ -92,11 +97,12 @@ module gb_seq_board (
   wire auto_c = auto_done && auto_tag[10];
   wire auto_x = auto_done && !auto_tag[10];
   wire auto_tr = auto_done && auto_tag[9];
-  wire next = start || pass_start;
+  wire front_next = start || front_start;
+  wire back_next = start || back_start;
 
   // Count the commands in flight
   always @(posedge clk) begin
-    if (!rst_n || next) begin
+    if (!rst_n || start) begin
       auto_flight_reg  <= 10'd0;
       ntt_flight_reg   <= 10'd0;
       bconv_flight_reg <= 10'd0;
@@ -130,15 +136,47 @@ module gb_seq_board (
     end
   end
 
+  // Counts of the front of a pass: key inner product and its rings
   always @(posedge clk) begin
-    if (!rst_n || next) begin
+    if (!rst_n || front_next) begin
+      kmac_done <= 10'd0;
+      kb_full   <= 8'd0;
+      ka_full   <= 32'd0;
+      x_full    <= 8'd0;
+    end else begin
+      if (kmac_done_valid) begin
+        kmac_done <= kmac_done + 10'd1;
+      end
+
+      // Consumers empty ring limbs at issue, producers fill them at completion
+      if (kmac_issue) begin
+        kb_full[kmac_issue_tag[7:5]] <= 1'b0;
+        ka_full[kmac_issue_tag[4:0]] <= 1'b0;
+      end
+      if (kmac_issue && rot) begin
+        x_full[kmac_issue_tag[7:5]] <= 1'b0;
+      end
+      if (auto_x) begin
+        x_full[auto_tag[2:0]] <= 1'b1;
+      end
+      if (dma_done && (dma_kind == DMA_KB)) begin
+        kb_full[dma_tag[2:0]] <= 1'b1;
+      end
+      if (kexp_done) begin
+        ka_full[kexp_tag[4:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Counts of the back of a pass: ModUp and ModDown, c rings, input and c reads, write-back
+  always @(posedge clk) begin
+    if (!rst_n || back_next) begin
       intt_up_done  <= 10'd0;
       ystep_up_done <= 10'd0;
       bc_digit_done <= 3'd0;
       tr_bc_done    <= 10'd0;
       tr_ntt_done   <= 10'd0;
       tr_use_done   <= 10'd0;
-      kmac_done     <= 10'd0;
       md_intt_done  <= 10'd0;
       md_ystep_done <= 10'd0;
       md_pass_done  <= 2'd0;
@@ -146,10 +184,7 @@ module gb_seq_board (
       comb_done     <= 10'd0;
       c_use_done    <= 10'd0;
       ac_use_done   <= 10'd0;
-      kb_full       <= 8'd0;
-      ka_full       <= 32'd0;
       c_full        <= 8'd0;
-      x_full        <= 8'd0;
       ac_full       <= 8'd0;
       rd_issued     <= 10'd0;
       rd_done       <= 10'd0;
@@ -179,9 +214,6 @@ module gb_seq_board (
           md_pass_done <= md_pass_done + 2'd1;
         end
       end
-      if (kmac_done_valid) begin
-        kmac_done <= kmac_done + 10'd1;
-      end
       tr_use_done <= tr_use_done + {9'd0, kmac_tr} + {9'd0, mdown_tr} + {9'd0, auto_tr};
       if (mdown_pre) begin
         md_pre_done <= md_pre_done + 2'd1;
@@ -196,10 +228,10 @@ module gb_seq_board (
       if (mdown_c) begin
         ac_use_done <= ac_use_done + 10'd1;
       end
-      if (dma_issue && !dma_issue_write) begin
+      if (dma_issue && !dma_issue_write && !dma_issue_key) begin
         rd_issued <= rd_issued + 10'd1;
       end
-      if (dma_read_done) begin
+      if (dma_read_done && (dma_kind != DMA_KB)) begin
         rd_done <= rd_done + 10'd1;
       end
       if (dma_done && (dma_kind == DMA_WR)) begin
@@ -207,13 +239,6 @@ module gb_seq_board (
       end
 
       // Consumers empty ring limbs at issue, producers fill them at completion
-      if (kmac_issue) begin
-        kb_full[kmac_issue_tag[7:5]] <= 1'b0;
-        ka_full[kmac_issue_tag[4:0]] <= 1'b0;
-      end
-      if (kmac_issue && rot) begin
-        x_full[kmac_issue_tag[7:5]] <= 1'b0;
-      end
       if (mdown_issue && mdown_issue_tag[7] && !rot) begin
         c_full[mdown_issue_tag[2:0]] <= 1'b0;
       end
@@ -226,31 +251,30 @@ module gb_seq_board (
       if (auto_c) begin
         ac_full[auto_tag[2:0]] <= 1'b1;
       end
-      if (auto_x) begin
-        x_full[auto_tag[2:0]] <= 1'b1;
-      end
-      if (dma_done && (dma_kind == DMA_KB)) begin
-        kb_full[dma_tag[2:0]] <= 1'b1;
-      end
       if (dma_done && (dma_kind == DMA_C)) begin
         c_full[dma_tag[2:0]] <= 1'b1;
-      end
-      if (kexp_done) begin
-        ka_full[kexp_tag[4:0]] <= 1'b1;
       end
     end
   end
 
-  // Keep the first error response
+  // Keep the first error response for the record, and every error by stream
   always @(posedge clk) begin
     if (!rst_n || start) begin
       rd_error     <= 1'b0;
       wr_error     <= 1'b0;
       error_detail <= 32'd0;
-    end else if (dma_done && dma_bad && !rd_error && !wr_error) begin
-      rd_error     <= (dma_kind != DMA_WR);
-      wr_error     <= (dma_kind == DMA_WR);
-      error_detail <= {28'd0, dma_port, dma_resp};
+      kb_bad       <= 1'b0;
+      ct_bad       <= 1'b0;
+      wr_bad       <= 1'b0;
+    end else if (dma_done && dma_bad) begin
+      if (!rd_error && !wr_error) begin
+        rd_error     <= (dma_kind != DMA_WR);
+        wr_error     <= (dma_kind == DMA_WR);
+        error_detail <= {28'd0, dma_port, dma_resp};
+      end
+      kb_bad <= kb_bad || (dma_kind == DMA_KB);
+      ct_bad <= ct_bad || (dma_kind == DMA_IN) || (dma_kind == DMA_C);
+      wr_bad <= wr_bad || (dma_kind == DMA_WR);
     end
   end
 

@@ -136,13 +136,16 @@ module gb_seq_ctx #(
   reg [3:0] rots_reg;
   reg rots_ok_reg;
   reg [`GB_AXI_ADDR_W-1:0] stride_reg;
-  reg [2:0] pass_reg;
+  reg [2:0] front_pass_reg;
+  reg [2:0] back_pass_reg;
   reg [3:0] rots_done_reg;
-  reg pass_pulse_reg;
+  reg front_pulse_reg;
+  reg back_pulse_reg;
   reg next_wait_reg;
   reg [`GB_AXI_ADDR_W-1:0] dest_pass_reg;
   reg [`GB_AXI_ADDR_W-1:0] bbase_pass_reg;
-  reg [`GB_GALOIS_W-1:0] galois_reg;
+  reg [`GB_GALOIS_W-1:0] galois_front_reg;
+  reg [`GB_GALOIS_W-1:0] galois_back_reg;
   wire [`GB_KEY_INFO_W-1:0] key_info;
   wire keys_differ;
 
@@ -181,8 +184,11 @@ module gb_seq_ctx #(
   reg [8:0] off_x_reg;
   reg [8:0] off_ac_reg;
   reg [8:0] off_keep_reg;
+  reg [8:0] off_pair_reg;
   reg keep_reg;
   reg keep_job_reg;
+  reg two_reg;
+  reg two_job_reg;
   reg plan_wait_reg;
   reg start_pulse_reg;
 
@@ -226,12 +232,35 @@ module gb_seq_ctx #(
   wire [6:0] wr_done;
   wire rd_error;
   wire wr_error;
+  wire kb_bad;
+  wire ct_bad;
+  wire wr_bad;
   wire [31:0] error_detail;
   wire units_idle;
 
-  wire running = (state_reg == ST_RUN);
-  wire gen_start = start_pulse_reg || pass_pulse_reg;
+  // The front of a pass (key inner product, key b fetch, key a expansion, x ring) can run one
+  // pass ahead of its back (ModDown, c ring, write-back) when the job has two accumulator pairs
+  wire running = (state_reg == ST_RUN) || (state_reg == ST_NEXT);
+  wire front_start = start_pulse_reg || front_pulse_reg;
+  wire back_start = start_pulse_reg || back_pulse_reg;
+  wire gen_start = front_start || back_start;
+  wire front_ahead = (front_pass_reg != back_pass_reg);
+  wire back_fail = ct_bad || wr_bad || (kb_bad && !front_ahead);
+  wire stop_front = !running || front_start || abort_reg || rd_error || wr_error;
+  wire stop_back = !running || (state_reg == ST_NEXT) || back_start || abort_reg || back_fail;
   wire stop = !running || gen_start || abort_reg || rd_error || wr_error;
+  wire front_done = (kmac_done == kmac_total) && !front_start;
+  wire [9:0] kmac_done_back = front_ahead ? kmac_total : kmac_done;
+  wire front_last = ({1'b0, front_pass_reg} == rots_reg - 4'd1);
+  wire front_next = two_job_reg && (state_reg == ST_RUN || state_reg == ST_NEXT) && front_done &&
+                    !front_ahead && !front_last && !abort_reg && !rd_error && !wr_error;
+  wire skip_up_front = keep_job_reg && (front_pass_reg != 3'd0);
+  wire [8:0] off_front0 = (two_job_reg && front_pass_reg[0]) ? off_pair_reg : off_acc0;
+  wire [8:0] off_front1 = (two_job_reg && front_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
+                                                               off_acc1;
+  wire [8:0] off_back0 = (two_job_reg && back_pass_reg[0]) ? off_pair_reg : off_acc0;
+  wire [8:0] off_back1 = (two_job_reg && back_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
+                                                             off_acc1;
   wire                       any_cmd = ntt_cmd_valid || bconv_cmd_valid || kmac_cmd_valid ||
                                        mdown_cmd_valid || kexp_cmd_valid || dma_cmd_valid ||
                                        auto_cmd_valid;
@@ -240,14 +269,15 @@ module gb_seq_ctx #(
   reg [9:0] rd_total_pass_reg;
 
   always @(posedge clk) begin
-    rd_total_pass_reg <= (pass_reg != 3'd0) ? (rd_total - {4'd0, limbs}) : rd_total;
+    rd_total_pass_reg <= (back_pass_reg != 3'd0) ? (rd_total - kmac_total - {4'd0, limbs}) :
+                                                   (rd_total - kmac_total);
   end
 
-  wire last_pass = !rot_reg || ({1'b0, pass_reg} == rots_reg - 4'd1);
+  // Key b reads of the pass are complete once its key inner product is, which every COMBINE waits for
+  wire last_pass = !rot_reg || ({1'b0, back_pass_reg} == rots_reg - 4'd1);
   wire                       write_ok = (rd_issued == rd_total_pass_reg) &&
-                                        (rd_done == rd_total_pass_reg) &&
-                                        (comb_done == {3'd0, md_targets, 1'b0}) && !rd_error &&
-                                        !wr_error && !order_block;
+                                        (rd_done == rd_total_pass_reg) && !back_fail &&
+                                        !order_block;
   wire writes_done = (wr_done == {out_limbs, 1'b0});
 
   // Decode the rotation fields of the offered descriptor
@@ -266,8 +296,14 @@ module gb_seq_ctx #(
   wire [18:0] lines_foot = {10'd0, foot} << shift;
   wire fit_keep = rot_reg && (rots_reg != 4'd1) && (lines_keep <= free_lines) &&
                   ((lines_keep <= half_lines) || (lines_foot > half_lines));
-  wire [8:0] foot_plan = keep_reg ? foot_keep : foot;
-  wire skip_up = keep_job_reg && (pass_reg != 3'd0);
+  wire [8:0] foot_plan = two_reg ? foot_two[8:0] : keep_reg ? foot_keep : foot;
+  wire skip_up = keep_job_reg && (back_pass_reg != 3'd0);
+
+  // Keep a second accumulator pair after the kept digits when it fits as well
+  wire [9:0] foot_two = {1'b0, foot_keep} + {3'd0, limbs, 1'b0} + {5'd0, specials, 1'b0};
+  wire [18:0] lines_two = {9'd0, foot_two} << shift;
+  wire fit_two = fit_keep && (foot_two <= 10'd445) && (lines_two <= free_lines) &&
+                 ((lines_two <= half_lines) || (lines_foot > half_lines));
 
   // Choose the deepest rings that fit, leaving room for a second job
   // unless the job alone takes more than half of the scratchpad
@@ -354,16 +390,21 @@ module gb_seq_ctx #(
       rot_reg         <= 1'b0;
       rots_reg        <= 4'd1;
       rots_ok_reg     <= 1'b0;
-      pass_reg        <= 3'd0;
+      front_pass_reg  <= 3'd0;
+      back_pass_reg   <= 3'd0;
       rots_done_reg   <= 4'd0;
-      pass_pulse_reg  <= 1'b0;
+      front_pulse_reg <= 1'b0;
+      back_pulse_reg  <= 1'b0;
       next_wait_reg   <= 1'b0;
       keep_reg        <= 1'b0;
       keep_job_reg    <= 1'b0;
+      two_reg         <= 1'b0;
+      two_job_reg     <= 1'b0;
       plan_wait_reg   <= 1'b1;
     end else begin
       start_pulse_reg <= 1'b0;
-      pass_pulse_reg  <= 1'b0;
+      front_pulse_reg <= 1'b0;
+      back_pulse_reg  <= 1'b0;
       if (abort_valid && (abort_queue == queue_reg) && !decided_reg && (state_reg != ST_IDLE)) begin
         abort_reg <= 1'b1;
       end
@@ -381,7 +422,6 @@ module gb_seq_ctx #(
             rots_reg      <= job_desc[`GB_DESC_ROTS];
             rots_ok_reg   <= desc_rots_ok;
             stride_reg    <= job_desc[`GB_DESC_STRIDE] & PAGE_MASK;
-            pass_reg      <= 3'd0;
             rots_done_reg <= 4'd0;
             irq_reg       <= job_desc[`GB_DESC_IRQ];
             input_reg     <= job_desc[`GB_DESC_INPUT] & PAGE_MASK;
@@ -442,6 +482,7 @@ module gb_seq_ctx #(
               state_reg    <= ST_RELEASE;
             end else begin
               keep_reg      <= 1'b0;
+              two_reg       <= 1'b0;
               plan_wait_reg <= 1'b1;
               state_reg     <= ST_ALLOC;
             end
@@ -451,6 +492,7 @@ module gb_seq_ctx #(
         // Wait for a region
         ST_ALLOC: begin
           keep_reg      <= fit_keep;
+          two_reg       <= fit_two;
           plan_wait_reg <= 1'b0;
           if (abort_reg) begin
             status_reg  <= `GB_ST_ABORTED;
@@ -469,10 +511,16 @@ module gb_seq_ctx #(
             off_x_reg       <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, ka_depth};
             off_ac_reg      <= off_tr + {3'd0, depth, 2'b00} + {3'd0, ka_depth};
             off_keep_reg    <= off_tr + {3'd0, depth, 2'b00} + {5'd0, depth} + {3'd0, ka_depth};
+            off_pair_reg    <= off_tr + {3'd0, depth, 2'b00} + {5'd0, depth} + {3'd0, ka_depth} +
+                               foot_keep - foot;
             keep_job_reg    <= keep_reg;
+            two_job_reg     <= two_reg;
+            front_pass_reg  <= 3'd0;
+            back_pass_reg   <= 3'd0;
             dest_pass_reg   <= dest_reg;
             bbase_pass_reg  <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_reg      <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            galois_back_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
             start_pulse_reg <= 1'b1;
             state_reg       <= ST_RUN;
           end
@@ -480,8 +528,14 @@ module gb_seq_ctx #(
 
         // Run until written, failed or aborted
         ST_RUN: begin
+          if (front_next) begin
+            front_pass_reg   <= front_pass_reg + 3'd1;
+            bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
+            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            front_pulse_reg  <= 1'b1;
+          end
           if (!gen_start) begin
-            if (rd_error || wr_error) begin
+            if (back_fail) begin
               status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
               decided_reg <= 1'b1;
               state_reg   <= ST_DRAIN;
@@ -502,20 +556,44 @@ module gb_seq_ctx #(
           end
         end
 
-        // Start the next rotation once every unit has reported
+        // Start the back of the next rotation once its front runs, or with one pair, once
+        // every unit has reported
+        // A key b read error of the pass ahead ends the job here, after the
+        // pass behind it is written whole.
         ST_NEXT: begin
           next_wait_reg <= 1'b0;
+          if (front_next) begin
+            front_pass_reg   <= front_pass_reg + 3'd1;
+            bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
+            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            front_pulse_reg  <= 1'b1;
+          end
           if (abort_reg) begin
             status_reg  <= `GB_ST_ABORTED;
             decided_reg <= 1'b1;
             state_reg   <= ST_DRAIN;
+          end else if (rd_error || wr_error) begin
+            status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
+            decided_reg <= 1'b1;
+            state_reg   <= ST_DRAIN;
+          end else if (two_job_reg) begin
+            if (front_ahead && !front_start) begin
+              back_pass_reg   <= back_pass_reg + 3'd1;
+              dest_pass_reg   <= dest_pass_reg + stride_reg;
+              galois_back_reg <= galois_front_reg;
+              back_pulse_reg  <= 1'b1;
+              state_reg       <= ST_RUN;
+            end
           end else if (!next_wait_reg && units_idle && !any_cmd) begin
-            pass_reg       <= pass_reg + 3'd1;
-            dest_pass_reg  <= dest_pass_reg + stride_reg;
-            bbase_pass_reg <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_reg     <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
-            pass_pulse_reg <= 1'b1;
-            state_reg      <= ST_RUN;
+            front_pass_reg   <= front_pass_reg + 3'd1;
+            back_pass_reg    <= back_pass_reg + 3'd1;
+            dest_pass_reg    <= dest_pass_reg + stride_reg;
+            bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
+            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            galois_back_reg  <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            front_pulse_reg  <= 1'b1;
+            back_pulse_reg   <= 1'b1;
+            state_reg        <= ST_RUN;
           end
         end
 
@@ -614,7 +692,7 @@ module gb_seq_ctx #(
       .hdr_data       (hdr_data),
       .keydir_data    (keydir_data),
       .keys_differ    (keys_differ),
-      .key_rd_index   ((state_reg == ST_NEXT) ? (pass_reg + 3'd1) : 3'd0),
+      .key_rd_index   (running ? (front_pass_reg + 3'd1) : 3'd0),
       .key_rd_data    (key_info),
       .const_ready    (const_ready),
       .quiet          (const_quiet),
@@ -670,7 +748,8 @@ module gb_seq_ctx #(
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (start_pulse_reg),
-      .pass_start     (pass_pulse_reg),
+      .front_start    (front_pulse_reg),
+      .back_start     (back_pulse_reg),
       .rot            (rot_reg),
       .ntt_issue      (ntt_issue),
       .bconv_issue    (bconv_issue),
@@ -681,6 +760,7 @@ module gb_seq_ctx #(
       .kexp_issue     (kexp_issue),
       .dma_issue      (dma_issue),
       .dma_issue_write(dma_cmd_data[`GB_DMC_OP] == `GB_DMOP_WRITE),
+      .dma_issue_key  (dma_cmd_data[`GB_DMC_PORT] != `GB_PORT_CT),
       .auto_issue     (auto_issue),
       .auto_issue_tag (auto_cmd_data[`GB_AUC_TAG]),
       .ntt_done       (ntt_done_valid),
@@ -723,6 +803,9 @@ module gb_seq_ctx #(
       .wr_done        (wr_done),
       .rd_error       (rd_error),
       .wr_error       (wr_error),
+      .kb_bad         (kb_bad),
+      .ct_bad         (ct_bad),
+      .wr_bad         (wr_bad),
       .error_detail   (error_detail),
       .units_idle     (units_idle)
   );
@@ -732,8 +815,8 @@ module gb_seq_ctx #(
   ) u_ntt_gen (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (gen_start),
-      .stop         (stop),
+      .start        (back_start),
+      .stop         (stop_back),
       .keep         (keep_job_reg),
       .skip_up      (skip_up),
       .logn         (logn),
@@ -748,8 +831,8 @@ module gb_seq_ctx #(
       .fused        (fused),
       .ring_mask    (ring_mask_reg),
       .off_pp       ({3'd0, limbs}),
-      .off_acc0     (off_acc0),
-      .off_acc1     (off_acc1),
+      .off_acc0     (off_back0),
+      .off_acc1     (off_back1),
       .off_md       (off_md),
       .off_tr       (off_tr),
       .off_keep     (off_keep_reg),
@@ -763,7 +846,7 @@ module gb_seq_ctx #(
       .in_ok        (in_ok),
       .bc_digit_done(bc_digit_done),
       .tr_bc_done   (tr_bc_done),
-      .kmac_done    (kmac_done),
+      .kmac_done    (kmac_done_back),
       .md_pass_done (md_pass_done),
       .md_pre_done  (md_pre_done),
       .cmd_valid    (ntt_cmd_valid),
@@ -776,8 +859,8 @@ module gb_seq_ctx #(
   ) u_bconv_gen (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (gen_start),
-      .stop         (stop),
+      .start        (back_start),
+      .stop         (stop_back),
       .keep         (keep_job_reg),
       .skip_up      (skip_up),
       .logn         (logn),
@@ -820,8 +903,8 @@ module gb_seq_ctx #(
   ) u_mdown_gen (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (gen_start),
-      .stop        (stop),
+      .start       (back_start),
+      .stop        (stop_back),
       .logn        (logn),
       .shift       (shift),
       .base        (base_reg),
@@ -830,8 +913,8 @@ module gb_seq_ctx #(
       .fused       (fused),
       .add_c1      (add_c1_reg),
       .ring_mask   (ring_mask_reg),
-      .off_acc0    (off_acc0),
-      .off_acc1    (off_acc1),
+      .off_acc0    (off_back0),
+      .off_acc1    (off_back1),
       .off_md      (off_md),
       .off_tr      (off_tr),
       .off_c       (rot_reg ? off_ac_reg : off_c_reg),
@@ -845,7 +928,7 @@ module gb_seq_ctx #(
       .lookup_grant(lookup_grant[2]),
       .lookup_data (lookup_data[72:0]),
       .lookup_scale(lookup_data[252:145]),
-      .kmac_done   (kmac_done),
+      .kmac_done   (kmac_done_back),
       .tr_ntt_done (tr_ntt_done),
       .md_pass_done(md_pass_done),
       .c_full      (rot_reg ? ac_full : c_full),
@@ -859,8 +942,8 @@ module gb_seq_ctx #(
   ) u_kmac_gen (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (gen_start),
-      .stop        (stop),
+      .start       (front_start),
+      .stop        (stop_front),
       .rot         (rot_reg),
       .logn        (logn),
       .shift       (shift),
@@ -872,8 +955,8 @@ module gb_seq_ctx #(
       .alpha_last  (alpha_last),
       .ring_mask   (ring_mask_reg),
       .ka_mask     (ka_mask_reg),
-      .off_acc0    (off_acc0),
-      .off_acc1    (off_acc1),
+      .off_acc0    (off_front0),
+      .off_acc1    (off_front1),
       .off_tr      (off_tr),
       .off_kb      (off_kb_reg),
       .off_ka      (off_ka_reg),
@@ -899,12 +982,12 @@ module gb_seq_ctx #(
   ) u_kexp_gen (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (gen_start),
-      .stop        (stop),
+      .start       (front_start),
+      .stop        (stop_front),
       .logn        (logn),
       .shift       (shift),
       .base        (base_reg),
-      .keyset      (keyset_reg + {1'b0, pass_reg}),
+      .keyset      (keyset_reg + {1'b0, front_pass_reg}),
       .limbs       (limbs),
       .specials    (specials),
       .alpha       (alpha),
@@ -931,8 +1014,10 @@ module gb_seq_ctx #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start_pulse_reg),
-      .pass_start(pass_pulse_reg),
-      .stop      (stop),
+      .front_start(front_pulse_reg),
+      .back_start(back_pulse_reg),
+      .stop_front(stop_front),
+      .stop_back(stop_back),
       .logn      (logn),
       .shift     (shift),
       .base      (base_reg),
@@ -948,8 +1033,8 @@ module gb_seq_ctx #(
       .out_limbs (out_limbs),
       .ring_mask (ring_mask_reg),
       .ring_depth(ring_depth_reg),
-      .off_acc0  (off_acc0),
-      .off_acc1  (off_acc1),
+      .off_acc0  (off_back0),
+      .off_acc1  (off_back1),
       .off_kb    (off_kb_reg),
       .off_c     (off_c_reg),
       .addr_input(input_reg),
@@ -959,6 +1044,7 @@ module gb_seq_ctx #(
       .addr_bbase(bbase_pass_reg),
       .kmac_done (kmac_done),
       .c_use_done(c_use_done),
+      .comb_done (comb_done),
       .write_ok  (write_ok),
       .cmd_valid (dma_cmd_valid),
       .cmd_data  (dma_cmd_data),
@@ -970,15 +1056,20 @@ module gb_seq_ctx #(
   ) u_auto_gen (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (gen_start),
-      .stop       (stop),
+      .start      (start_pulse_reg),
+      .front_start(front_pulse_reg),
+      .back_start (back_pulse_reg),
+      .stop_front (stop_front),
+      .stop_back  (stop_back),
+      .x_ahead    (front_ahead),
       .rot        (rot_reg),
       .keep       (keep_job_reg),
-      .skip_up    (skip_up),
+      .skip_up    (skip_up_front),
       .logn       (logn),
       .shift      (shift),
       .base       (base_reg),
-      .galois     (galois_reg),
+      .galois_x   (galois_front_reg),
+      .galois_c   (galois_back_reg),
       .limbs      (limbs),
       .specials   (specials),
       .alpha      (alpha),

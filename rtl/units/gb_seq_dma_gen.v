@@ -7,8 +7,10 @@ module gb_seq_dma_gen #(
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      start,
-    input  wire                      pass_start,
-    input  wire                      stop,
+    input  wire                      front_start,
+    input  wire                      back_start,
+    input  wire                      stop_front,
+    input  wire                      stop_back,
     input  wire [    `GB_LOGN_W-1:0] logn,
     input  wire [               3:0] shift,
     input  wire [    `GB_SLOT_W-1:0] base,
@@ -35,6 +37,7 @@ module gb_seq_dma_gen #(
     input  wire [`GB_AXI_ADDR_W-1:0] addr_bbase,
     input  wire [               9:0] kmac_done,
     input  wire [               9:0] c_use_done,
+    input  wire [               9:0] comb_done,
     input  wire                      write_ok,
     output wire                      cmd_valid,
     output wire [     `GB_DMC_W-1:0] cmd_data,
@@ -85,6 +88,7 @@ module gb_seq_dma_gen #(
 
   reg have_reg;
   reg held_reg;
+  reg front_cmd_reg;
   reg [`GB_DMC_W-1:0] cmd_reg;
 
   wire [`GB_BASIS_W-1:0] walk_pos;
@@ -109,10 +113,14 @@ module gb_seq_dma_gen #(
   wire want_in = !in_done_reg;
   wire want_kb = !walk_done && kb_prep_reg[1] && ((kmac_done + {6'd0, ring_depth}) > kb_reg);
   wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg);
-  wire want_wr = !wr_done_reg && write_ok;
-  wire build = !have_reg && !stop && (want_in || want_kb || want_c || want_wr);
-  wire kb_step = build && !want_in && want_kb;
-  wire next = start || pass_start;
+  // Write each output limb once its own COMBINE has completed
+  wire want_wr = !wr_done_reg && write_ok && (comb_done > {3'd0, wr_reg});
+  wire go_back = !stop_back && (want_in || want_c || want_wr);
+  wire go_front = !stop_front && want_kb;
+  wire build = !have_reg && (go_back || go_front);
+  wire kb_step = build && !(!stop_back && want_in) && go_front;
+  wire next = start || front_start;
+  wire back_next = start || back_start;
 
   gb_seq_walk u_walk (
       .clk       (clk),
@@ -151,25 +159,54 @@ module gb_seq_dma_gen #(
     if (!rst_n || start) begin
       in_reg      <= {`GB_BASIS_W{1'b0}};
       in_done_reg <= 1'b0;
-    end else if (build && want_in) begin
+    end else if (build && !stop_back && want_in) begin
       in_reg      <= in_reg + 1'b1;
       in_done_reg <= (in_reg == limbs - 1'b1);
     end
   end
 
-  // Pick the next transfer and build it
+  // Restart the key b stream with each front and the c and write streams with each back
   always @(posedge clk) begin
     if (!rst_n || next) begin
-      kb_reg      <= 10'd0;
-      row_reg     <= 10'd0;
+      kb_reg  <= 10'd0;
+      row_reg <= 10'd0;
+    end else if (kb_step) begin
+      kb_reg <= kb_reg + 10'd1;
+      if (walk_end) begin
+        row_reg <= row_reg + {4'd0, nq} + {6'd0, specials};
+      end
+    end
+  end
+
+  // Pick the next transfer and build it
+  always @(posedge clk) begin
+    if (!rst_n || back_next) begin
       c_index_reg <= {`GB_BASIS_W{1'b0}};
       c_pass_reg  <= 1'b0;
       c_done_reg  <= 1'b0;
       c_reg       <= 10'd0;
       wr_reg      <= 7'd0;
       wr_done_reg <= 1'b0;
-      have_reg    <= 1'b0;
-      held_reg    <= 1'b0;
+    end else if (build && !kb_step && !(!stop_back && want_in)) begin
+      if (want_c) begin
+        c_reg <= c_reg + 10'd1;
+        c_index_reg <= c_last ? {`GB_BASIS_W{1'b0}} : c_index_reg + 1'b1;
+        if (c_last) begin
+          c_pass_reg <= 1'b1;
+          c_done_reg <= c_pass_reg || !add_c1;
+        end
+      end else begin
+        wr_reg <= wr_reg + 7'd1;
+        wr_done_reg <= (wr_reg == wr_total - 7'd1);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      have_reg      <= 1'b0;
+      held_reg      <= 1'b0;
+      front_cmd_reg <= 1'b0;
     end else begin
       held_reg <= cmd_valid && !cmd_issue;
       if (cmd_issue) begin
@@ -177,35 +214,26 @@ module gb_seq_dma_gen #(
       end
       if (build) begin
         have_reg              <= 1'b1;
+        front_cmd_reg         <= kb_step;
         cmd_reg               <= {`GB_DMC_W{1'b0}};
         cmd_reg[`GB_DMC_LOGN] <= logn;
         cmd_reg[`GB_DMC_OP]   <= `GB_DMOP_READ;
         cmd_reg[`GB_DMC_PORT] <= `GB_PORT_CT;
-        if (want_in) begin
+        if (!stop_back && want_in) begin
           cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_IN, 1'b0, in_reg};
           cmd_reg[`GB_DMC_SLOT] <= slot_of({3'd0, in_reg}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= addr_input + limb_bytes({4'd0, in_reg}, logn);
-        end else if (want_kb) begin
+        end else if (kb_step) begin
           cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_KB, 3'd0, kb_reg[0], kb_slot};
           cmd_reg[`GB_DMC_PORT] <= kb_reg[0] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
           cmd_reg[`GB_DMC_SLOT] <= slot_of(off_kb + {6'd0, kb_slot}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= addr_bbase + kb_bytes_reg;
-          kb_reg                <= kb_reg + 10'd1;
-          if (walk_end) begin
-            row_reg <= row_reg + {4'd0, nq} + {6'd0, specials};
-          end
         end else if (want_c) begin
           cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_C, 4'd0, c_slot};
           cmd_reg[`GB_DMC_SLOT] <= slot_of(off_c + {6'd0, c_slot}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= (c_pass_reg ? addr_c1 : addr_c0) + limb_bytes(
               {4'd0, c_limb}, logn
           );
-          c_reg <= c_reg + 10'd1;
-          c_index_reg <= c_last ? {`GB_BASIS_W{1'b0}} : c_index_reg + 1'b1;
-          if (c_last) begin
-            c_pass_reg <= 1'b1;
-            c_done_reg <= c_pass_reg || !add_c1;
-          end
         end else begin
           cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_WR, wr_reg};
           cmd_reg[`GB_DMC_OP] <= `GB_DMOP_WRITE;
@@ -213,14 +241,12 @@ module gb_seq_dma_gen #(
               (wr_acc1 ? off_acc1 : off_acc0) + {3'd0, wr_limb}, shift, base
           );
           cmd_reg[`GB_DMC_ADDR] <= addr_dest + limb_bytes({3'd0, wr_reg}, logn);
-          wr_reg <= wr_reg + 7'd1;
-          wr_done_reg <= (wr_reg == wr_total - 7'd1);
         end
       end
     end
   end
 
-  assign cmd_valid = have_reg && (held_reg || !stop);
+  assign cmd_valid = have_reg && (held_reg || !(front_cmd_reg ? stop_front : stop_back));
   assign cmd_data  = cmd_reg;
 
 endmodule

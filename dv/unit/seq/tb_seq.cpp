@@ -632,7 +632,9 @@ struct Harness {
       }
       if (u == U_DMA) {
         top->dma_done_resp = resp;
-        if (!get_bits(p.data.data(), 0, 1)) reads_in_flight[tag >> 11]--;
+        if (!get_bits(p.data.data(), 0, 1) && get_bits(p.data.data(), 1, 2) == 0) {
+          reads_in_flight[tag >> 11]--;
+        }
       }
     }
   }
@@ -683,8 +685,8 @@ struct Harness {
       if (u == U_DMA) {
         uint32_t tag = uint32_t(get_bits(p.data.data(), 3, 12));
         if (get_bits(p.data.data(), 0, 1)) {
-          if (reads_in_flight[tag >> 11] != 0) fail("write-back while a read is in flight");
-        } else {
+          if (reads_in_flight[tag >> 11] != 0) fail("write-back while a ciphertext read is in flight");
+        } else if (get_bits(p.data.data(), 1, 2) == 0) {
           reads_in_flight[tag >> 11]++;
         }
       }
