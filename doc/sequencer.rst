@@ -217,7 +217,8 @@ job never keeps its digits.
 
 A job that keeps its digits also takes the second accumulator pair when the
 footprint plus the kept digits plus 2*(l+1+K) limbs fits the free space under
-the same half rule and comes to at most 445 limbs. Without kept digits the
+the same half rule and comes to at most 445 limbs, which keeps every
+offset in the region, deepest rings included, within nine bits. Without kept digits the
 second pair is never taken, because every rotation then needs gb_ntt and
 gb_bconv for its own ModUp. The pair count is decided in the same registered
 step as the kept digits.
@@ -360,7 +361,10 @@ when the counts reach thresholds computed with the command.
    * - write-back
      - every input and c read of the job (of the rotation, for a ROT job)
        has completed OKAY, the COMBINE of that output limb has completed,
-       and no older job of the same queue is still in a context
+       fewer than two writes of the job are outstanding, and no older job
+       of the same queue is still in a context. Key b
+       reads have completed because the COMBINE waits for every key inner
+       product.
    * - automorphism of a digit limb
      - its source is complete (input limb, transformed target, or a kept
        target) and the kmac that read the x ring limb before has completed
@@ -405,8 +409,8 @@ the kept buffer instead of the target ring, and later passes skip the ModUp
 (INTT, conversion and NTT) and start at the ModDown. Otherwise every pass
 recomputes the ModUp from the kept input, which gives the same bits.
 
-Each pass has a front and a back, with their own pass number, generator
-restart and scoreboard counters.
+Each pass has three parts with their own pass number, generator restart and
+scoreboard counters.
 
 .. list-table::
    :header-rows: 1
@@ -419,33 +423,53 @@ restart and scoreboard counters.
        gb_auto
      - key inner product count, key b, key a and x rings
    * - back
-     - gb_ntt, gb_bconv, gb_mdown, the input, c fetches and write-back of
-       gb_dma, the c limbs of gb_auto
-     - every other count, the c and automorphism c rings, input and c reads,
-       write-back count
+     - gb_ntt, gb_bconv, gb_mdown, the input and c fetches of gb_dma, the c
+       limbs of gb_auto
+     - the ModUp and ModDown counts, the c and automorphism c rings, input
+       and c reads
+   * - tail
+     - the write-back of gb_dma
+     - write-back count
 
-Pass r uses accumulator pair r mod 2 when the job has two pairs. The front
-of pass r+1 starts as soon as every key inner product of pass r has
-completed and the back has reached pass r, so the key b fetch, key a
-expansion, automorphisms and key inner product of pass r+1 run under the
-ModDown and write-back of pass r. The back of pass r+1 starts when the last
-output limb of pass r is written and its front has started. While the front
-is a pass ahead, the back's generators see the key inner product count as
-complete, and gb_auto builds the c limbs of the pass behind ahead of the
-digit limbs of the pass ahead. The Galois element of the front is passed to
-the back when the back advances.
+When the job has two pairs, pass r uses accumulator pair r mod 2 and the
+parts advance separately, the tail never behind the back and the back never
+behind the front.
 
-With one pair the front and back advance together: a pass ends when its
-last output limb is written, the context waits until every unit has
-reported every command, and both restart for the next pass with the next
-key set's Galois element and key b base from the context's copy of the key
-directory.
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - moves from pass r to r+1 when
+   * - front
+     - every key inner product of pass r has completed, and the back and the
+       tail are at pass r, so the write-back of pass r-1 has freed the pair
+   * - back
+     - every COMBINE of pass r has completed, the front is at pass r+1, and
+       the tail is at pass r
+   * - tail
+     - the last output limb of pass r is written, and the back is at pass r+1
+
+The key b fetch, key a expansion, automorphisms and key inner product of pass
+r+1 thus run under the ModDown and write-back of pass r, and the ModDown of
+pass r+1 runs under the write-back of pass r. Two outstanding writes keep the
+write channel busy, and the limit leaves the rest of the gb_dma command queue
+to the key b fetch of the pass ahead. While the front is a pass
+ahead, the back sees the key inner product count as complete, and gb_auto
+builds the c limbs of the pass behind ahead of the digit limbs of the pass
+ahead. While the back is a pass ahead, the tail sees every COMBINE and c read
+of its pass as complete. The Galois element of the front is passed to the
+back when the back advances.
+
+With one pair the three parts advance together: a pass ends when its last
+output limb is written, the context waits until every unit has reported
+every command, and all restart for the next pass with the next key set's
+Galois element and key b base from the context's copy of the key directory.
 
 A read error in pass r leaves outputs 0 to r-1 written whole and r onward
-untouched, and ROTS_DONE is r. A key b read error of a front running ahead
-stops the front and lets the back finish the pass behind, so ROTS_DONE
-counts that pass. An input or c read error, or a key b error of the pass the
-back is running, stops both at once. A write error in pass r gives ROTS_DONE
+untouched, and ROTS_DONE is r. A read error stops every part that is at or
+ahead of the pass the read belongs to. A part behind it finishes its pass,
+and the job then ends with MEM_ERROR, so ROTS_DONE counts every pass written
+whole. A write error in pass r gives ROTS_DONE
 = r. An abort ends the job ABORTED between or during passes, with ROTS_DONE
 the number of outputs written whole. The record's DETAIL is the first error
 response in every case.
@@ -484,8 +508,8 @@ destination are compared with the reference model's ``run_job``. The bound
 checker ``gb_seq_chk`` checks the command, record and constant handshakes,
 one reference released per reference taken, per-queue record order, that
 the younger job offers no new transform while two are in flight, that no
-write-back is issued while an input or c read of its context is outstanding
-or after such a read failed, and that an automorphism command holds until taken, has an odd
+write-back is issued while an input read of its context is outstanding or
+after one failed, and that an automorphism command holds until taken, has an odd
 k and never has its source equal to its destination.
 
 .. list-table:: Cases of ``make test-seq``

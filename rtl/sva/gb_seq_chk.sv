@@ -261,17 +261,17 @@ module gb_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !job_fire || (count_at_job != 2'd2) || cpl_fire);
 
-  // Write back only after every ciphertext read of the job completed OKAY
-  // Key b reads are left out: a pass ahead fetches its keys during the write-back of the pass
-  // behind, and the write-back of a pass follows its own key reads through the COMBINE.
+  // Write back only after every input read of the job completed OKAY
+  // Key b and c reads are left out, because a rotation ahead fetches them during the
+  // write-back of the rotation behind. The write-back of a rotation follows its own key b and
+  // c reads through its COMBINEs.
   logic [9:0] reads_reg[2];
   logic [1:0] bad_read_reg;
   wire dma_fire = dma_cmd_valid && dma_cmd_ready;
   wire dma_write = dma_cmd_data[`GB_DMC_OP] == `GB_DMOP_WRITE;
   wire [`GB_TAG_W-1:0] dma_issue_tag = dma_cmd_data[`GB_DMC_TAG];
-  wire dma_done_read = dma_done_valid && (dma_done_tag[10:7] != 4'd3) &&
-                       (dma_done_tag[10:7] != 4'd1);
-  wire dma_issue_ct = dma_cmd_data[`GB_DMC_PORT] == `GB_PORT_CT;
+  wire dma_done_read = dma_done_valid && (dma_done_tag[10:7] == 4'd0);
+  wire dma_issue_in = dma_issue_tag[10:7] == 4'd0;
   wire dma_done_bad = (dma_done_resp == `GB_RESP_SLVERR) || (dma_done_resp == `GB_RESP_DECERR);
 
   always_ff @(posedge clk) begin
@@ -282,7 +282,7 @@ module gb_seq_chk (
     end else begin
       for (int c = 0; c < 2; c++) begin
         reads_reg[c] <= reads_reg[c] +
-            10'((dma_fire && !dma_write && dma_issue_ct && (dma_issue_tag[TagCtx] == 1'(c))) ? 1 : 0) -
+            10'((dma_fire && !dma_write && dma_issue_in && (dma_issue_tag[TagCtx] == 1'(c))) ? 1 : 0) -
             10'((dma_done_read && (dma_done_tag[TagCtx] == 1'(c))) ? 1 : 0);
         if (accept[c]) begin
           bad_read_reg[c] <= 1'b0;

@@ -7,6 +7,7 @@ module gb_seq_board (
     input  wire                 start,
     input  wire                 front_start,
     input  wire                 back_start,
+    input  wire                 tail_start,
     input  wire                 rot,
     input  wire                 ntt_issue,
     input  wire                 bconv_issue,
@@ -99,6 +100,7 @@ module gb_seq_board (
   wire auto_tr = auto_done && auto_tag[9];
   wire front_next = start || front_start;
   wire back_next = start || back_start;
+  wire tail_next = start || tail_start;
 
   // Count the commands in flight
   always @(posedge clk) begin
@@ -188,7 +190,6 @@ module gb_seq_board (
       ac_full       <= 8'd0;
       rd_issued     <= 10'd0;
       rd_done       <= 10'd0;
-      wr_done       <= 7'd0;
     end else begin
       if (ntt_done) begin
         case (ntt_kind)
@@ -234,9 +235,6 @@ module gb_seq_board (
       if (dma_read_done && (dma_kind != DMA_KB)) begin
         rd_done <= rd_done + 10'd1;
       end
-      if (dma_done && (dma_kind == DMA_WR)) begin
-        wr_done <= wr_done + 7'd1;
-      end
 
       // Consumers empty ring limbs at issue, producers fill them at completion
       if (mdown_issue && mdown_issue_tag[7] && !rot) begin
@@ -254,6 +252,15 @@ module gb_seq_board (
       if (dma_done && (dma_kind == DMA_C)) begin
         c_full[dma_tag[2:0]] <= 1'b1;
       end
+    end
+  end
+
+  // Count the write-back of the tail
+  always @(posedge clk) begin
+    if (!rst_n || tail_next) begin
+      wr_done <= 7'd0;
+    end else if (dma_done && (dma_kind == DMA_WR)) begin
+      wr_done <= wr_done + 7'd1;
     end
   end
 

@@ -138,9 +138,11 @@ module gb_seq_ctx #(
   reg [`GB_AXI_ADDR_W-1:0] stride_reg;
   reg [2:0] front_pass_reg;
   reg [2:0] back_pass_reg;
+  reg [2:0] tail_pass_reg;
   reg [3:0] rots_done_reg;
   reg front_pulse_reg;
   reg back_pulse_reg;
+  reg tail_pulse_reg;
   reg next_wait_reg;
   reg [`GB_AXI_ADDR_W-1:0] dest_pass_reg;
   reg [`GB_AXI_ADDR_W-1:0] bbase_pass_reg;
@@ -238,28 +240,44 @@ module gb_seq_ctx #(
   wire [31:0] error_detail;
   wire units_idle;
 
-  // The front of a pass (key inner product, key b fetch, key a expansion, x ring) can run one
-  // pass ahead of its back (ModDown, c ring, write-back) when the job has two accumulator pairs
+  // With two accumulator pairs the front of a pass (key inner product and its rings), its back
+  // (ModUp, ModDown and the c rings) and its tail (write-back) advance separately, and the
+  // front runs at most one pass ahead of the tail
   wire running = (state_reg == ST_RUN) || (state_reg == ST_NEXT);
   wire front_start = start_pulse_reg || front_pulse_reg;
   wire back_start = start_pulse_reg || back_pulse_reg;
-  wire gen_start = front_start || back_start;
+  wire tail_start = start_pulse_reg || tail_pulse_reg;
+  wire gen_start = front_start || back_start || tail_start;
   wire front_ahead = (front_pass_reg != back_pass_reg);
+  wire back_ahead = (back_pass_reg != tail_pass_reg);
+  wire any_error = rd_error || wr_error;
+
+  // An error stops the parts running its own pass and those ahead of it
   wire back_fail = ct_bad || wr_bad || (kb_bad && !front_ahead);
-  wire stop_front = !running || front_start || abort_reg || rd_error || wr_error;
-  wire stop_back = !running || (state_reg == ST_NEXT) || back_start || abort_reg || back_fail;
-  wire stop = !running || gen_start || abort_reg || rd_error || wr_error;
+  wire tail_fail = wr_bad || (ct_bad && !back_ahead) || (kb_bad && (front_pass_reg == tail_pass_reg));
+  wire stop_front = !running || front_start || abort_reg || any_error;
+  wire stop_back = !running || back_start || abort_reg || back_fail;
+  wire stop_tail = !running || tail_start || abort_reg || tail_fail;
+  wire stop = !running || gen_start || abort_reg || any_error;
+
   wire front_done = (kmac_done == kmac_total) && !front_start;
+  wire back_done = (comb_done == {3'd0, md_targets, 1'b0}) && !back_start;
   wire [9:0] kmac_done_back = front_ahead ? kmac_total : kmac_done;
+  wire [9:0] comb_done_tail = back_ahead ? {3'd0, md_targets, 1'b0} : comb_done;
   wire front_last = ({1'b0, front_pass_reg} == rots_reg - 4'd1);
-  wire front_next = two_job_reg && (state_reg == ST_RUN || state_reg == ST_NEXT) && front_done &&
-                    !front_ahead && !front_last && !abort_reg && !rd_error && !wr_error;
+  wire front_next = two_job_reg && running && front_done && !front_ahead &&
+                    (front_pass_reg == tail_pass_reg) && !front_last && !abort_reg && !any_error;
+  wire back_next = two_job_reg && running && back_done && front_ahead && !back_ahead &&
+                   !front_start && !abort_reg && !any_error;
   wire skip_up_front = keep_job_reg && (front_pass_reg != 3'd0);
   wire [8:0] off_front0 = (two_job_reg && front_pass_reg[0]) ? off_pair_reg : off_acc0;
   wire [8:0] off_front1 = (two_job_reg && front_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
                                                                off_acc1;
   wire [8:0] off_back0 = (two_job_reg && back_pass_reg[0]) ? off_pair_reg : off_acc0;
   wire [8:0] off_back1 = (two_job_reg && back_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
+                                                             off_acc1;
+  wire [8:0] off_tail0 = (two_job_reg && tail_pass_reg[0]) ? off_pair_reg : off_acc0;
+  wire [8:0] off_tail1 = (two_job_reg && tail_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
                                                              off_acc1;
   wire                       any_cmd = ntt_cmd_valid || bconv_cmd_valid || kmac_cmd_valid ||
                                        mdown_cmd_valid || kexp_cmd_valid || dma_cmd_valid ||
@@ -273,11 +291,12 @@ module gb_seq_ctx #(
                                                    (rd_total - kmac_total);
   end
 
-  // Key b reads of the pass are complete once its key inner product is, which every COMBINE waits for
-  wire last_pass = !rot_reg || ({1'b0, back_pass_reg} == rots_reg - 4'd1);
-  wire                       write_ok = (rd_issued == rd_total_pass_reg) &&
-                                        (rd_done == rd_total_pass_reg) && !back_fail &&
-                                        !order_block;
+  // Key b reads of the pass are complete once its key inner product is, which every COMBINE
+  // waits for, and its c reads once the back has moved on
+  wire last_pass = !rot_reg || ({1'b0, tail_pass_reg} == rots_reg - 4'd1);
+  wire                       write_ok = (back_ahead || ((rd_issued == rd_total_pass_reg) &&
+                                                        (rd_done == rd_total_pass_reg))) &&
+                                        !tail_fail && !order_block;
   wire writes_done = (wr_done == {out_limbs, 1'b0});
 
   // Decode the rotation fields of the offered descriptor
@@ -392,9 +411,11 @@ module gb_seq_ctx #(
       rots_ok_reg     <= 1'b0;
       front_pass_reg  <= 3'd0;
       back_pass_reg   <= 3'd0;
+      tail_pass_reg   <= 3'd0;
       rots_done_reg   <= 4'd0;
       front_pulse_reg <= 1'b0;
       back_pulse_reg  <= 1'b0;
+      tail_pulse_reg  <= 1'b0;
       next_wait_reg   <= 1'b0;
       keep_reg        <= 1'b0;
       keep_job_reg    <= 1'b0;
@@ -405,6 +426,7 @@ module gb_seq_ctx #(
       start_pulse_reg <= 1'b0;
       front_pulse_reg <= 1'b0;
       back_pulse_reg  <= 1'b0;
+      tail_pulse_reg  <= 1'b0;
       if (abort_valid && (abort_queue == queue_reg) && !decided_reg && (state_reg != ST_IDLE)) begin
         abort_reg <= 1'b1;
       end
@@ -517,6 +539,7 @@ module gb_seq_ctx #(
             two_job_reg     <= two_reg;
             front_pass_reg  <= 3'd0;
             back_pass_reg   <= 3'd0;
+            tail_pass_reg   <= 3'd0;
             dest_pass_reg   <= dest_reg;
             bbase_pass_reg  <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
             galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
@@ -534,8 +557,13 @@ module gb_seq_ctx #(
             galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
             front_pulse_reg  <= 1'b1;
           end
+          if (back_next) begin
+            back_pass_reg   <= back_pass_reg + 3'd1;
+            galois_back_reg <= galois_front_reg;
+            back_pulse_reg  <= 1'b1;
+          end
           if (!gen_start) begin
-            if (back_fail) begin
+            if (tail_fail) begin
               status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
               decided_reg <= 1'b1;
               state_reg   <= ST_DRAIN;
@@ -556,10 +584,9 @@ module gb_seq_ctx #(
           end
         end
 
-        // Start the back of the next rotation once its front runs, or with one pair, once
-        // every unit has reported
-        // A key b read error of the pass ahead ends the job here, after the
-        // pass behind it is written whole.
+        // Start the tail of the next rotation once its back has run, or with one pair, start
+        // the whole rotation once every unit has reported
+        // An error of a pass ahead ends the job here, after the pass behind it is written whole.
         ST_NEXT: begin
           next_wait_reg <= 1'b0;
           if (front_next) begin
@@ -567,6 +594,11 @@ module gb_seq_ctx #(
             bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
             galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
             front_pulse_reg  <= 1'b1;
+          end
+          if (back_next) begin
+            back_pass_reg   <= back_pass_reg + 3'd1;
+            galois_back_reg <= galois_front_reg;
+            back_pulse_reg  <= 1'b1;
           end
           if (abort_reg) begin
             status_reg  <= `GB_ST_ABORTED;
@@ -577,16 +609,17 @@ module gb_seq_ctx #(
             decided_reg <= 1'b1;
             state_reg   <= ST_DRAIN;
           end else if (two_job_reg) begin
-            if (front_ahead && !front_start) begin
-              back_pass_reg   <= back_pass_reg + 3'd1;
-              dest_pass_reg   <= dest_pass_reg + stride_reg;
-              galois_back_reg <= galois_front_reg;
-              back_pulse_reg  <= 1'b1;
-              state_reg       <= ST_RUN;
+            if (back_ahead && !back_start) begin
+              tail_pass_reg  <= tail_pass_reg + 3'd1;
+              dest_pass_reg  <= dest_pass_reg + stride_reg;
+              tail_pulse_reg <= 1'b1;
+              state_reg      <= ST_RUN;
             end
           end else if (!next_wait_reg && units_idle && !any_cmd) begin
             front_pass_reg   <= front_pass_reg + 3'd1;
             back_pass_reg    <= back_pass_reg + 3'd1;
+            tail_pass_reg    <= tail_pass_reg + 3'd1;
+            tail_pulse_reg   <= 1'b1;
             dest_pass_reg    <= dest_pass_reg + stride_reg;
             bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
             galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
@@ -750,6 +783,7 @@ module gb_seq_ctx #(
       .start          (start_pulse_reg),
       .front_start    (front_pulse_reg),
       .back_start     (back_pulse_reg),
+      .tail_start     (tail_pulse_reg),
       .rot            (rot_reg),
       .ntt_issue      (ntt_issue),
       .bconv_issue    (bconv_issue),
@@ -1018,6 +1052,8 @@ module gb_seq_ctx #(
       .back_start(back_pulse_reg),
       .stop_front(stop_front),
       .stop_back(stop_back),
+      .tail_start(tail_pulse_reg),
+      .stop_tail(stop_tail),
       .logn      (logn),
       .shift     (shift),
       .base      (base_reg),
@@ -1033,8 +1069,8 @@ module gb_seq_ctx #(
       .out_limbs (out_limbs),
       .ring_mask (ring_mask_reg),
       .ring_depth(ring_depth_reg),
-      .off_acc0  (off_back0),
-      .off_acc1  (off_back1),
+      .off_acc0  (off_tail0),
+      .off_acc1  (off_tail1),
       .off_kb    (off_kb_reg),
       .off_c     (off_c_reg),
       .addr_input(input_reg),
@@ -1044,7 +1080,8 @@ module gb_seq_ctx #(
       .addr_bbase(bbase_pass_reg),
       .kmac_done (kmac_done),
       .c_use_done(c_use_done),
-      .comb_done (comb_done),
+      .comb_done (comb_done_tail),
+      .wr_done   (wr_done),
       .write_ok  (write_ok),
       .cmd_valid (dma_cmd_valid),
       .cmd_data  (dma_cmd_data),

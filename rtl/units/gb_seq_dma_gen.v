@@ -11,6 +11,8 @@ module gb_seq_dma_gen #(
     input  wire                      back_start,
     input  wire                      stop_front,
     input  wire                      stop_back,
+    input  wire                      tail_start,
+    input  wire                      stop_tail,
     input  wire [    `GB_LOGN_W-1:0] logn,
     input  wire [               3:0] shift,
     input  wire [    `GB_SLOT_W-1:0] base,
@@ -38,6 +40,7 @@ module gb_seq_dma_gen #(
     input  wire [               9:0] kmac_done,
     input  wire [               9:0] c_use_done,
     input  wire [               9:0] comb_done,
+    input  wire [               6:0] wr_done,
     input  wire                      write_ok,
     output wire                      cmd_valid,
     output wire [     `GB_DMC_W-1:0] cmd_data,
@@ -88,7 +91,7 @@ module gb_seq_dma_gen #(
 
   reg have_reg;
   reg held_reg;
-  reg front_cmd_reg;
+  reg [1:0] part_reg;
   reg [`GB_DMC_W-1:0] cmd_reg;
 
   wire [`GB_BASIS_W-1:0] walk_pos;
@@ -114,13 +117,25 @@ module gb_seq_dma_gen #(
   wire want_kb = !walk_done && kb_prep_reg[1] && ((kmac_done + {6'd0, ring_depth}) > kb_reg);
   wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg);
   // Write each output limb once its own COMBINE has completed
-  wire want_wr = !wr_done_reg && write_ok && (comb_done > {3'd0, wr_reg});
-  wire go_back = !stop_back && (want_in || want_c || want_wr);
+  // Keep at most two writes outstanding, which is enough to fill the write channel, so that
+  // the write-back never takes the DMA command queue from the key b fetch of a pass ahead.
+  wire want_wr = !wr_done_reg && write_ok && (comb_done > {3'd0, wr_reg}) &&
+                 (wr_reg < wr_done + 7'd2);
+  localparam [1:0] PART_FRONT = 2'd0;
+  localparam [1:0] PART_BACK = 2'd1;
+  localparam [1:0] PART_TAIL = 2'd2;
+
+  wire go_in = !stop_back && want_in;
   wire go_front = !stop_front && want_kb;
-  wire build = !have_reg && (go_back || go_front);
-  wire kb_step = build && !(!stop_back && want_in) && go_front;
+  wire go_c = !stop_back && want_c;
+  wire go_wr = !stop_tail && want_wr;
+  wire build = !have_reg && (go_in || go_front || go_c || go_wr);
+  wire kb_step = build && !go_in && go_front;
+  wire c_step = build && !go_in && !go_front && go_c;
+  wire wr_step = build && !go_in && !go_front && !go_c;
   wire next = start || front_start;
   wire back_next = start || back_start;
+  wire tail_next = start || tail_start;
 
   gb_seq_walk u_walk (
       .clk       (clk),
@@ -159,7 +174,7 @@ module gb_seq_dma_gen #(
     if (!rst_n || start) begin
       in_reg      <= {`GB_BASIS_W{1'b0}};
       in_done_reg <= 1'b0;
-    end else if (build && !stop_back && want_in) begin
+    end else if (build && go_in) begin
       in_reg      <= in_reg + 1'b1;
       in_done_reg <= (in_reg == limbs - 1'b1);
     end
@@ -178,35 +193,38 @@ module gb_seq_dma_gen #(
     end
   end
 
-  // Pick the next transfer and build it
   always @(posedge clk) begin
     if (!rst_n || back_next) begin
       c_index_reg <= {`GB_BASIS_W{1'b0}};
       c_pass_reg  <= 1'b0;
       c_done_reg  <= 1'b0;
       c_reg       <= 10'd0;
-      wr_reg      <= 7'd0;
-      wr_done_reg <= 1'b0;
-    end else if (build && !kb_step && !(!stop_back && want_in)) begin
-      if (want_c) begin
-        c_reg <= c_reg + 10'd1;
-        c_index_reg <= c_last ? {`GB_BASIS_W{1'b0}} : c_index_reg + 1'b1;
-        if (c_last) begin
-          c_pass_reg <= 1'b1;
-          c_done_reg <= c_pass_reg || !add_c1;
-        end
-      end else begin
-        wr_reg <= wr_reg + 7'd1;
-        wr_done_reg <= (wr_reg == wr_total - 7'd1);
+    end else if (c_step) begin
+      c_reg <= c_reg + 10'd1;
+      c_index_reg <= c_last ? {`GB_BASIS_W{1'b0}} : c_index_reg + 1'b1;
+      if (c_last) begin
+        c_pass_reg <= 1'b1;
+        c_done_reg <= c_pass_reg || !add_c1;
       end
     end
   end
 
   always @(posedge clk) begin
+    if (!rst_n || tail_next) begin
+      wr_reg      <= 7'd0;
+      wr_done_reg <= 1'b0;
+    end else if (wr_step) begin
+      wr_reg      <= wr_reg + 7'd1;
+      wr_done_reg <= (wr_reg == wr_total - 7'd1);
+    end
+  end
+
+  // Pick the next transfer and build it
+  always @(posedge clk) begin
     if (!rst_n || start) begin
       have_reg      <= 1'b0;
       held_reg      <= 1'b0;
-      front_cmd_reg <= 1'b0;
+      part_reg      <= PART_BACK;
     end else begin
       held_reg <= cmd_valid && !cmd_issue;
       if (cmd_issue) begin
@@ -214,12 +232,12 @@ module gb_seq_dma_gen #(
       end
       if (build) begin
         have_reg              <= 1'b1;
-        front_cmd_reg         <= kb_step;
+        part_reg              <= kb_step ? PART_FRONT : wr_step ? PART_TAIL : PART_BACK;
         cmd_reg               <= {`GB_DMC_W{1'b0}};
         cmd_reg[`GB_DMC_LOGN] <= logn;
         cmd_reg[`GB_DMC_OP]   <= `GB_DMOP_READ;
         cmd_reg[`GB_DMC_PORT] <= `GB_PORT_CT;
-        if (!stop_back && want_in) begin
+        if (go_in) begin
           cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_IN, 1'b0, in_reg};
           cmd_reg[`GB_DMC_SLOT] <= slot_of({3'd0, in_reg}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= addr_input + limb_bytes({4'd0, in_reg}, logn);
@@ -228,7 +246,7 @@ module gb_seq_dma_gen #(
           cmd_reg[`GB_DMC_PORT] <= kb_reg[0] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
           cmd_reg[`GB_DMC_SLOT] <= slot_of(off_kb + {6'd0, kb_slot}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= addr_bbase + kb_bytes_reg;
-        end else if (want_c) begin
+        end else if (c_step) begin
           cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_C, 4'd0, c_slot};
           cmd_reg[`GB_DMC_SLOT] <= slot_of(off_c + {6'd0, c_slot}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= (c_pass_reg ? addr_c1 : addr_c0) + limb_bytes(
@@ -246,7 +264,10 @@ module gb_seq_dma_gen #(
     end
   end
 
-  assign cmd_valid = have_reg && (held_reg || !(front_cmd_reg ? stop_front : stop_back));
+  wire stop_part = (part_reg == PART_FRONT) ? stop_front :
+                   (part_reg == PART_TAIL) ? stop_tail : stop_back;
+
+  assign cmd_valid = have_reg && (held_reg || !stop_part);
   assign cmd_data  = cmd_reg;
 
 endmodule

@@ -632,7 +632,7 @@ struct Harness {
       }
       if (u == U_DMA) {
         top->dma_done_resp = resp;
-        if (!get_bits(p.data.data(), 0, 1) && get_bits(p.data.data(), 1, 2) == 0) {
+        if (!get_bits(p.data.data(), 0, 1) && ((tag >> 7) & 15) == 0) {
           reads_in_flight[tag >> 11]--;
         }
       }
@@ -685,8 +685,8 @@ struct Harness {
       if (u == U_DMA) {
         uint32_t tag = uint32_t(get_bits(p.data.data(), 3, 12));
         if (get_bits(p.data.data(), 0, 1)) {
-          if (reads_in_flight[tag >> 11] != 0) fail("write-back while a ciphertext read is in flight");
-        } else if (get_bits(p.data.data(), 1, 2) == 0) {
+          if (reads_in_flight[tag >> 11] != 0) fail("write-back while an input read is in flight");
+        } else if (((tag >> 7) & 15) == 0) {
           reads_in_flight[tag >> 11]++;
         }
       }
@@ -958,8 +958,9 @@ struct Harness {
         fail(sc.jobs[k].name + ": record " + g.str() + " expected " + e.str());
       }
       const gbm::Desc& d = sc.jobs[k].desc;
+      // After a write error the destination may be partly written
       if (sc.jobs[k].compare_dest && !sc.jobs[k].expect_aborted && d.opcode == gbm::OP_KS &&
-          image_of(d.slot) != nullptr) {
+          e.status != gbm::ST_WRITE_ERROR && image_of(d.slot) != nullptr) {
         const gbm::Image& img = *image_of(d.slot);
         int out = d.rescale ? d.level : d.level + 1;
         uint64_t len = 2 * uint64_t(out) * gbm::limb_bytes(img.logn);
