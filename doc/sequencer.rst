@@ -601,21 +601,21 @@ Measured figures
        constant load and the first input limb
      - ``make test-seq``
    * - use case 2 job alone (N = 2^13, l+1 = 24, K = 8, dnum = 3, fused)
-     - 97,640 cycles
+     - 97,511 cycles
      - ``make test-seq-perf``
    * - use case 2 back to back, steady state
-     - 68,153 cycles per job, NTT busy 99.6 %
+     - 68,024 cycles per job, NTT busy 99.7 %
      - ``make test-seq-perf``
    * - largest KS job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), alone
-     - 2,037,178 cycles, rings (1, 16), bit-exact
+     - 2,036,152 cycles, rings (1, 16), bit-exact
      - ``make test-seq-perf``
    * - use case 6 job alone (use case 2 parameters, R = 8, fused, digits
-       kept)
-     - 669,180 cycles, 123 % of eight back-to-back key switches
-       (8 x 68,154), against a target of 55 %
+       kept, two accumulator pairs)
+     - 315,377 cycles, 58.0 % of eight back-to-back key switches
+       (8 x 68,024), against a target of 55 %
      - ``make test-seq-perf``
    * - largest ROT job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), R = 1
-     - 3,114,351 cycles, bit-exact
+     - 2,685,807 cycles, bit-exact
      - ``make test-seq-perf``
 
 ``make test-seq-perf`` runs the sequencer alone with unit models whose
@@ -633,8 +633,12 @@ times as long as at R = 1.
 Limitations
 -----------
 
-A ROT job uses one accumulator pair and runs its rotations without overlap,
-so use case 6 (eight hoisted rotations in at most 55 % of the cycles of
-eight separate key switches) is not met. The bound checker does not yet
-check the rotation ring handshakes beyond the ``auto_`` command hold,
-source-destination and odd-k rules.
+Use case 6 (eight hoisted rotations in at most 55 % of the cycles of eight
+separate key switches) is not met in ``make test-seq-perf``, and
+``make test-top-uc6`` has not been run on the overlapped rotations. A ROT
+job that cannot keep its digits still runs its rotations one after another
+with one pair. The bound checker does not yet check the rotation ring
+handshakes beyond the ``auto_`` command hold, source-destination and odd-k
+rules, and it checks the write-back against input reads only, so the
+per-rotation read rule is checked end to end by the error cases of
+``make test-seq``.
