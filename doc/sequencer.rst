@@ -395,8 +395,9 @@ flight.
 Rotation jobs
 -------------
 
-A ROT job runs its R rotations as passes of the key switch above. Pass r uses key set KEYSET + r for its key b limbs, key a
-expansion and Galois element k, and writes its output to DEST + r*STRIDE
+A ROT job runs its R rotations as passes of the key switch above. Pass r
+uses key set KEYSET + r for its key b limbs, key a expansion and Galois
+element k, and writes its output to DEST + r*STRIDE
 with ADD_C1 clear. gb_auto sits between the extended digits and gb_kmac:
 each digit limb, own or target, goes through sigma_k into the x ring, and
 gb_kmac reads x from there. Each c0 limb is fetched into the c ring and goes
@@ -432,8 +433,8 @@ scoreboard counters.
      - write-back count
 
 When the job has two pairs, pass r uses accumulator pair r mod 2 and the
-parts advance separately, the tail never behind the back and the back never
-behind the front.
+parts advance separately. The back is never ahead of the front nor behind
+the tail, and the front is at most one pass ahead of the tail.
 
 .. list-table::
    :header-rows: 1
@@ -453,10 +454,9 @@ The key b fetch, key a expansion, automorphisms and key inner product of pass
 r+1 thus run under the ModDown and write-back of pass r, and the ModDown of
 pass r+1 runs under the write-back of pass r. Two outstanding writes keep the
 write channel busy, and the limit leaves the rest of the gb_dma command queue
-to the key b fetch of the pass ahead. While the front is a pass
-ahead, the back sees the key inner product count as complete, and gb_auto
-builds the c limbs of the pass behind ahead of the digit limbs of the pass
-ahead. While the back is a pass ahead, the tail sees every COMBINE and c read
+to the key b fetch of the pass ahead. While the front is a pass ahead, the
+back sees the key inner product count as complete, and gb_auto builds the c
+limbs of the pass behind ahead of the digit limbs of the pass ahead. While the back is a pass ahead, the tail sees every COMBINE and c read
 of its pass as complete. The Galois element of the front is passed to the
 back when the back advances.
 
@@ -469,8 +469,7 @@ A read error in pass r leaves outputs 0 to r-1 written whole and r onward
 untouched, and ROTS_DONE is r. A read error stops every part that is at or
 ahead of the pass the read belongs to. A part behind it finishes its pass,
 and the job then ends with MEM_ERROR, so ROTS_DONE counts every pass written
-whole. A write error in pass r gives ROTS_DONE
-= r. An abort ends the job ABORTED between or during passes, with ROTS_DONE
+whole. A write error in pass r gives ROTS_DONE = r. An abort ends the job ABORTED between or during passes, with ROTS_DONE
 the number of outputs written whole. The record's DETAIL is the first error
 response in every case.
 
