@@ -315,14 +315,14 @@ module gb_seq_ctx #(
   wire [18:0] lines_foot = {10'd0, foot} << shift;
   wire fit_keep = rot_reg && (rots_reg != 4'd1) && (lines_keep <= free_lines) &&
                   ((lines_keep <= half_lines) || (lines_foot > half_lines));
-  wire [8:0] foot_plan = two_reg ? foot_two[8:0] : keep_reg ? foot_keep : foot;
-  wire skip_up = keep_job_reg && (back_pass_reg != 3'd0);
 
   // Keep a second accumulator pair after the kept digits when it fits as well
   wire [9:0] foot_two = {1'b0, foot_keep} + {3'd0, limbs, 1'b0} + {5'd0, specials, 1'b0};
   wire [18:0] lines_two = {9'd0, foot_two} << shift;
   wire fit_two = fit_keep && (foot_two <= 10'd445) && (lines_two <= free_lines) &&
                  ((lines_two <= half_lines) || (lines_foot > half_lines));
+  wire [8:0] foot_plan = two_reg ? foot_two[8:0] : keep_reg ? foot_keep : foot;
+  wire skip_up = keep_job_reg && (back_pass_reg != 3'd0);
 
   // Choose the deepest rings that fit, leaving room for a second job
   // unless the job alone takes more than half of the scratchpad
