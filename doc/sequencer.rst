@@ -156,6 +156,9 @@ A ROT job adds two rings after the c ring, and possibly the kept digits.
    * - kept digits
      - beta*(l+1+K) - (l+1)
      - the transformed targets of every digit in key order, when kept
+   * - acc2, acc3
+     - l+1+K each
+     - the second accumulator pair, used by odd rotations, when taken
 
 With D = D_a = 1 and no kept digits this is the footprint of the
 Microarchitecture guide, 3(l+1) + 2*alpha + 3K + 5 limbs for a KS job and
@@ -210,7 +213,15 @@ keeps them when the footprint plus the kept digits fits the free space under
 the same half rule, and the ring depths are then chosen on top of that. The
 decision is registered, and the job requests its region from the second
 cycle of the wait, so the plan never changes in the grant cycle. An R = 1
-job never keeps its digits. The second accumulator pair is never taken.
+job never keeps its digits.
+
+A job that keeps its digits also takes the second accumulator pair when the
+footprint plus the kept digits plus 2*(l+1+K) limbs fits the free space under
+the same half rule and comes to at most 445 limbs, which keeps every
+offset in the region, deepest rings included, within nine bits. Without kept digits the
+second pair is never taken, because every rotation then needs gb_ntt and
+gb_bconv for its own ModUp. The pair count is decided in the same registered
+step as the kept digits.
 
 Regions are placed either right after the other context's region or at slot
 0, and free space is compared in lines, so a partial grain at the end of the
@@ -348,9 +359,12 @@ when the counts reach thresholds computed with the command.
    * - c fetch
      - the c ring has a free limb
    * - write-back
-     - every read of the job (of the rotation, for a ROT job) has completed
-       OKAY, every COMBINE has completed, and no older job of the same queue
-       is still in a context
+     - every input and c read of the job (of the rotation, for a ROT job)
+       has completed OKAY, the COMBINE of that output limb has completed,
+       fewer than two writes of the job are outstanding, and no older job
+       of the same queue is still in a context. Key b
+       reads have completed because the COMBINE waits for every key inner
+       product.
    * - automorphism of a digit limb
      - its source is complete (input limb, transformed target, or a kept
        target) and the kmac that read the x ring limb before has completed
@@ -381,9 +395,9 @@ flight.
 Rotation jobs
 -------------
 
-A ROT job runs its R rotations one after another, as passes of the key
-switch above. Pass r uses key set KEYSET + r for its key b limbs, key a
-expansion and Galois element k, and writes its output to DEST + r*STRIDE
+A ROT job runs its R rotations as passes of the key switch above. Pass r
+uses key set KEYSET + r for its key b limbs, key a expansion and Galois
+element k, and writes its output to DEST + r*STRIDE
 with ADD_C1 clear. gb_auto sits between the extended digits and gb_kmac:
 each digit limb, own or target, goes through sigma_k into the x ring, and
 gb_kmac reads x from there. Each c0 limb is fetched into the c ring and goes
@@ -394,21 +408,70 @@ The input is fetched once, in pass 0, and stays in the region. When the job
 keeps its digits, pass 0 writes each transformed target to its own limb of
 the kept buffer instead of the target ring, and later passes skip the ModUp
 (INTT, conversion and NTT) and start at the ModDown. Otherwise every pass
-recomputes the ModUp from the kept input, which gives the same bits. A pass
-ends when its last output limb is written. The context then waits until
-every unit has reported every command, reads the next key set's Galois
-element and key b base from its copy of the key directory, and restarts the
-generators and the scoreboard counters for the next pass.
+recomputes the ModUp from the kept input, which gives the same bits.
 
-Because pass r+1 reads nothing before pass r is written, a read error in
-pass r leaves outputs 0 to r-1 written whole and r onward untouched, and
-ROTS_DONE is r. A write error in pass r gives ROTS_DONE = r. An abort ends
-the job ABORTED between or during passes, with ROTS_DONE the number of
-outputs written whole.
+Each pass has three parts with their own pass number, generator restart and
+scoreboard counters.
 
-The job uses one accumulator pair. The second pair, which would let pass r+1
-run its key inner product under pass r's ModDown and write-back, is not
-built, so the passes do not overlap.
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - commands
+     - counters and rings
+   * - front
+     - gb_kmac, gb_kexp, the key b fetches of gb_dma, the digit limbs of
+       gb_auto
+     - key inner product count, key b, key a and x rings
+   * - back
+     - gb_ntt, gb_bconv, gb_mdown, the input and c fetches of gb_dma, the c
+       limbs of gb_auto
+     - the ModUp and ModDown counts, the c and automorphism c rings, input
+       and c reads
+   * - tail
+     - the write-back of gb_dma
+     - write-back count
+
+When the job has two pairs, pass r uses accumulator pair r mod 2 and the
+parts advance separately. The back is never ahead of the front nor behind
+the tail, and the front is at most one pass ahead of the tail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - moves from pass r to r+1 when
+   * - front
+     - every key inner product of pass r has completed, and the back and the
+       tail are at pass r, so the write-back of pass r-1 has freed the pair
+   * - back
+     - every COMBINE of pass r has completed, the front is at pass r+1, and
+       the tail is at pass r
+   * - tail
+     - the last output limb of pass r is written, and the back is at pass r+1
+
+The key b fetch, key a expansion, automorphisms and key inner product of pass
+r+1 thus run under the ModDown and write-back of pass r, and the ModDown of
+pass r+1 runs under the write-back of pass r. Two outstanding writes keep the
+write channel busy, and the limit leaves the rest of the gb_dma command queue
+to the key b fetch of the pass ahead. While the front is a pass ahead, the
+back sees the key inner product count as complete, and gb_auto builds the c
+limbs of the pass behind ahead of the digit limbs of the pass ahead. While the back is a pass ahead, the tail sees every COMBINE and c read
+of its pass as complete. The Galois element of the front is passed to the
+back when the back advances.
+
+With one pair the three parts advance together: a pass ends when its last
+output limb is written, the context waits until every unit has reported
+every command, and all restart for the next pass with the next key set's
+Galois element and key b base from the context's copy of the key directory.
+
+A read error in pass r leaves outputs 0 to r-1 written whole and r onward
+untouched, and ROTS_DONE is r. A read error stops every part that is at or
+ahead of the pass the read belongs to. A part behind it finishes its pass,
+and the job then ends with MEM_ERROR, so ROTS_DONE counts every pass written
+whole. A write error in pass r gives ROTS_DONE = r. An abort ends the job ABORTED between or during passes, with ROTS_DONE
+the number of outputs written whole. The record's DETAIL is the first error
+response in every case.
 
 Abort and error teardown
 ------------------------
@@ -444,8 +507,8 @@ destination are compared with the reference model's ``run_job``. The bound
 checker ``gb_seq_chk`` checks the command, record and constant handshakes,
 one reference released per reference taken, per-queue record order, that
 the younger job offers no new transform while two are in flight, that no
-write-back is issued while a read of its context is outstanding or after a
-failed read, and that an automorphism command holds until taken, has an odd
+write-back is issued while an input read of its context is outstanding or
+after one failed, and that an automorphism command holds until taken, has an odd
 k and never has its source equal to its destination.
 
 .. list-table:: Cases of ``make test-seq``
@@ -537,21 +600,21 @@ Measured figures
        constant load and the first input limb
      - ``make test-seq``
    * - use case 2 job alone (N = 2^13, l+1 = 24, K = 8, dnum = 3, fused)
-     - 97,640 cycles
+     - 97,511 cycles
      - ``make test-seq-perf``
    * - use case 2 back to back, steady state
-     - 68,153 cycles per job, NTT busy 99.6 %
+     - 68,024 cycles per job, NTT busy 99.7 %
      - ``make test-seq-perf``
    * - largest KS job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), alone
-     - 2,037,178 cycles, rings (1, 16), bit-exact
+     - 2,036,152 cycles, rings (1, 16), bit-exact
      - ``make test-seq-perf``
    * - use case 6 job alone (use case 2 parameters, R = 8, fused, digits
-       kept)
-     - 669,180 cycles, 123 % of eight back-to-back key switches
-       (8 x 68,154), against a target of 55 %
+       kept, two accumulator pairs)
+     - 315,377 cycles, 58.0 % of eight back-to-back key switches
+       (8 x 68,024), against a target of 55 %
      - ``make test-seq-perf``
    * - largest ROT job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), R = 1
-     - 3,114,351 cycles, bit-exact
+     - 2,685,807 cycles, bit-exact
      - ``make test-seq-perf``
 
 ``make test-seq-perf`` runs the sequencer alone with unit models whose
@@ -569,8 +632,12 @@ times as long as at R = 1.
 Limitations
 -----------
 
-A ROT job uses one accumulator pair and runs its rotations without overlap,
-so use case 6 (eight hoisted rotations in at most 55 % of the cycles of
-eight separate key switches) is not met. The bound checker does not yet
-check the rotation ring handshakes beyond the ``auto_`` command hold,
-source-destination and odd-k rules.
+Use case 6 (eight hoisted rotations in at most 55 % of the cycles of eight
+separate key switches) is not met in ``make test-seq-perf``, and
+``make test-top-uc6`` has not been run on the overlapped rotations. A ROT
+job that cannot keep its digits still runs its rotations one after another
+with one pair. The bound checker does not yet check the rotation ring
+handshakes beyond the ``auto_`` command hold, source-destination and odd-k
+rules, and it checks the write-back against input reads only, so the
+per-rotation read rule is checked end to end by the error cases of
+``make test-seq``.
