@@ -76,9 +76,8 @@ rings for a rotation job). A job with ``F*N/256 > 12*SPAD_ROWS`` is rejected
 at launch with TOO_LARGE. gb_seq may give a job more ring space than the
 minimum when the scratchpad has room. A rotation job with ``R > 1``
 additionally keeps its extended digits (``beta*(l+1+K) - (l+1)`` limbs) when
-they fit, and the sequencer chapter gives the rule. The second accumulator
-pair (``2*(l+1+K)`` limbs) is not used yet, so a rotation job always runs with
-one pair.
+they fit, and a second accumulator pair (``2*(l+1+K)`` limbs) when it keeps
+its digits and the pair fits too. The sequencer chapter gives the rule.
 
 Scratchpad requesters
 ---------------------

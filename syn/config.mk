@@ -30,7 +30,9 @@ GB_SPAD_PARAM_gb_top = SPAD_ROWS
 GB_SPAD_PARAM_gb_spad = ROWS
 # Reduced-size runs set more top parameters, for example GB_PARAMS="LANES 32"
 GB_PARAMS ?=
-export VERILOG_TOP_PARAMS = $(strip $(if $(GB_SPAD_PARAM_$(GB_UNIT)),$(GB_SPAD_PARAM_$(GB_UNIT)) $(SPAD_ROWS)) $(GB_PARAMS))
+# Time gb_seq with its rotation path, as the KSR build uses it
+GB_PARAMS_gb_seq = KSR 1
+export VERILOG_TOP_PARAMS = $(strip $(if $(GB_SPAD_PARAM_$(GB_UNIT)),$(GB_SPAD_PARAM_$(GB_UNIT)) $(SPAD_ROWS)) $(GB_PARAMS_$(GB_UNIT)) $(GB_PARAMS))
 
 # RAM macros of the wrapper maps
 GB_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
