@@ -48,7 +48,7 @@ $(TOP_QUICK): test-top-%: test-top-mem
 		+known=$(shell $(PYTHON) dv/scripts/flow.py top-known) +suite=quick
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt spad kexp
+MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt spad kexp rot
 
 .PHONY: all ci lint test elab mutants coverage formal clean
 all: lint test elab

@@ -32,6 +32,8 @@ UNITS = {
     "param": (3, ["rtl/units/gb_param*.v", "rtl/units/gb_crc32*.v"], "param"),
     "seq": (3, ["rtl/units/gb_seq*.v"], "seq"),
     "auto": (1, ["rtl/units/gb_auto*.v"], "auto"),
+    # Drawn later, beside the 30, for the rotation path that the KSR build added
+    "rot": (2, ["rtl/units/gb_seq_auto_gen.v", "rtl/units/gb_seq_overlap.v"], "seq"),
 }
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 
@@ -124,7 +126,7 @@ def draw(unit, seed):
     want_control = (share + 1) // 2
     picks = shuf_pick(control, min(want_control, len(control)), seed)
     picks += shuf_pick(datapath, share - len(picks), seed + 1)
-    next_id = len(rows) + 1
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for rel, number, kind, name, old, new in picks:
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": rel, "line": str(number), "class": kind,
                      "operator": name, "old": old, "new": new, "test": UNITS[unit][2]})
