@@ -5,8 +5,10 @@ The block is implemented with the stock OpenROAD flow for ASAP7 at 360 MHz,
 a clock period of 2,778 ps. One flow configuration (``syn/config.mk``) and one
 set of constraints (``syn/constraints.sdc``) serve every unit, and the unit is
 chosen by a make variable. The full design is far above 40,000 cells, so
-layout runs unit by unit with the 4 MiB scratchpad (``SPAD_ROWS`` = 304),
-while synthesis and timing run at full size.
+layout runs unit by unit with the 4 MiB scratchpad (``SPAD_ROWS`` = 304).
+Synthesis and timing run at full size where the machine allows, and otherwise
+at a reduced lane count set through ``SYN_PARAMS``, which changes nothing but
+the number of identical lanes.
 
 Running the flow
 ----------------
@@ -35,8 +37,8 @@ The flow runs with three threads unless you set ``SYN_CORES``.
 ``mdown``, ``spad``, ``kexp`` or ``seq``. A unit is synthesized from the
 common cells and the files whose names begin with its own name (``gb_param``
 also takes ``gb_crc32``, ``gb_ntt`` takes ``gb_twid`` and ``gb_xpose``, and
-``gb_kexp`` takes the Keccak files). ``gb_top`` is synthesized from the KS
-file list.
+``gb_kexp`` takes the Keccak files). ``gb_seq`` is synthesized with
+``KSR`` = 1. ``gb_top`` is synthesized from the KS file list.
 
 ``synth-UNIT`` runs Yosys with the slang front end and the slow-corner
 libraries. OpenROAD then buffers the high-fanout nets without placement
@@ -149,30 +151,68 @@ The slack is the worst setup slack at the slow corner.
      - 450.5
    * - ``gb_dma``
      - ``make synth-dma``
-     - 931,003
-     - 138,391
-     - 727.6
+     - 191,130
+     - 44,805
+     - 725.6
    * - ``gb_auto``
      - ``make synth-auto``
-     - 384,840
-     - 59,490
-     - 900.9
-   * - ``gb_seq``
+     - 357,041
+     - 54,287
+     - 840.9
+   * - ``gb_seq`` (KSR = 1), before the second accumulator pair was added
      - ``make synth-seq``
-     - 49,631
-     - 10,453
-     - -209.5
+     - 70,059
+     - 13,239
+     - 633.2
+   * - ``gb_kexp``, 4 of 24 lanes
+     - ``make synth-kexp SYN_PARAMS="LANES 4"``
+     - 166,042
+     - 39,277
+     - 699.3
+   * - ``gb_spad``, one coefficient per bank
+     - ``make synth-spad SYN_PARAMS="BANK_COEFS 1"``
+     - 228,349
+     - 552,159
+     - -112.7
+   * - ``gb_bconv``, 8 of 256 lanes
+     - ``make synth-bconv SYN_PARAMS="LANES 8"``
+     - 169,327
+     - 21,734
+     - -264.8
+   * - ``gb_kmac``, 2 of 64 lanes
+     - ``make synth-kmac SYN_PARAMS="LANES 2"``
+     - 134,167
+     - 17,270
+     - -98.2
+   * - ``gb_mdown``, 2 of 64 lanes
+     - ``make synth-mdown SYN_PARAMS="LANES 2"``
+     - 150,672
+     - 19,395
+     - -26.6
+   * - ``gb_ntt_sched`` and ``gb_ntt_lead``
+     - ``make syn-ntt-ctrl``
+     -
+     -
+     - 1,059.8 and 1,163.8
 
 Most of the area of ``gb_param`` is its 492 register-file macros (about
-117,000 µm²), 488 of them in the eight parameter slots. ``gb_dma`` and
-``gb_auto`` hold their line buffers in flops (203,604 flops in ``gb_dma``),
-because each buffer is built from slice RAMs of 2,048 bits, below the macro
-threshold.
+117,000 µm²), 488 of them in the eight parameter slots. ``gb_dma`` keeps its
+line buffers in 64 register-file macros and has 45,829 flops, 36,864 of them
+in four line registers. ``gb_auto``'s line buffer is 201 register-file macros,
+and it has 19,767 flops.
 
-``gb_seq`` fails on 35 endpoints, all of them address bits of the DMA
-command register in ``gb_seq_dma_gen``. The worst path runs from the digit
-count of ``gb_seq_launch`` through the key-limb address sum (base plus limb
-index times 4.5·N), 47 gates deep besides buffers.
+The ``gb_bconv``, ``gb_kmac`` and ``gb_mdown`` runs above missed on paths from
+a scratchpad read-response valid, which arrives 833 ps into the cycle and
+selected every lane's operands ahead of the first multiplier stage in the
+same cycle. Each unit now registers the selected operands first, one cycle
+more latency at the same line rate, but the runs have not been repeated, so
+their slack after the fix is not measured. ``gb_spad`` misses on the
+combinational path from a request slot through the group decoder and the
+arbiter to ``req_ready``. In ``gb_seq`` the key-limb address sum, which
+missed by 210 ps, is now formed over two registered steps.
+
+The reduced runs time every lane path, but the fanout of the shared control
+to the full lane count is not timed.
 
 ``gb_modmul`` was taken through the whole flow with ``make pnr-modmul``.
 
@@ -218,8 +258,11 @@ Not yet run
   butterflies, each with a Barrett multiplier of 23,737 cells, so the design
   is expected to exceed three million cells.
 - ``make pnr`` for every unit other than ``gb_modmul``.
-- ``make synth-UNIT`` for ``gb_ntt``, ``gb_xpose``, ``gb_twid``,
-  ``gb_bconv``, ``gb_kmac``, ``gb_mdown`` and ``gb_spad``.
-- ``make synth-kexp`` to the end. It was stopped in ABC technology mapping
-  after 25 minutes.
+- ``make synth-ntt`` (``gb_ntt`` with ``gb_xpose`` and ``gb_twid``). Its lane
+  count is not a parameter, so no reduced run exists, and only its two
+  control modules were timed.
+- Full-size runs of ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_spad`` and
+  ``gb_kexp``, and reduced runs of ``gb_bconv``, ``gb_kmac``, ``gb_mdown``
+  after their operand registers were added. ``gb_kexp`` at 24 lanes spends
+  well over 40 minutes in ABC technology mapping.
 - The gate-level test of a synthesized netlist in Icarus Verilog.
