@@ -45,39 +45,48 @@ limb-sized commands to each unit and tracks their completions.
 
 What the repository holds and what its tests show:
 
-- The KS build (`rtl/gb_ks.f`, top `gb_top`): relinearization and key
-  switching with and without fused rescale, bit-exact to the C++ reference
-  model at N = 2^12 in the top-level tests.
+- Two builds from one top, `gb_top`: KS (`rtl/gb_ks.f`), relinearization and
+  key switching with and without fused rescale, and KSR (`rtl/gb_ksr.f`),
+  which adds gb_auto and hoisted rotation jobs. Both are bit-exact to the C++
+  reference model in the top-level tests. A rotation job keeps its extended
+  digits across rotations and overlaps consecutive rotations on two
+  accumulator pairs when the scratchpad has room, and otherwise repeats the
+  ModUp for every rotation on one pair.
 - Four job queues with doorbells, pause, drain and abort, a status ring with
-  a phase bit, a level interrupt and performance counters (gb_cmd).
+  a phase bit, a level interrupt and performance counters (gb_cmd). An abort
+  also cancels its queue's parameter load if that load has not committed.
 - Eight double-buffered parameter slots with CRC-32 and legality checks,
   generation tags and reference counts (gb_param).
 - A 128-butterfly NTT engine with an on-the-fly twiddle generator and a
   four-block transpose buffer, NTT and INTT from 2^12 to 2^16 (gb_ntt,
-  gb_twid, gb_xpose).
+  gb_twid, gb_xpose). An N = 2^13 limb stays resident in two block buffers
+  through all of its stages.
 - Basis conversion with 80-bit lazy accumulation over up to 13 sources, the
   key inner product, and ModDown with the fused rescale (gb_bconv, gb_kmac,
   gb_mdown).
 - On-chip key-a expansion with 24 SHAKE128 lanes (gb_kexp).
-- Three AXI4 512-bit masters with 32 outstanding 16-beat bursts per port
-  (gb_dma), and the 64 MiB scratchpad with its aging arbiter (gb_spad).
-- The NTT-domain automorphism unit for hoisted rotations (gb_auto), tested on
-  its own. The KSR build that uses it is not yet assembled; see the known
-  issues.
+- Three AXI4 512-bit masters with 32 outstanding 16-beat bursts per port and
+  line buffers in register-file macros (gb_dma), and the 64 MiB scratchpad
+  with its aging arbiter (gb_spad).
 
 ## Using the repository
 
 | command | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every unit and on the KS build |
-| `make test` | every unit test, the model's self-checks and the top-level quick suite |
-| `make elab` | Yosys elaboration of every unit and of the KS build; fails on a latch, a logic loop, or an undriven or multiply driven net |
-| `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test |
+| `make lint` | Verilator `-Wall` and slang on every unit and on every build in `BUILDS` (default `ks ksr`) |
+| `make test` | every unit test, the model's self-checks and the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) |
+| `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
+| `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check |
+| `make coverage` | line and branch coverage per unit of the unit tests and the quick top-level suite, against 90 % (not in CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
-| `make test-top-long` | the top-level sweeps (use case 1 at N = 2^12, 500-cycle memory latency, one-limb rings) |
-| `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long` | longer unit and model sweeps |
-| `make syn-modmul` | synthesis and slow-corner timing of gb_modmul and one butterfly |
-| `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit, or of the full-size gb_top |
+| `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
+| `make test-top-uc1-13` | use case 1 at N = 2^13 on the full scratchpad (`UC_SHARD`, `UC_SHARDS` split it) |
+| `make test-top-rings`, `make test-top-corners` | key switches at N = 2^14 to 2^16 with the largest KS job, and the requirements' corner cases |
+| `make test-top-uc45`, `make test-top-commit-race` | use cases 4 and 5 alone, and launches swept across a commit with the checker's cover point counted |
+| `make test-top-perf`, `make test-top-uc3`, `make test-top-uc6` | use cases 2, 3 and 6 with their figures |
+| `make test-top-rot-long` | the largest rotation jobs, a job that repeats its ModUp, and rotations with one-limb rings |
+| `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long`, `make test-seq-perf` | longer unit and model runs |
+| `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
 | `make pnr-UNIT`, `make pnr` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners |
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
@@ -85,10 +94,12 @@ What the repository holds and what its tests show:
 because the whole block is far above 40,000 cells. The flow is described in
 the Implementation chapter of the user guide.
 
-`bash .ci/run` is the CI entry point. It checks that the tools it needs are on
-the path (Verilator 5.05x, slang, Yosys with `read_slang`, Verible), installs
-the distribution packages it calls, and runs `make lint`, `make elab`,
-`make mutants` and `make test`. The tests need only Python's standard library.
+`bash .ci/run` is the CI entry point and the test command. It checks that the
+tools it needs are on the path (Verilator 5.05x, slang, Yosys with
+`read_slang`, Verible), installs the distribution packages it calls (make,
+g++, python3, coreutils and ccache), runs `make lint` and `make elab` beside
+`make test` and then `make mutants`, and compiles through ccache. The tests
+need only Python's standard library.
 
 The documentation is in `doc/`: the interface specification
 (`doc/interface.rst`, everything seen at the ports and registers), the
@@ -98,49 +109,76 @@ register header is `sw/gb_regs.h`.
 ## Measured results
 
 Every figure below was measured in this repository by the make target named
-beside it. Targets are the requirements' figures; where a figure is not yet
-measured at the top level, the table says so.
+beside it. Targets are the requirements' figures. Where a run used an earlier
+state of the design than this revision, the row says so.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| KS job, N = 2^12, l = 3, K = 2, dnum = 2, with / without rescale | 11,238 / 11,559 cycles, bit-exact | | `test-top` |
-| use case 1 at N = 2^12: every legal level 1..24 and dnum in {1,2,3,4,6} | 106 legal pairs bit-exact, the 14 with alpha > K rejected | all legal pairs bit-exact | `test-top-long` |
-| use case 1 at N = 2^12 and 2^13, reference model: CRT error of c0' + c1'*s | 90 to 200 against a bound of 780 (plain) and 845 (fused) at K = 12 | within the stated bound | `test-model-long` |
-| NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 95.4 % | at least 95 % | `test-ntt` |
-| NTT cycles per limb, back-to-back, N = 2^12 / 2^13 | 192 / 436 | (N/2)*n/128: 192 / 416 | `test-ntt` |
-| gb_modmul and one butterfly, worst setup slack at the slow corner, 2,778 ps clock | +900 ps and +1,065 ps | no negative slack | `syn-modmul` |
-| unit synthesis, worst setup slack at the slow corner after pre-placement buffering: gb_modmul, gb_cmd, gb_param, gb_dma, gb_auto | +446, +369, +451, +728, +901 ps | no negative slack | `synth-modmul`, `synth-cmd`, `synth-param`, `synth-dma`, `synth-auto` |
-| gb_seq synthesis, same conditions | −210 ps on the key-limb address sum (target missed) | no negative slack | `synth-seq` |
-| gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
-| DMA read rate per port at 500 cycles of latency, random backpressure | 0.978 to 0.981 beats per cycle | at least 0.95 | `test-dma` |
+| KS job, N = 2^12, l = 3, K = 2, dnum = 2, with / without rescale | 10,822 / 11,061 cycles, bit-exact | | `test-top-ks` |
+| use case 1 at N = 2^12: every legal level 1..24 and dnum in {1,2,3,4,6} | SWEEP12 | all legal pairs bit-exact | `test-top-long` |
+| use case 1 at N = 2^13, with and without rescale | 212 legal jobs bit-exact, the 28 with alpha > K rejected (run before this revision's NTT, DMA and sequencer changes) | all legal pairs bit-exact | `test-top-uc1-13` |
+| use case 1, reference model: CRT error of c0' + c1'*s at N = 2^12 and 2^13 | 90 to 200 against a bound of 780 (plain) and 845 (fused) at K = 12 | within the stated bound | `test-model-long` |
+| key switches at N = 2^14, 2^15, 2^16; largest KS job (N = 2^16, l+1 = 48, K = 12, fused) | bit-exact; 2,417,974 cycles for the largest (run before this revision's NTT, DMA and sequencer changes) | bit-exact | `test-top-rings` |
+| corner cases: dnum = 1, short last digit, rescale at level 1, every input at q-1 under primes just below 2^36 | bit-exact (run before this revision's NTT, DMA and sequencer changes) | bit-exact | `test-top-corners` |
+| commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
+| use case 2, back-to-back KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory | 78,724 cycles per job, NTT utilization 78.4 %, 10 of 10 bit-exact (utilization target missed) | at most 80,000 cycles, at least 85 % | `test-top-perf` |
+| use case 2 with functional unit models (not the RTL datapath) | 68,024 cycles per job, NTT busy 99.7 % | | `test-seq-perf` |
+| use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation, no commit lost, illegal images rejected; at most 593 extra idle cycles per slot change (run before this revision) | at most 1,500 | `test-top-uc3` |
+| use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact | | `test-top-ks`, `test-top-uc45` |
+| rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, abort mid-rotation, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
+| largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
+| use case 6, eight hoisted rotations against eight separate key switches | UC6 | at most 55 % | `test-top-uc6` |
+| use case 6 with functional unit models (not the RTL datapath) | 315,377 cycles, 58.0 % of eight back-to-back key switches | at most 55 % | `test-seq-perf` |
+| NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (431 cycles per limb at 2^13) | | `test-ntt` |
+| DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
 | DMA write rate at 500 cycles of latency | 0.978 beats per cycle | | `test-dma` |
 | key expansion rate, 24 lanes busy | 167.96 bytes per cycle | 168 | `test-kexp` |
 | scratchpad grant bound | 27 cycles, reached in a directed case | the stated bound | `test-spad`, `formal-spad` |
-| basis conversion, one target limb | N*max(S,4)/256 cycles exactly | N*max(S,4)/256 | `test-bconv` |
-| key inner product / ModDown combine, cycles per line | 5.00 / 5.00 (4.00 without c) | | `test-kmac`, `test-mdown` |
-| automorphism, cycles per line back to back | 1.007 to 1.015 | | `test-auto` |
+| automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
-| use case 2, back-to-back KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory | 82,630 cycles per job, NTT utilization 75.7 %, 10 of 10 bit-exact (targets missed) | at most 80,000 cycles, at least 85 % | `test-top-perf` |
-| use case 2 with functional unit models timed at the architecture's rates (not the RTL datapath) | 68,153 cycles per job, NTT busy 99.6 % | at most 80,000 cycles, at least 85 % | `test-seq-perf` |
-| use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation; no commit lost; illegal images rejected | | `test-top-uc3` |
-| use case 3, extra idle datapath cycles from a slot change between back-to-back jobs | at most 593, the largest idle count of a slot-changing pair less the smallest of a same-slot pair | at most 1,500 | `test-top-uc3` |
+| line and branch coverage per unit | at least 91.7 % of lines and 91.5 % of branches in every unit (run before the rotation overlap; gb_cmd and gb_param from the top-level suite only) | 90 % | `coverage` |
+| synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
+| gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
+| CI (`bash .ci/run`, KS build only) on a loaded shared machine | 27 minutes on eight cores, 32 to 61 minutes on two (34 to 36 CPU-minutes) | about 15 minutes on eight cores | `.ci/run` |
+
+Synthesis at the slow corner against 2,778 ps, after pre-placement
+buffering. Units marked reduced were synthesized with fewer identical lanes
+through `SYN_PARAMS`, because full size does not fit this machine's memory or
+time.
+
+| unit | size | cells | flops | RAM macros | worst slack | make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| gb_modmul | full | 23,737 | | | +446 ps | `synth-modmul` |
+| gb_cmd | full | 28,542 | | | +369 ps | `synth-cmd` |
+| gb_param | full | 126,102 | | 492 | +517 ps | `synth-param` |
+| gb_dma | full | 191,130 | 45,829 | 64 | +726 ps | `synth-dma` |
+| gb_auto | full | 357,041 | 19,767 | 201 | +841 ps | `synth-auto` |
+| gb_seq, KSR = 1 | full, before the second accumulator pair | 70,059 | | | +633 ps | `synth-seq` |
+| gb_kexp | reduced, 4 of 24 lanes | 166,042 | 20,001 | 208 | +699 ps | `synth-kexp` |
+| gb_spad | reduced, one coefficient per bank | 228,349 | 11,046 | 192 | −113 ps (missed) | `synth-spad` |
+| gb_bconv | reduced, 8 of 256 lanes | 169,327 | 13,545 | | −265 ps (missed, fixed in RTL, not rerun) | `synth-bconv` |
+| gb_kmac | reduced, 2 of 64 lanes | 134,167 | 11,545 | | −98 ps (missed, fixed in RTL, not rerun) | `synth-kmac` |
+| gb_mdown | reduced, 2 of 64 lanes | 150,672 | 11,834 | | −27 ps (missed, fixed in RTL, not rerun) | `synth-mdown` |
+| gb_ntt_sched, gb_ntt_lead | full | | | | +1,060 / +1,164 ps | `syn-ntt-ctrl` |
 
 The proofs that were run:
 
 | proof | result | make target |
 | --- | --- | --- |
-| gb_param_ctrl: no mixed generation, no reference-count underflow, no lost commit | unbounded pass (abc pdr), 2 queues, 2 slots | `formal-param` |
-| gb_cmd: per-queue record order, nothing lost or duplicated | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
+| gb_param_ctrl: no mixed generation, no reference-count underflow, no lost commit, a cancelled load never commits | unbounded pass (abc pdr), 2 queues, 2 slots | `formal-param` |
+| gb_cmd: per-queue record order, nothing lost or duplicated, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at 5 and 7 requesters; at the full 13 requesters a bounded proof to depth 36 and a cover of the 27-cycle wait | `formal-spad`, `formal-spad-bmc` |
 
-Besides CI, these longer targets were run once while this revision was
-built, some before the last changes to the units they cover: parts of
-`test-top-long` (the use-case-1 sweep, and top_ks, top_fence and top_abort on
-the one-limb-ring build; its KSR part cannot build), `test-model-long`,
-`test-ntt-long`, `test-auto-long`, `test-bconv-long`, `test-seq-perf`,
-`test-dma-seeds`, `formal-spad-bmc`, `syn-modmul`, `test-top-perf`,
-`test-top-uc3`, the `synth-UNIT` targets in the table and `pnr-modmul`.
-`make synth` and the full `make pnr` have not been run.
+Besides CI, these longer targets were run while this revision was built, some
+before the last changes to the units they cover, as the tables say:
+`test-top-uc1-13`, `test-top-rings`, `test-top-corners`, `test-top-uc45`,
+`test-top-commit-race`, `test-top-perf`, `test-top-uc6`, the parts
+`top_rot_n16_r1` and `top_rot_recompute` of `test-top-rot-long`,
+`test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`,
+`test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `syn-ntt-ctrl`
+and the `synth-UNIT` runs in the table. EXTRA `make synth`, the full
+`make pnr` and the gate-level check of a synthesized netlist have not been
+run.
 
 ## Known issues
 
@@ -149,53 +187,64 @@ check. Failing tests and unkilled mutants are also listed in
 `dv/known_failures.txt`, which the test and mutant runners read so that they
 report these without failing CI.
 
-- The KSR build is not assembled. gb_auto is built and tested on its own, but
-  `rtl/gb_ksr.f` does not exist, gb_top does not instantiate gb_auto, and
-  gb_seq answers every ROT job with UNSUPPORTED in both builds. The top-level
-  test top_rot is therefore not run, nor are the BAD_ROTS and OVERLAP checks
-  in RTL, hoisted rotations or use case 6.
-- Use case 2 misses both targets at the top level after two attempts: the
-  best figures are 82,630 cycles per back-to-back key switch against 80,000,
-  and 75.7 % NTT utilization against 85 % (`test-top-perf`, top_uc2_perf, a
-  known failure). Outputs are bit-exact. The datapath is idle 5.3 % of the
-  time, so most of the loss is inside gb_ntt, whose four-step pipeline does
-  not stay full with only one or two transforms queued.
-- Use case 4 is covered by top_abort (one queue aborted mid-job, the other
-  queue's job exact), and use case 5 by top_mem_error (SLVERR on a key fetch).
-  A DECERR and a ciphertext-port error mid-job are covered only in the unit
-  tests of gb_seq and gb_dma.
-- No top-level run at N = 2^13 to 2^16 has been made; those sizes are covered
-  by the unit tests (gb_ntt, gb_auto, gb_bconv, gb_kexp, gb_dma) and by
-  test-seq-perf with functional unit models (the largest KS job, N = 2^16,
-  48 limbs, K = 12).
-- Mutants: M18 (gb_mdown) and M27 (gb_spad) survive and are equivalent by
-  argument only; M30 (gb_keccak_round) makes the simulator stop on a
-  combinational loop, which is not a kill. Both waivers are used, for M07
-  (gb_cmd) and M16 (gb_kmac), also by argument; an eqy run on M07 did not
-  close its induction.
+- Use case 6 misses its target. UC6KNOWN With functional unit models
+  (`test-seq-perf`) the hoisted job takes 58.0 % of eight separate key
+  switches against 55 %. The remaining serialization is that a rotation's key
+  b fetch and key a expansion start only when its accumulator pair frees up,
+  although only gb_kmac needs the pair. A rotation job that cannot keep its
+  digits runs its rotations one after another on one pair.
+- Use case 2 (`test-top-perf`) takes 78,724 cycles per job, inside 80,000,
+  but reaches 78.4 % NTT utilization against 85 %, after the NTT redesign and
+  one more attempt. The engine holds no command in 11.7 % of cycles because
+  gb_seq offers no transform whose sources are complete, and its own losses
+  are 9.7 % (NTT chapter, Lost butterfly cycles). Raising gb_seq's limit on
+  the younger job's queued transforms from 2 to 3 or 4 did not change the
+  figure (78.7 %).
+- `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
+  cycles) and the rotations on the one-limb-ring build in
+  `test-top-rot-long` have not been run.
+- Timing: gb_spad misses by 113 ps on the combinational path from a request
+  slot to `req_ready`. A pairwise arbiter that shortens it was written but
+  taken out again because the 7-requester proof did not finish in 600 s.
+  gb_bconv, gb_kmac and gb_mdown missed by 265, 98 and 27 ps at reduced lane
+  counts; operand registers were added but synthesis was not rerun. gb_seq's
+  slack was measured before the second accumulator pair was added.
+- Synthesis of gb_ntt with gb_xpose and gb_twid has not been run (its lane
+  count is not a parameter, so there is no reduced run), nor has any
+  datapath unit been synthesized at full size, so the fanout of shared
+  control to the full lane count is not timed. `make synth` for the
+  full-size gb_top, `make pnr` beyond gb_modmul and the gate-level check of a
+  synthesized netlist in Icarus have not been run.
+- Mutants: M27 (gb_spad) survives and is equivalent by argument only; M30
+  (gb_keccak_round) makes the simulator stop on a combinational loop, which
+  is not a kill. Both waivers are used, for M07 (gb_cmd) and M16 (gb_kmac),
+  also by argument; an eqy run on M07 did not close its induction. M18's line
+  left gb_mdown with its hand-written output queue, so its row was dropped.
+  MUTROT
 - The gb_spad grant-bound proof is unbounded only at 5 and 7 requesters; at
   the full 13 it is bounded (depth 36).
+- The checks of gb_seq's bound checker and its testbench that a write-back
+  follows the job's reads count input reads only, because the next rotation's
+  key b and c reads are in flight during a rotation's write-back by design.
+  The per-rotation rule is covered end to end by the rotation error tests.
 - Key expansion runs at 167.96 bytes per cycle, 99.98 % of 168, because a lane
   loses a round when two lanes finish in the same cycle. Its test accepts
   this with a stated tolerance.
-- NTT utilization at N = 2^13 is 95.4 % with an 85 % scratchpad grant rate in
-  the unit test, and 94.2 % at a 70 % grant rate.
+- The DMA write engine keeps one scratchpad line read in flight, so
+  write-back holds one beat per cycle only while reads are granted within
+  about nine cycles on average (0.978 at 60 % grants in `test-dma`). This has
+  not been measured at the top level.
 - Legality checks do not test primality, so a composite q that passes the
   table and root checks is accepted.
-- gb_seq misses timing by 210 ps at the slow corner on its key-limb address
-  sum (`synth-seq`, measured before its latest change).
-- Synthesis has not been run for gb_ntt, gb_xpose, gb_twid, gb_bconv,
-  gb_kmac, gb_mdown, gb_spad and gb_kexp (gb_kexp's was stopped after 25
-  minutes in technology mapping), nor for the full-size gb_top
-  (`make synth`). Layout has been run only for gb_modmul; `make pnr` over
-  every unit and the gate-level check of a synthesized netlist in Icarus have
-  not been run.
-- The line buffers of gb_dma and gb_auto are slices of 2,048 bits, below the
-  macro threshold, so they synthesize to about 200,000 and 100,000 flops.
-- The coverage target and the use-case-6 measurement do not exist yet.
-- CI takes longer than its ten-minute aim: the top-level build alone takes
-  about 4 minutes on two cores, and the elaboration of the whole KS build
-  about 20 minutes.
+- `make coverage` is not in CI. tb_cmd and tb_param do not write coverage
+  data, so the target reports two failures, and the checkers hold few cover
+  points; there is no list of test-plan cover points.
+- CI was timed only on a machine loaded by other builds, at 27 minutes on
+  eight cores against the 15-minute aim. The KS elaboration peaks at 6.3 GB,
+  and one two-core run failed elaboration when the kernel stopped Yosys for
+  memory on the shared machine. CITIME
+- The NTT engine's resident-limb organization and the DMA buffer organization
+  changed after the design review and have not had a review of their own.
 - gb_ntt.v holds about 630 lines of logic, slightly over the 600-line split
   guideline.
 
