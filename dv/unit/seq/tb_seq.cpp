@@ -1519,6 +1519,14 @@ int main(int argc, char** argv) {
       over_c0.dest = base.c0 - base.stride;
       gbm::Desc over_input = base;
       over_input.dest = base.input + 0x1000;
+      // Outputs that overlap only the input, near either end of it, with c0 far away
+      uint64_t input_bytes = gbm::limb_bytes(w.a.logn) * uint64_t(base.level + 1);
+      gbm::Desc over_input_end = base;
+      over_input_end.c0 = base.input + 0x10000000;
+      over_input_end.dest = base.input + input_bytes - 0x1000;
+      gbm::Desc over_input_start = base;
+      over_input_start.c0 = base.input + 0x10000000;
+      over_input_start.dest = base.input + 0x1000;
       gbm::Desc one_over = base;
       one_over.rots = 1;
       one_over.dest = base.dest;
@@ -1533,6 +1541,8 @@ int main(int argc, char** argv) {
       sc.jobs.push_back(job("level", 2, index++, level));
       sc.jobs.push_back(job("overlap_c0", 3, index++, over_c0));
       sc.jobs.push_back(job("overlap_input", 3, index++, over_input));
+      sc.jobs.push_back(job("overlap_input_end", 3, index++, over_input_end));
+      sc.jobs.push_back(job("overlap_input_start", 3, index++, over_input_start));
       sc.jobs.push_back(job("too_large", 0, index++, too_large));
       sc.jobs.push_back(job("bad_keyset", 1, index++, no_key));
       sc.jobs.push_back(job("accepted_after", 0, index++, one_over));
