@@ -127,7 +127,7 @@ state of the design than this revision, the row says so.
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, abort mid-rotation, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
-| use case 6, eight hoisted rotations against eight separate key switches | UC6 | at most 55 % | `test-top-uc6` |
+| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory | 393,824 against 586,346 cycles, 67.2 % (target missed), bit-exact | at most 55 % | `test-top-uc6` |
 | use case 6 with functional unit models (not the RTL datapath) | 315,377 cycles, 58.0 % of eight back-to-back key switches | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (431 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
@@ -187,9 +187,10 @@ check. Failing tests and unkilled mutants are also listed in
 `dv/known_failures.txt`, which the test and mutant runners read so that they
 report these without failing CI.
 
-- Use case 6 misses its target. UC6KNOWN With functional unit models
-  (`test-seq-perf`) the hoisted job takes 58.0 % of eight separate key
-  switches against 55 %. The remaining serialization is that a rotation's key
+- Use case 6 misses its target after two attempts: eight hoisted rotations
+  take 67.2 % of eight separate key switches against 55 % (`test-top-uc6`,
+  from 110.1 % with the rotations in sequence), and 58.0 % with functional
+  unit models (`test-seq-perf`). The remaining serialization is that a rotation's key
   b fetch and key a expansion start only when its accumulator pair frees up,
   although only gb_kmac needs the pair. A rotation job that cannot keep its
   digits runs its rotations one after another on one pair.
