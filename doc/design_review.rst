@@ -98,8 +98,11 @@ are named with the make target that runs them.
      - Each rotation's write-back waits only for its own reads. Two
        accumulator pairs alternate. A read error leaves earlier rotations
        written whole and later ones untouched, and the record counts them.
-     - planned: use case 6 measurement and a key-port error in the fifth
-       rotation, not yet run
+     - top_rot_key_error in ``make test-top-ksr`` (SLVERR and DECERR in the
+       fifth of eight rotations, four outputs exact, the rest untouched,
+       ROTS_DONE = 4). Use case 6 (``make test-top-uc6``) runs bit-exact but
+       misses its target at 67.2 % of eight separate key switches, a known
+       issue
    * - DR-7
      - The four-step INTT ran the column stages first, but Gentleman-Sande
        from bit-reversed input strides 1 to N/2, so at N = 2^13 its last
@@ -139,8 +142,8 @@ are named with the make target that runs them.
      - major
      - 24 lanes with one Keccak round per cycle each. The hoisted job is then
        bound by its 608 transforms.
-     - test-kexp's rate check (167.96 bytes per cycle over 24 lanes). The
-       use case 6 measurement has not been run
+     - test-kexp's rate check (167.96 bytes per cycle over 24 lanes) and
+       ``make test-top-uc6`` (67.2 %, target missed)
    * - DR-11
      - A PARAM_LOAD waiting for its image to drain held a job context, so
        other queues could not launch and the datapath idled far beyond 1,500
@@ -159,8 +162,9 @@ are named with the make target that runs them.
        budget either way.
      - test-kmac measures 5 cycles per line through separate read and
        write requesters. top_uc2_perf (``make test-top-perf``) runs use
-       case 2 and misses its targets (82,630 cycles per job and 75.7 % NTT
-       utilization), mostly inside gb_ntt rather than in gb_kmac
+       case 2 at 78,724 cycles per job and misses the utilization target at
+       78.4 %, because of gb_ntt and gb_seq's transform issue rather than
+       gb_kmac
    * - R2-1
      - A key set with dnum = 3 and l_max = 23 has digits of limbs 0 to 7, 8
        to 15 and 16 to 23. A job at l = 20 naming it passes l <= l_max, but

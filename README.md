@@ -139,7 +139,7 @@ state of the design than this revision, the row says so.
 | line and branch coverage per unit | at least 91.7 % of lines and 91.5 % of branches in every unit (run before the rotation overlap; gb_cmd and gb_param from the top-level suite only) | 90 % | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
-| CI (`bash .ci/run`, KS build only) on a loaded shared machine | 27 minutes on eight cores, 32 to 61 minutes on two (34 to 36 CPU-minutes) | about 15 minutes on eight cores | `.ci/run` |
+| CI (`bash .ci/run`) on a loaded shared machine | 17 minutes on eight cores (both builds); 32 to 61 minutes on two cores (KS build only, 34 to 36 CPU-minutes) | about 15 minutes on eight cores | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
 buffering. Units marked reduced were synthesized with fewer identical lanes
@@ -176,7 +176,7 @@ before the last changes to the units they cover, as the tables say:
 `top_rot_n16_r1` and `top_rot_recompute` of `test-top-rot-long`,
 `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`,
 `test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `syn-ntt-ctrl`
-and the `synth-UNIT` runs in the table. EXTRA `make synth`, the full
+and the `synth-UNIT` runs in the table. `make synth`, the full
 `make pnr` and the gate-level check of a synthesized netlist have not been
 run.
 
@@ -221,7 +221,9 @@ report these without failing CI.
   is not a kill. Both waivers are used, for M07 (gb_cmd) and M16 (gb_kmac),
   also by argument; an eqy run on M07 did not close its induction. M18's line
   left gb_mdown with its hand-written output queue, so its row was dropped.
-  MUTROT
+  M31 and M32, drawn later for the rotation path of gb_seq, run against
+  gb_seq's unit test, not against the top-level rotation tests, because a
+  top-level build for each mutant does not fit CI's time.
 - The gb_spad grant-bound proof is unbounded only at 5 and 7 requesters; at
   the full 13 it is bounded (depth 36).
 - The checks of gb_seq's bound checker and its testbench that a write-back
@@ -240,10 +242,12 @@ report these without failing CI.
 - `make coverage` is not in CI. tb_cmd and tb_param do not write coverage
   data, so the target reports two failures, and the checkers hold few cover
   points; there is no list of test-plan cover points.
-- CI was timed only on a machine loaded by other builds, at 27 minutes on
-  eight cores against the 15-minute aim. The KS elaboration peaks at 6.3 GB,
-  and one two-core run failed elaboration when the kernel stopped Yosys for
-  memory on the shared machine. CITIME
+- CI was timed only on a machine loaded by other builds: 17 minutes on eight
+  cores for both builds with long simulations running beside it, and 32 to
+  61 minutes on two cores for the KS build alone. It has not been timed on an
+  idle two-core machine. The KS elaboration peaks at 6.3 GB, and one
+  two-core run failed elaboration when the kernel stopped Yosys for memory
+  on the shared machine.
 - The NTT engine's resident-limb organization and the DMA buffer organization
   changed after the design review and have not had a review of their own.
 - gb_ntt.v holds about 630 lines of logic, slightly over the 600-line split
