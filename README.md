@@ -139,7 +139,7 @@ state of the design than this revision, the row says so.
 | line and branch coverage per unit | at least 91.7 % of lines and 91.5 % of branches in every unit (run before the rotation overlap; gb_cmd and gb_param from the top-level suite only) | 90 % | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
-| CI (`bash .ci/run`) on a loaded shared machine | 17 minutes on eight cores (both builds); 32 to 61 minutes on two cores (KS build only, 34 to 36 CPU-minutes) | about 15 minutes on eight cores | `.ci/run` |
+| CI (`bash .ci/run`) on a loaded shared machine | 15 and 17 minutes on eight cores (both builds, 184 checks); 32 to 61 minutes on two cores (KS build only, 34 to 36 CPU-minutes) | about 15 minutes on eight cores | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
 buffering. Units marked reduced were synthesized with fewer identical lanes
@@ -242,8 +242,8 @@ report these without failing CI.
 - `make coverage` is not in CI. tb_cmd and tb_param do not write coverage
   data, so the target reports two failures, and the checkers hold few cover
   points; there is no list of test-plan cover points.
-- CI was timed only on a machine loaded by other builds: 17 minutes on eight
-  cores for both builds with long simulations running beside it, and 32 to
+- CI was timed only on a machine loaded by other builds: 15 and 17 minutes
+  on eight cores for both builds with long simulations running beside it, and 32 to
   61 minutes on two cores for the KS build alone. It has not been timed on an
   idle two-core machine. The KS elaboration peaks at 6.3 GB, and one
   two-core run failed elaboration when the kernel stopped Yosys for memory
