@@ -115,7 +115,7 @@ state of the design than this revision, the row says so.
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
 | KS job, N = 2^12, l = 3, K = 2, dnum = 2, with / without rescale | 10,822 / 11,061 cycles, bit-exact | | `test-top-ks` |
-| use case 1 at N = 2^12: every legal level 1..24 and dnum in {1,2,3,4,6} | SWEEP12 | all legal pairs bit-exact | `test-top-long` |
+| use case 1 at N = 2^12: every legal level 1..24 and dnum in {1,2,3,4,6} | 106 legal pairs bit-exact, the 14 with alpha > K rejected (run before the rotation overlap in gb_seq) | all legal pairs bit-exact | `test-top-long` (top_uc1_sweep) |
 | use case 1 at N = 2^13, with and without rescale | 212 legal jobs bit-exact, the 28 with alpha > K rejected (run before this revision's NTT, DMA and sequencer changes) | all legal pairs bit-exact | `test-top-uc1-13` |
 | use case 1, reference model: CRT error of c0' + c1'*s at N = 2^12 and 2^13 | 90 to 200 against a bound of 780 (plain) and 845 (fused) at K = 12 | within the stated bound | `test-model-long` |
 | key switches at N = 2^14, 2^15, 2^16; largest KS job (N = 2^16, l+1 = 48, K = 12, fused) | bit-exact; 2,417,974 cycles for the largest (run before this revision's NTT, DMA and sequencer changes) | bit-exact | `test-top-rings` |
@@ -172,7 +172,7 @@ The proofs that were run:
 Besides CI, these longer targets were run while this revision was built, some
 before the last changes to the units they cover, as the tables say:
 `test-top-uc1-13`, `test-top-rings`, `test-top-corners`, `test-top-uc45`,
-`test-top-commit-race`, `test-top-perf`, `test-top-uc6`, the parts
+`test-top-commit-race`, `test-top-perf`, `test-top-uc6`, top_uc1_sweep of `test-top-long`, the parts
 `top_rot_n16_r1` and `top_rot_recompute` of `test-top-rot-long`,
 `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`,
 `test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `syn-ntt-ctrl`
