@@ -46,7 +46,9 @@ def flist_files(flist):
     files = []
     for line in open(os.path.join(ROOT, flist)):
         line = line.split("//")[0].strip()
-        if line and not line.startswith(("+", "-")):
+        if line.startswith("-f "):
+            files += flist_files(line[3:].strip())
+        elif line and not line.startswith(("+", "-")):
             files.append(line)
     return files
 
