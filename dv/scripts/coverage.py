@@ -79,7 +79,7 @@ def parse(path):
 
 
 def main(tests):
-    tests = [t for t in tests if t != "model"]
+    tests = [t for t in tests if t not in ("model", "top-mem")]
     try:
         excluded = read_exclusions()
     except (OSError, ValueError) as err:

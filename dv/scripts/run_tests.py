@@ -40,6 +40,9 @@ def main(names):
             seconds[name] = took
             lines = open(log_path, errors="replace").read().strip().splitlines()
             tail = [l for l in lines[:-3] if "KNOWN FAIL" in l] + lines[-3:]
+            if rc != 0:
+                errors = [l for l in lines[:-3] if "ERROR" in l or "%Error" in l or "FAIL" in l]
+                tail = errors[:5] + tail
             verdict = "PASS" if rc == 0 else "FAIL"
             if rc == 0:
                 passed.append(name)
@@ -56,6 +59,8 @@ def main(names):
                 print("      " + line)
     for name in known_failed:
         print(f"known failure, listed in dv/known_failures.txt: test-{name}: {known[name]}")
+    for name in failed:
+        print(f"failed: test-{name}, log in {os.path.relpath(os.path.join(log_dir, name + '.log'), ROOT)}")
     for name in surprises:
         print(f"test-{name} passed but is listed as a known failure; remove it from the list")
     results = os.path.join(log_dir, "results.txt")
