@@ -1156,5 +1156,6 @@ int main(int argc, char** argv) {
   test_abort_reassign(bench);
   std::printf("records checked: %llu\n", (unsigned long long)bench.records_checked);
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
+  bench.m_->final();
   return bench.failed ? 1 : 0;
 }

@@ -1,8 +1,5 @@
 // Parameter unit testbench
 #include <verilated.h>
-#if VM_COVERAGE
-#include <verilated_cov.h>
-#endif
 
 #include <array>
 #include <cstdint>
@@ -829,8 +826,6 @@ int main(int argc, char** argv) {
   test_abort_reassign(b);
   std::printf("constants checked: %llu\n", (unsigned long long)b.prd_checked);
   std::printf("%d passed, %d failed\n", b.passed, b.failed);
-#if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write("coverage.dat");
-#endif
+  b.m->final();
   return b.failed ? 1 : 0;
 }
