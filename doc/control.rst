@@ -268,6 +268,50 @@ compete as a third requester. Priority rotates among the three every cycle,
 so a request waits at most two cycles. A HEADER read returns the low 64 bits
 of beat 0 with the header fields at their image positions.
 
+Synthesis
+---------
+
+``make synth-cmd`` and ``make synth-param`` synthesize each unit at full size
+and time it at the slow corner against the 2,778 ps clock after pre-placement
+buffering, with ideal wires and clock. gb_param is synthesized with
+``gb_crc32`` and its one ``gb_modmul``. No path misses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (µm²)
+     - flip-flops
+     - RAM macros
+     - worst setup slack
+     - measured by
+   * - gb_cmd
+     - 28,542
+     - 3,898
+     - 4,666
+     - 0
+     - +369.3 ps
+     - ``make synth-cmd``
+   * - gb_param
+     - 126,102
+     - 130,370
+     - 3,877
+     - 492
+     - +517.1 ps
+     - ``make synth-param``
+
+The 492 macros of gb_param are 393 ``fakeregfile_128x64``, 96
+``fakeregfile_32x46`` and 3 ``fakeregfile_64x64``, about 117,000 µm² of its
+area. Nearly all of them hold the image RAMs of the eight slots.
+
+The worst path of gb_cmd runs from the ``queue_busy`` input through the
+launch arbiter to ``load_addr``, inside the 40 % of the clock that the two
+port budgets leave. The worst path of gb_param runs from the read data of the
+checker's prime-record RAM into the first partial products of its
+``gb_modmul``. The synthesis of gb_param peaked at 0.69 GB of memory, and
+that of gb_cmd at 0.37 GB.
+
 Verification
 ------------
 
@@ -321,8 +365,9 @@ Verification
 The expected values of both testbenches come from their own reference code,
 written from the interface specification. ``gb_param_chk`` also carries the
 cover point ``c_acquire_at_commit``, a launch on the slot of a commit in the
-same cycle. ``make test-param`` is built without coverage. The same testbench
-built with ``--coverage-user`` writes ``coverage.dat``, and there the point is
-hit once, in the case of an acquire in the commit cycle. The proofs use immediate
+same cycle. ``make test-param`` is built without coverage. Both testbenches
+call ``final()`` before they exit, so the build of ``make coverage`` writes
+their coverage data, and there the point is hit once, in the case of an
+acquire in the commit cycle. The proofs use immediate
 assertions over auxiliary state, and ``gb_param_chk`` and ``gb_cmd_chk``
 carry the same properties as clocked assertions for simulation.

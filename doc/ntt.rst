@@ -381,6 +381,12 @@ flip-flops.
    * - gb_ntt_lead
      - 1,163.8 ps
 
+``make synth-modmul`` times gb_modmul under the block constraints of the
+other units, with port budgets of 30 % of the clock and pre-placement
+buffering. It gives 23,737 cells, 2,962 µm², 1,019 flip-flops, no RAM macro
+and +445.7 ps of worst setup slack, on the path from ``in_b`` into the first
+partial products.
+
 ``make syn-ntt-ctrl`` synthesizes and times the window scheduler and the
 first-window power sets in the same way. The whole engine, with its
 transpose buffer and twiddle generator, has not been synthesized: it holds

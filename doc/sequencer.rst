@@ -629,6 +629,43 @@ against the model. It builds the KSR configuration and takes a few minutes.
 The largest ROT job at R = 8 is not run here, because it takes about eight
 times as long as at R = 1.
 
+Synthesis
+---------
+
+``make synth-seq`` synthesizes gb_seq at full size, with ``KSR`` = 1 and
+``SPAD_ROWS`` = 4,864, and times it at the slow corner against the 2,778 ps
+clock after pre-placement buffering, with ideal wires and clock. This run
+includes the second accumulator pair and the rotation overlap. No path
+misses, so no stage was added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+     - measured by
+   * - cells
+     - 72,271
+     - ``make synth-seq``
+   * - area
+     - 13,524 µm²
+     - ``make synth-seq``
+   * - flip-flops
+     - 10,055
+     - ``make synth-seq``
+   * - RAM macros
+     - 16 ``fakeregfile_64x64``, the constant tables of the two contexts
+     - ``make synth-seq``
+   * - worst setup slack
+     - +522.0 ps
+     - ``make synth-seq``
+
+The worst path starts at a ring depth register of a context and runs through
+the gb_bconv generator's ready check and the older-first pick to the bank bit
+of ``bconv_cmd_data``. That output leaves the unit without a register, and
+the path meets the output budget of 30 % of the clock. Register-to-register paths have more
+slack. The synthesis peaked at 0.52 GB of memory.
+
 Limitations
 -----------
 
