@@ -616,6 +616,10 @@ Measured figures
    * - largest ROT job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), R = 1
      - 2,685,807 cycles, bit-exact
      - ``make test-seq-perf``
+   * - line and branch coverage of the unit tests and the quick top-level
+       suite
+     - 97.1 % of lines, 98.7 % of branches
+     - ``make coverage``
 
 ``make test-seq-perf`` runs the sequencer alone with unit models whose
 occupancy follows the rates of the architecture: 416 cycles per transform,
