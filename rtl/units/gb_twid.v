@@ -60,7 +60,8 @@ module gb_twid (
   reg     [         MuW-1:0] mu_reg              [0:Contexts-1];
   reg     [       LognW-1:0] logn_reg            [0:Contexts-1];
   reg     [Powers*CoefW-1:0] power_reg           [0:Contexts-1];
-  reg     [ Lanes*CoefW-1:0] lane_seed_reg       [0:Contexts-1];
+  // Lane seeds of every context in one vector, because all 128 of a context are read at once
+  reg     [Contexts*Lanes*CoefW-1:0] lane_seed_reg;
 
   // Squaring chain
   reg     [             1:0] chain_state_reg;
@@ -234,7 +235,7 @@ module gb_twid (
   // Write each lane seed as it leaves the tree
   always @(posedge clk) begin
     if (seed_valid) begin
-      lane_seed_reg[fill_ctx_reg][fill_write_reg*CoefW+:CoefW] <= seed_pow;
+      lane_seed_reg[{fill_ctx_reg, fill_write_reg}*CoefW+:CoefW] <= seed_pow;
     end
   end
 
@@ -313,7 +314,7 @@ module gb_twid (
 
   always @(posedge clk) begin
     for (b = 0; b < Lanes; b = b + 1) begin
-      lane_pick_reg[b*CoefW+:CoefW] <= lane_seed_reg[lane_ctx][(b>>lane_shift)*CoefW+:CoefW];
+      lane_pick_reg[b*CoefW+:CoefW] <= lane_seed_reg[{lane_ctx, b[LaneBits-1:0] >> lane_shift}*CoefW+:CoefW];
     end
     lane_scalar_reg <= lane_scalar;
     lane_q_reg <= q_reg[lane_ctx];

@@ -56,8 +56,10 @@ module gb_xpose (
   reg                 wreg_cross_reg;
   reg     [      1:0] wreg_buf2_reg;
   reg                 wreg_bank_reg;
-  reg     [ RowW-1:0] wreg_addr_reg  [      0:1];
-  reg     [HalfW-1:0] wreg_data_reg  [      0:1];
+  reg     [ RowW-1:0] wreg_addr0_reg;
+  reg     [ RowW-1:0] wreg_addr1_reg;
+  reg     [HalfW-1:0] wreg_data0_reg;
+  reg     [HalfW-1:0] wreg_data1_reg;
 
   // Read stage
   reg                 rd_valid_reg;
@@ -154,26 +156,27 @@ module gb_xpose (
   end
 
   // A cross write puts u into one bank of the first buffer and v into the same bank of the second
+  // Keep the two bank registers apart, because an indexed pair would be inferred as a memory.
   always @(posedge clk) begin
     wreg_buf_reg <= wr_buf;
     wreg_cross_reg <= wr_cross;
     wreg_buf2_reg <= wr_buf2;
     wreg_bank_reg <= wr_upper_bank;
     if (wr_cross) begin
-      wreg_addr_reg[0] <= wr_line;
-      wreg_data_reg[0] <= wr_u;
-      wreg_addr_reg[1] <= wr_line;
-      wreg_data_reg[1] <= wr_v;
+      wreg_addr0_reg <= wr_line;
+      wreg_data0_reg <= wr_u;
+      wreg_addr1_reg <= wr_line;
+      wreg_data1_reg <= wr_v;
     end else if (wr_pair) begin
-      wreg_addr_reg[wr_upper_bank]  <= wr_line;
-      wreg_data_reg[wr_upper_bank]  <= wr_u;
-      wreg_addr_reg[!wr_upper_bank] <= wr_line2;
-      wreg_data_reg[!wr_upper_bank] <= wr_v;
+      wreg_addr0_reg <= wr_upper_bank ? wr_line2 : wr_line;
+      wreg_data0_reg <= wr_upper_bank ? wr_v : wr_u;
+      wreg_addr1_reg <= wr_upper_bank ? wr_line : wr_line2;
+      wreg_data1_reg <= wr_upper_bank ? wr_u : wr_v;
     end else begin
-      wreg_addr_reg[0] <= wr_line;
-      wreg_addr_reg[1] <= wr_line;
-      wreg_data_reg[wr_parity] <= wr_line_data[0+:HalfW];
-      wreg_data_reg[!wr_parity] <= wr_line_data[HalfW+:HalfW];
+      wreg_addr0_reg <= wr_line;
+      wreg_addr1_reg <= wr_line;
+      wreg_data0_reg <= wr_parity ? wr_line_data[HalfW+:HalfW] : wr_line_data[0+:HalfW];
+      wreg_data1_reg <= wr_parity ? wr_line_data[0+:HalfW] : wr_line_data[HalfW+:HalfW];
     end
   end
 
@@ -204,15 +207,15 @@ module gb_xpose (
         bank_en[2*f+h] = 1'b0;
         bank_we[2*f+h] = 1'b0;
         bank_addr[2*f+h] = {RowW{1'b0}};
-        bank_wdata[2*f+h] = wreg_data_reg[h];
+        bank_wdata[2*f+h] = (h != 0) ? wreg_data1_reg : wreg_data0_reg;
         if (bank_write[2*f+h]) begin
           bank_en[2*f+h] = 1'b1;
           bank_we[2*f+h] = 1'b1;
           if (wreg_cross_reg) begin
-            bank_addr[2*f+h]  = wreg_addr_reg[0];
-            bank_wdata[2*f+h] = (wreg_buf_reg == f[1:0]) ? wreg_data_reg[0] : wreg_data_reg[1];
+            bank_addr[2*f+h]  = wreg_addr0_reg;
+            bank_wdata[2*f+h] = (wreg_buf_reg == f[1:0]) ? wreg_data0_reg : wreg_data1_reg;
           end else begin
-            bank_addr[2*f+h] = wreg_addr_reg[h];
+            bank_addr[2*f+h] = (h != 0) ? wreg_addr1_reg : wreg_addr0_reg;
           end
         end else if (fill_valid && (fill_buf == f[1:0])) begin
           bank_en[2*f+h] = 1'b1;
