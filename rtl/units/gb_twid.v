@@ -47,6 +47,7 @@ module gb_twid (
   localparam integer Contexts = 4;
   localparam integer Powers = 16;
   localparam integer PowLevels = 4;
+  localparam integer Shifts = 8;
   localparam integer TagW = 7;
   localparam [LaneBits-1:0] EarlyLast = 7'd15;
 
@@ -111,7 +112,13 @@ module gb_twid (
   wire    [        TagW-1:0] seed_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  reg     [ Lanes*CoefW-1:0] lane_ctx_seeds;
+  reg     [ Lanes*CoefW-1:0] lane_pick;
+
   integer                    b;
+  integer                    seed;
+  integer                    ctx;
+  integer                    shift;
   genvar g;
 
   // Accept a context when the chain is free
@@ -234,8 +241,10 @@ module gb_twid (
 
   // Write each lane seed as it leaves the tree
   always @(posedge clk) begin
-    if (seed_valid) begin
-      lane_seed_reg[{fill_ctx_reg, fill_write_reg}*CoefW+:CoefW] <= seed_pow;
+    for (seed = 0; seed < Contexts * Lanes; seed = seed + 1) begin
+      if (seed_valid && ({fill_ctx_reg, fill_write_reg} == seed[LaneBits+1:0])) begin
+        lane_seed_reg[seed*CoefW+:CoefW] <= seed_pow;
+      end
     end
   end
 
@@ -312,10 +321,26 @@ module gb_twid (
     end
   end
 
-  always @(posedge clk) begin
-    for (b = 0; b < Lanes; b = b + 1) begin
-      lane_pick_reg[b*CoefW+:CoefW] <= lane_seed_reg[{lane_ctx, b[LaneBits-1:0] >> lane_shift}*CoefW+:CoefW];
+  // Select the context's seeds, then each lane's seed by constant indices, to keep the muxes narrow
+  always @(*) begin
+    lane_ctx_seeds = lane_seed_reg[0+:Lanes*CoefW];
+    for (ctx = 1; ctx < Contexts; ctx = ctx + 1) begin
+      if (lane_ctx == ctx[1:0]) begin
+        lane_ctx_seeds = lane_seed_reg[ctx*Lanes*CoefW+:Lanes*CoefW];
+      end
     end
+    lane_pick = lane_ctx_seeds;
+    for (b = 0; b < Lanes; b = b + 1) begin
+      for (shift = 1; shift < Shifts; shift = shift + 1) begin
+        if (lane_shift == shift[2:0]) begin
+          lane_pick[b*CoefW+:CoefW] = lane_ctx_seeds[(b>>shift)*CoefW+:CoefW];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    lane_pick_reg <= lane_pick;
     lane_scalar_reg <= lane_scalar;
     lane_q_reg <= q_reg[lane_ctx];
     lane_mu_reg <= mu_reg[lane_ctx];
