@@ -1,30 +1,29 @@
-# NTT datapath synthesis and slow-corner timing
+# NTT timing models and block runs
 
-SYN_NTT_DIR := $(BUILD)/syn-ntt
-SYN_NTT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/ntt/config.mk WORK_HOME=$(abspath $(SYN_NTT_DIR))
-SYN_NTT_TOPS := gb_modmul gb_ntt_bfly
+.PHONY: syn-ntt-ctrl
 
-.PHONY: syn-modmul syn-ntt-ctrl
+# Write a block's timing model and outline from its own synthesis run
+abstract-%: synth-%
+	@echo "writing the timing model of gb_$*"
+	@mkdir -p $(SYN_BUILD)/abstract
+	@STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
+	  MAKE_TRACKS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-MAKE_TRACKS | sed 's/^MAKE_TRACKS: *//')" \
+	  STA_DB=$(SYN_RESULTS)/gb_$*/synth/1_synth.odb \
+	  STA_SDC=$(CURDIR)/syn/constraints.sdc \
+	  ABSTRACT_CELL=gb_$* \
+	  ABSTRACT_LIB=$(SYN_BUILD)/abstract/gb_$*.lib \
+	  ABSTRACT_LEF=$(SYN_BUILD)/abstract/gb_$*.lef \
+	  openroad -no_init -no_splash -exit syn/ntt/abstract.tcl > $(SYN_BUILD)/gb_$*.abstract.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/gb_$*.abstract.log; exit 1; }
+	@TMPDIR=/tmp yosys -q -p "read_liberty -lib $(SYN_BUILD)/abstract/gb_$*.lib; \
+	  write_verilog -blackboxes $(SYN_BUILD)/abstract/gb_$*.v"
 
-# Synthesize each top of the list given as $(1), then time it at the slow corner
-syn_ntt_run = mkdir -p $(SYN_NTT_DIR); \
-	set -e; for top in $(1); do \
-	  echo "synthesizing $$top"; \
-	  $(SYN_NTT_FLOW) SYN_TOP=$$top synth > $(SYN_NTT_DIR)/$$top.flow.log 2>&1 \
-	    || { tail -20 $(SYN_NTT_DIR)/$$top.flow.log; exit 1; }; \
-	  echo "timing $$top at the slow corner"; \
-	  STA_LIBS="$$($(SYN_NTT_FLOW) SYN_TOP=$$top -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
-	  STA_NETLIST=$(abspath $(SYN_NTT_DIR))/results/asap7/$$top/base/1_2_yosys.v \
-	  STA_SDC=$(CURDIR)/syn/ntt/constraints.sdc SYN_TOP=$$top \
-	    sta -no_init -no_splash -exit syn/ntt/sta.tcl > $(SYN_NTT_DIR)/$$top.sta.log 2>&1; \
-	  grep -E "^(worst slack|tns)" $(SYN_NTT_DIR)/$$top.sta.log; \
-	  grep -q "^worst slack max [0-9]" $(SYN_NTT_DIR)/$$top.sta.log; \
-	done
+# The twiddle generator links its Barrett multipliers as models, the engine its butterflies, buffer and twiddle generator
+synth-twid: abstract-modmul
+synth-ntt: abstract-ntt_bfly abstract-xpose abstract-twid
 
-syn-modmul:
-	@$(call syn_ntt_run,$(SYN_NTT_TOPS))
-
-# The window scheduler and first-window power sets of the engine
+# The butterfly lane and the engine's controllers, each on its own
 syn-ntt-ctrl:
-	@$(call syn_ntt_run,gb_ntt_sched gb_ntt_lead)
+	@set -e; for block in ntt_bfly ntt_sched ntt_lead; do \
+	  $(MAKE) --no-print-directory synth-$$block; \
+	done
