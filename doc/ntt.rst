@@ -357,37 +357,157 @@ valid pipe is.
 Synthesis timing
 ----------------
 
-``make syn-modmul`` synthesizes gb_modmul and one butterfly lane
-(gb_ntt_bfly, which contains one gb_modmul) with the stock OpenROAD flow on
-ASAP7 and times each netlist with OpenSTA at the slow corner against the
-2,778 ps clock. Port delays are 20 % of the clock, and the reset is left
-untimed until it is buffered. The logs are in ``build/syn-ntt``. The longest
-stage is an 18 x 18 partial product, about 1.7 ns at the slow corner. One
-gb_modmul takes 2,962 square micrometres after synthesis, 13 % of it in
-flip-flops.
+Every block of the engine is synthesized with the stock OpenROAD flow for
+ASAP7, with the one configuration and set of constraints of the
+Implementation guide, and timed with OpenSTA at the slow corner against the
+2,778 ps clock after pre-placement buffering. The engine as a whole is too
+large for one flat run. Its 128 butterflies come to about 3.2 million cells
+and the 174 Barrett multipliers of gb_twid to about 4.1 million. A reduced
+lane count does not help, because a line is always 256 coefficients: the
+banks and lane permutations of gb_xpose and the scratchpad ports span the
+whole line whatever the number of butterflies, and the squaring chain and
+three product trees of gb_twid (46 multipliers) do not depend on the lanes
+at all.
+
+The engine is therefore synthesized hierarchically, at full size and from
+the unchanged RTL. gb_modmul and gb_ntt_bfly are synthesized and timed on
+their own. Each netlist, with its ports buffered as placement will buffer
+them, is reduced to a slow-corner timing model (setup and hold at every
+input, clock to output at every output, from OpenSTA's
+``write_timing_model``) and a LEF outline. gb_twid is then synthesized with
+its 174 multipliers as models, and gb_ntt with its 128 butterflies, gb_xpose
+and gb_twid as models. The paths inside a block are timed in the block's
+own run, and the paths between blocks are timed in the parent run at the
+full lane count and fanout.
+
+The butterfly's ports are registered on its own side (an input stage and an
+output stage). On the engine side u and v come from the read registers of
+gb_xpose, w from the output register of a gb_twid lane multiplier, and the
+valid and direction from the token pipeline. q and mu pass through the
+four-way context mux, and the results pass through the write permutation of
+gb_xpose before its write registers. Both paths are timed in the gb_ntt run.
 
 .. list-table::
    :header-rows: 1
 
-   * - design
-     - worst setup slack at the slow corner
+   * - block
+     - measured by
+     - cells
+     - area (µm²)
+     - flip-flops
+     - RAM macros
+     - worst slack (ps)
+     - peak memory
    * - gb_modmul
-     - 900.0 ps (input to first partial products), 1,321.2 ps register to
-       register
+     - ``make synth-modmul``
+     - 23,737
+     - 2,962
+     - 1,019
+     - 0
+     - 445.7
+     - 0.35 GB
    * - gb_ntt_bfly
-     - 1,064.8 ps (twiddle register to first partial products)
+     - ``make synth-ntt_bfly``
+     - 25,113
+     - 3,435
+     - 2,046
+     - 0
+     - 899.4
+     - 0.35 GB
+   * - gb_xpose
+     - ``make synth-xpose``
+     - 486,755
+     - 272,254
+     - 18,461
+     - 144
+     - 1,239.9
+     - 2.3 GB
+   * - gb_twid, 174 gb_modmul models
+     - ``make synth-twid``
+     - 157,360
+     - 542,498
+     - 33,371
+     - 0
+     - 1,041.8
+     - 0.74 GB
+   * - gb_ntt, 128 gb_ntt_bfly models, gb_xpose and gb_twid models
+     - ``make synth-ntt``
+     - 25,563
+     - 1,272,282
+     - 4,488
+     - 144, in gb_xpose
+     - 954.7
+     - 0.76 GB
    * - gb_ntt_sched
-     - 1,059.8 ps (buffer context input to the token output)
+     - ``make synth-ntt_sched``
+     - 935
+     - 110
+     - 66
+     - 0
+     - 403.3
+     - 0.30 GB
    * - gb_ntt_lead
-     - 1,163.8 ps
+     - ``make synth-ntt_lead``
+     - 17,456
+     - 2,327
+     - 3,008
+     - 0
+     - 555.1
+     - 0.33 GB
 
-``make syn-ntt-ctrl`` synthesizes and times the window scheduler and the
-first-window power sets in the same way. The whole engine, with its
-transpose buffer and twiddle generator, has not been synthesized: it holds
-more than 256 Barrett multipliers, and the lane count is not a parameter, so
-no reduced build exists yet. Its longest new control path, from the read
-token through the buffer table to the bank enables of gb_xpose, is therefore
-not yet timed.
+Cells, area and flip-flops of a parent count each model as one cell of its
+block's area and none of its flip-flops. The peak memory is the largest
+resident size of one process of the run. ``make synth-twid`` first runs
+``make synth-modmul`` and writes its model, and ``make synth-ntt`` does the
+same for gb_ntt_bfly, gb_xpose and gb_twid, so one call of ``make
+synth-ntt`` synthesizes every block of the engine in turn. The models are
+written to ``build/syn/abstract``. The gb_xpose run takes about 35 minutes
+and writing its model about 30 minutes and 3.3 GB, while every other run
+takes a few minutes. ``make syn-ntt-ctrl`` synthesizes
+gb_ntt_bfly, gb_ntt_sched and gb_ntt_lead, each on its own.
+
+The worst path of each run is listed below. gb_ntt_sched and gb_ntt_lead
+are worst on paths that pass straight from an input to an output, which
+take both port budgets of 30 % in their own runs. In the engine these
+ports connect to registers of gb_ntt, and the gb_ntt run times them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - worst path
+   * - gb_modmul
+     - operand input to a first partial product
+   * - gb_ntt_bfly
+     - twiddle register to a first partial product of its gb_modmul
+   * - gb_xpose
+     - fill line input, through the bank parity, to the data input of a
+       bank macro
+   * - gb_twid
+     - lane scalar register, through its buffer tree, to the 128 lane
+       multipliers
+   * - gb_ntt
+     - drain buffer register, through the destination base and limb line
+       sum, to the scratchpad write slot output
+   * - gb_ntt_sched
+     - buffer context input to the token output
+   * - gb_ntt_lead
+     - window input to the first-window power output
+
+The first runs stopped on two faults of the RTL, which are fixed. The two
+write registers of gb_xpose and the lane seeds of gb_twid were indexed
+arrays, which Yosys inferred as memories above the flow's limit of 4,096
+bits for flip-flops. They are now two registers and one flat vector. The
+lane seed pick of gb_twid was then a variable part-select over the seeds of
+all four contexts for each of the 128 lanes, and its synthesis ran out of
+memory. It now selects the context first and then each lane's seed from its
+eight fixed positions. After these changes no path missed, so nothing had
+to be pipelined.
+
+The models are written at the slow corner only, so they serve synthesis
+timing and not layout. Their setup and hold values do not depend on the
+input slew, and hold is not checked before placement. The engine has not
+been taken through placement and routing.
 
 Verification
 ------------
