@@ -18,7 +18,7 @@ abstract-%: synth-%
 	@TMPDIR=/tmp yosys -q -p "read_liberty -lib $(SYN_BUILD)/abstract/gb_$*.lib; \
 	  write_verilog -blackboxes $(SYN_BUILD)/abstract/gb_$*.v"
 
-# The twiddle generator links its Barrett multipliers as models, the engine its butterflies, buffer and twiddle generator
+# Build the models that each parent links in place of its blocks
 synth-twid: abstract-modmul
 synth-ntt: abstract-ntt_bfly abstract-xpose abstract-twid
 
