@@ -1,0 +1,31 @@
+.PHONY: test-top-rand test-top-rand-long top-rand-build
+
+# The soak has its own main, so its builds swap tb_top.cpp for the soak's file
+rand_build = $(subst $(CURDIR)/dv/top/tb_top.cpp,$(CURDIR)/dv/top/top_rand_tests.cpp,$(call top_build,$(1),$(2),$(3),$(4),0))
+
+RAND_SEEDS ?= 1 2
+RAND_JOBS ?= 48
+RAND_LONG_SEEDS ?= $(shell seq 101 124)
+RAND_LONG_JOBS ?= 160
+RAND_BUILDS ?= ks ksr
+
+top-rand-build:
+	@rc=0; \
+	$(foreach b,$(RAND_BUILDS),{ $(call rand_build,rand_$(b),$(b),$(KSR_$(b)),304); } || rc=1;) \
+	exit $$rc
+
+# Run every seed on every build even when an earlier one fails; the exit status is 1 if any failed
+rand_run = rc=0; \
+	for s in $(1); do \
+		for b in $(RAND_BUILDS); do \
+			$(BUILD)/top/rand_$$b/Vtb_top +verilator+rand+reset+2 +seed=$$s +jobs=$(2) || rc=1; \
+		done; \
+	done; \
+	exit $$rc
+
+# A few seeds at the 4 MiB scratchpad
+test-top-rand: top-rand-build
+	@$(call rand_run,$(RAND_SEEDS),$(RAND_JOBS))
+
+test-top-rand-long: top-rand-build
+	@$(call rand_run,$(RAND_LONG_SEEDS),$(RAND_LONG_JOBS))
