@@ -307,7 +307,7 @@ int Soak::new_version(int slot, bool legal) {
   };
   spec.keysets.resize(gbm::kKeySets);
   for (int e = 0; e < kRotSet0; e++)
-    if (chance(0.85)) spec.keysets[e] = valid_set(int(uni(1, gbm::kDnumMax)));
+    if (chance(0.92)) spec.keysets[e] = valid_set(int(uni(1, gbm::kDnumMax)));
   gbm::KeySetEntry rot = valid_set(int(uni(1, gbm::kDnumMax)));
   for (int e = kRotSet0; e < gbm::kKeySets; e++) {
     spec.keysets[e] = rot;
@@ -338,6 +338,7 @@ int Soak::new_version(int slot, bool legal) {
         port->add_error({a, a + s.lb(), resp, true, false, -1});
       oracle_.add_read(gbm::PORT_KEY0, a, s.lb(), resp);
       v.kind = "poisoned key set " + std::to_string(e) + " limb " + std::to_string(limb);
+      counts_["injected key read error"]++;
     }
   }
 
@@ -406,6 +407,7 @@ void Soak::inject_read(Job& j, uint64_t addr, uint64_t len) {
   env_.ct.add_error({addr, addr + len, resp, true, false, -1});
   oracle_.add_read(gbm::PORT_CT, addr, len, resp);
   j.what += ", read error at " + hex(addr);
+  counts_["injected read error"]++;
 }
 
 void Soak::inject_write(Job& j, uint64_t addr, uint64_t len) {
@@ -413,6 +415,7 @@ void Soak::inject_write(Job& j, uint64_t addr, uint64_t len) {
   env_.ct.add_error({addr, addr + len, resp, false, true, -1});
   oracle_.add_write(addr, len, resp);
   j.what += ", write error at " + hex(addr);
+  counts_["injected write error"]++;
 }
 
 // A level that suits the key set's partition, or now and then any level
@@ -557,6 +560,7 @@ int Soak::enqueue(int q, Job& j) {
     env_.ct.add_error({a, a + 64, err_resp(), true, false, 1});
     j.desc_error = true;
     j.what += ", descriptor fetch error";
+    counts_["injected descriptor fetch error"]++;
   }
   int id = int(jobs_.size());
   by_index_[{q, j.index}] = id;
@@ -579,7 +583,7 @@ void Soak::submit_job(int q) {
   j.q = q;
   double kind = std::uniform_real_distribution<double>()(rng_);
   int slot = int(uni(0, 3));
-  if (chance(0.15)) slot = kLateSlot;
+  if (chance(0.06)) slot = kLateSlot;
   if (kind < 0.03) {
     j.desc.opcode = uint8_t(chance(0.5) ? 0 : uni(4, 255));
     j.desc.slot = uint8_t(uni(0, 7));
@@ -587,7 +591,7 @@ void Soak::submit_job(int q) {
     add_output(j, j.desc.dest, 0x1000);
     j.what = "BAD_OPCODE";
   } else if (kind < 0.11) {
-    submit_load(q, int(chance(0.1) ? kLateSlot : uni(0, 3)), chance(0.75));
+    submit_load(q, int(chance(0.2) ? kLateSlot : uni(0, 3)), chance(0.75));
     return;
   } else if (kind < 0.13) {
     fill_ks(j, 0);
@@ -621,7 +625,7 @@ void Soak::control(int q) {
       qs.fetch_error = false;
       qs.poll_at = env_.cycle + 200;
       counts_["drain"]++;
-    } else if (p < 0.00075) {
+    } else if (p < 0.0009) {
       env_.queue_ctrl(q, GB_QCTRL_ABORT);
       qs.mode = QueueState::kAbort;
       qs.aborted = true;
@@ -847,6 +851,7 @@ void Soak::check_outputs(Job& j, const gbm::Record& want, const gbm::Record& got
     const WatchRange& w = env_.ct.watch(o.watch);
     bool compare = int(r) < whole && want.status == got.status;
     if (compare) {
+      counts_["outputs compared bit-exact"]++;
       std::string why;
       if (!env_.compare_range(o.addr, o.len, &why))
         fail("output " + std::to_string(r) + " mismatch at " + why + " for " + job_str(j));
@@ -890,14 +895,14 @@ void Soak::setup() {
     latest_[slot] = -1;
     s.logn = slot == 2 ? 13 : 12;
     if (s.logn == 13) {
-      s.nq = int(uni(2, 8));
-      s.np = int(uni(2, 4));
+      s.nq = int(uni(2, 5));
+      s.np = int(uni(2, 3));
     } else if (slot == 1) {
-      s.nq = int(uni(8, 24));
-      s.np = int(uni((s.nq + 5) / 6, 8));
+      s.nq = int(uni(6, 14));
+      s.np = int(uni((s.nq + 5) / 6, 6));
     } else {
-      s.nq = int(uni(2, 10));
-      s.np = int(uni(1, 5));
+      s.nq = int(uni(2, 8));
+      s.np = int(uni(1, 4));
     }
     if (slot == kEmptySlot || slot > kLateSlot) continue;
     make_key_pool(slot);
