@@ -644,14 +644,15 @@ void Soak::control(int q) {
   }
 }
 
-// A drain or abort has ended in PAUSED: every descriptor below Q_CONS has its record
+// A drain or abort has ended in PAUSED; after a drain every descriptor below Q_CONS has its record
 void Soak::queue_stopped(int q) {
   QueueState& qs = queue_[q];
   step(4);
   uint32_t cons = env_.csr_read(GB_REG_Q(q, GB_Q_CONS));
   step(4);
   std::string name = qs.mode == QueueState::kDrain ? "drain" : "abort";
-  if (cons != qs.next)
+  // A job that kept its own status may still wait for the ring after an abort
+  if (cons != qs.next && qs.mode == QueueState::kDrain)
     fail("queue " + std::to_string(q) + " PAUSED after its " + name + " with Q_CONS " +
          std::to_string(cons) + " but records up to index " + std::to_string(qs.next));
   if (qs.mode == QueueState::kDrain && !qs.fetch_error && cons != qs.drain_target)
