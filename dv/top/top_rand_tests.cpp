@@ -972,6 +972,8 @@ void Soak::run() {
 }
 
 void Soak::final_checks() {
+  // Let the last record writes get their responses, which move S_PROD and JOBS
+  for (int i = 0; i < 20000 && !env_.ct.idle(); i++) step();
   step(50);
   if (!pending_.empty()) {
     for (const SeenRecord& s : pending_)
@@ -996,6 +998,28 @@ void Soak::final_checks() {
     if (state & (GB_PSTATE_LOADING | GB_PSTATE_PARKED | GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK))
       fail("slot " + std::to_string(slot) + " P_STATE " + hex(state) + " with no job in flight");
   }
+  // Interrupt causes gathered over the run, every cause enabled
+  uint32_t irq = env_.csr_read(GB_REG_IRQ_STATUS);
+  bool want_record = false, want_error = false;
+  for (const Job& j : jobs_) {
+    want_record = want_record || (j.done && j.desc.irq);
+    want_error = want_error || j.desc_error_seen;
+  }
+  want_error = want_error || counts_.count("record ABORTED");
+  for (const auto& c : counts_)
+    if (c.first.rfind("record ", 0) == 0 && c.first.find(" status 0") == std::string::npos &&
+        c.first.find(" OK") == std::string::npos)
+      want_error = true;
+  if (bool(irq & GB_IRQ_RECORD) != want_record)
+    fail("IRQ_STATUS " + hex(irq) + ": RECORD cause does not match the IRQ flags of the records");
+  if (bool(irq & GB_IRQ_ERROR) != want_error)
+    fail("IRQ_STATUS " + hex(irq) + ": ERROR cause does not match the statuses of the records");
+  bool want_stopped = counts_.count("record DESC_ERROR") || counts_.count("drain") || counts_.count("abort");
+  if (bool(irq & GB_IRQ_STOPPED) != want_stopped)
+    fail("IRQ_STATUS " + hex(irq) + ": STOPPED cause does not match the drains, aborts and fetch errors");
+  if (bool(env_.top->irq) != bool(irq & GB_IRQ_ALL))
+    fail("irq is " + std::to_string(int(env_.top->irq)) + " with IRQ_STATUS " + hex(irq));
+
   for (int q = 0; q < gbm::kQueues; q++) {
     uint32_t cons = env_.csr_read(GB_REG_Q(q, GB_Q_CONS));
     if (cons != queue_[q].prod)
