@@ -124,7 +124,7 @@ class Soak {
   // Queue control
   void control(int q);
   void resume(int q);
-  void queue_stopped(int q);
+  void queue_stopped(int q, uint32_t status);
 
   // Scoreboard
   void on_record(const SeenRecord& s);
@@ -640,19 +640,22 @@ void Soak::control(int q) {
   } else if (env_.cycle >= qs.poll_at) {
     uint32_t st = env_.csr_read(GB_REG_Q(q, GB_Q_STATUS));
     qs.poll_at = env_.cycle + 300;
-    if ((st & GB_QST_STATE_MASK) == GB_QST_PAUSED) queue_stopped(q);
+    if ((st & GB_QST_STATE_MASK) == GB_QST_PAUSED) queue_stopped(q, st);
   }
 }
 
 // A drain or abort has ended in PAUSED; after a drain every descriptor below Q_CONS has its record
-void Soak::queue_stopped(int q) {
+void Soak::queue_stopped(int q, uint32_t status) {
   QueueState& qs = queue_[q];
+
+  // A fetch error pauses the queue at once, with older jobs still running
+  if (status & GB_QST_FETCH_ERROR) qs.fetch_error = true;
   step(4);
   uint32_t cons = env_.csr_read(GB_REG_Q(q, GB_Q_CONS));
   step(4);
   std::string name = qs.mode == QueueState::kDrain ? "drain" : "abort";
   // A job that kept its own status may still wait for the ring after an abort
-  if (cons != qs.next && qs.mode == QueueState::kDrain)
+  if (cons != qs.next && qs.mode == QueueState::kDrain && !qs.fetch_error)
     fail("queue " + std::to_string(q) + " PAUSED after its " + name + " with Q_CONS " +
          std::to_string(cons) + " but records up to index " + std::to_string(qs.next));
   if (qs.mode == QueueState::kDrain && !qs.fetch_error && cons != qs.drain_target)
