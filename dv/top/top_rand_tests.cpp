@@ -28,7 +28,6 @@ constexpr int kLateSlot = 4;    // first loaded in mid-run
 constexpr int kEmptySlot = 7;   // never loaded
 constexpr int kRotSet0 = 8;     // key sets 8 to 15 hold rotation keys
 constexpr int kKeyRegions = 6;  // shared key b-half regions per slot
-constexpr uint64_t kStallCycles = 400000;
 
 // Ring degree and basis of a slot, fixed for every image loaded into it
 struct Shape {
@@ -83,8 +82,8 @@ struct QueueState {
 
 class Soak {
  public:
-  Soak(Env& env, uint64_t seed, int jobs)
-      : env_(env), seed_(seed), jobs_wanted_(jobs), rng_(seed * 0x9E3779B97F4A7C15ull + 17),
+  Soak(Env& env, uint64_t seed, int jobs, uint64_t stall_cycles)
+      : env_(env), seed_(seed), jobs_wanted_(jobs), stall_cycles_(stall_cycles), rng_(seed * 0x9E3779B97F4A7C15ull + 17),
         checker_(env.ksr, env.spad_rows) {}
 
   void run();
@@ -134,12 +133,14 @@ class Soak {
   void adopt(const Output& o);
   bool error_explained(const Job& j, const gbm::Record& got, int slot) const;
   void drain_checks();
+  void dump_state();
   void final_checks();
   std::string job_str(const Job& j) const;
 
   Env& env_;
   uint64_t seed_;
   int jobs_wanted_;
+  uint64_t stall_cycles_;  // cycles without a record that count as a hang
   std::mt19937_64 rng_;
   gbm::Engine checker_;
   gbm::ErrorMap oracle_;
@@ -919,7 +920,15 @@ void Soak::setup() {
     env_.doorbell(slot);
   }
   for (int q = 0; q < gbm::kQueues; q++) env_.queue_ctrl(q, GB_QCTRL_RUN);
-  while (queue_[0].next + queue_[1].next + queue_[2].next + queue_[3].next < 4) step();
+  while (queue_[0].next + queue_[1].next + queue_[2].next + queue_[3].next < 4) {
+    for (int q = 0; q < gbm::kQueues; q++) control(q);
+    step(int(uni(1, 40)));
+    if (env_.cycle - last_record_cycle_ > stall_cycles_) {
+      fail("the first image loads have no records after " + std::to_string(stall_cycles_) + " cycles");
+      dump_state();
+      throw Timeout("no progress in the first loads");
+    }
+  }
   std::fflush(stdout);
 }
 
@@ -963,8 +972,9 @@ void Soak::run() {
     bool queues_idle = true;
     for (const QueueState& qs : queue_) queues_idle = queues_idle && qs.mode == QueueState::kRun;
     if (stopping_ && all_done && queues_idle) break;
-    if (env_.cycle - last_record_cycle_ > kStallCycles) {
-      fail("no record for " + std::to_string(kStallCycles) + " cycles");
+    if (env_.cycle - last_record_cycle_ > stall_cycles_) {
+      fail("no record for " + std::to_string(stall_cycles_) + " cycles");
+      dump_state();
       for (const Job& j : jobs_)
         if (!j.done) fail("no record for " + job_str(j));
       break;
@@ -972,6 +982,23 @@ void Soak::run() {
     if (!env_.ok() && env_.failures().size() > 20) break;
   }
   final_checks();
+}
+
+// Registers and memory ports at a stall, for the failure report
+void Soak::dump_state() {
+  std::printf("  state at cycle %llu, seed %llu: S_PROD %u S_CONS %u, records taken %u\n",
+              (unsigned long long)env_.cycle, (unsigned long long)seed_,
+              env_.csr_read(GB_REG_S_PROD), env_.csr_read(GB_REG_S_CONS), s_next_);
+  for (int q = 0; q < gbm::kQueues; q++)
+    std::printf("    queue %d: Q_STATUS %#x Q_PROD %u Q_CONS %u, next record %u, soak mode %d\n", q,
+                env_.csr_read(GB_REG_Q(q, GB_Q_STATUS)), env_.csr_read(GB_REG_Q(q, GB_Q_PROD)),
+                env_.csr_read(GB_REG_Q(q, GB_Q_CONS)), queue_[q].next, int(queue_[q].mode));
+  for (int slot = 0; slot < gbm::kSlots; slot++)
+    std::printf("    slot %d: P_STATE %#x P_GEN %u\n", slot,
+                env_.csr_read(GB_REG_P(slot, GB_P_STATE)), env_.csr_read(GB_REG_P(slot, GB_P_GEN)));
+  std::printf("    AXI idle: ct %d key0 %d key1 %d; IRQ_STATUS %#x\n", int(env_.ct.idle()),
+              int(env_.key0.idle()), int(env_.key1.idle()), env_.csr_read(GB_REG_IRQ_STATUS));
+  std::fflush(stdout);
 }
 
 void Soak::final_checks() {
@@ -1045,9 +1072,11 @@ void Soak::summary() const {
 int main(int argc, char** argv) {
   uint64_t seed = 1;
   int jobs = 48;
+  uint64_t stall = 400000;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (!std::strncmp(argv[i], "+jobs=", 6)) jobs = std::atoi(argv[i] + 6);
+    if (!std::strncmp(argv[i], "+stall=", 7)) stall = std::strtoull(argv[i] + 7, nullptr, 0);
   }
   std::printf("gb_top random soak: KSR=%d SPAD_ROWS=%d seed %llu\n", GB_TB_KSR, GB_TB_SPAD_ROWS,
               (unsigned long long)seed);
@@ -1056,7 +1085,7 @@ int main(int argc, char** argv) {
   gbtb::Env env(argc, argv, GB_TB_KSR != 0, GB_TB_SPAD_ROWS, seed);
   env.begin_test();
   env.set_deadline(uint64_t(jobs) * 200000 + 2000000);
-  gbtb::Soak soak(env, seed, jobs);
+  gbtb::Soak soak(env, seed, jobs, stall);
   try {
     soak.run();
   } catch (const gbtb::Timeout& e) {
