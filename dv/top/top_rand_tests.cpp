@@ -82,8 +82,8 @@ struct QueueState {
 
 class Soak {
  public:
-  Soak(Env& env, uint64_t seed, int jobs, uint64_t stall_cycles)
-      : env_(env), seed_(seed), jobs_wanted_(jobs), stall_cycles_(stall_cycles), rng_(seed * 0x9E3779B97F4A7C15ull + 17),
+  Soak(Env& env, uint64_t seed, int jobs, uint64_t stall_cycles, bool trace)
+      : env_(env), seed_(seed), jobs_wanted_(jobs), stall_cycles_(stall_cycles), trace_(trace), rng_(seed * 0x9E3779B97F4A7C15ull + 17),
         checker_(env.ksr, env.spad_rows) {}
 
   void run();
@@ -141,6 +141,7 @@ class Soak {
   uint64_t seed_;
   int jobs_wanted_;
   uint64_t stall_cycles_;  // cycles without a record that count as a hang
+  bool trace_;             // print every descriptor, command and record
   std::mt19937_64 rng_;
   gbm::Engine checker_;
   gbm::ErrorMap oracle_;
@@ -246,6 +247,9 @@ void Soak::poll_ring() {
     s_next_++;
     records_seen_++;
     last_record_cycle_ = env_.cycle;
+    if (trace_)
+      std::printf("  record at cycle %llu: %s start %llu end %llu\n", (unsigned long long)env_.cycle,
+                  s.rec.str().c_str(), (unsigned long long)s.start, (unsigned long long)s.end);
     on_record(s);
   }
 }
@@ -564,6 +568,7 @@ int Soak::enqueue(int q, Job& j) {
     counts_["injected descriptor fetch error"]++;
   }
   int id = int(jobs_.size());
+  if (trace_) std::printf("  submit at cycle %llu: %s\n", (unsigned long long)env_.cycle, job_str(j).c_str());
   by_index_[{q, j.index}] = id;
   jobs_.push_back(j);
   counts_["submitted " + j.what.substr(0, j.what.find_first_of(" ,"))]++;
@@ -636,6 +641,10 @@ void Soak::control(int q) {
       counts_["abort"]++;
       progress("abort of queue %llu at cycle %llu", q, env_.cycle);
     }
+    if (trace_ && qs.mode != QueueState::kRun) {
+      static const char* kMode[] = {"RUN", "PAUSE", "DRAIN", "ABORT"};
+      std::printf("  queue %d: %s at cycle %llu\n", q, kMode[qs.mode], (unsigned long long)env_.cycle);
+    }
   } else if (qs.mode == QueueState::kPause) {
     if (env_.cycle >= qs.resume_at) resume(q);
   } else if (env_.cycle >= qs.poll_at) {
@@ -675,6 +684,7 @@ void Soak::resume(int q) {
   }
   env_.queue_ctrl(q, GB_QCTRL_RUN);
   qs.mode = QueueState::kRun;
+  if (trace_) std::printf("  queue %d: RUN at cycle %llu\n", q, (unsigned long long)env_.cycle);
 }
 
 // Order, duplicates and descriptor errors at once; the rest when the generation is known
@@ -1073,9 +1083,11 @@ int main(int argc, char** argv) {
   uint64_t seed = 1;
   int jobs = 48;
   uint64_t stall = 400000;
+  bool trace = false;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (!std::strncmp(argv[i], "+jobs=", 6)) jobs = std::atoi(argv[i] + 6);
+    if (!std::strcmp(argv[i], "+trace=1")) trace = true;
     if (!std::strncmp(argv[i], "+stall=", 7)) stall = std::strtoull(argv[i] + 7, nullptr, 0);
   }
   std::printf("gb_top random soak: KSR=%d SPAD_ROWS=%d seed %llu\n", GB_TB_KSR, GB_TB_SPAD_ROWS,
@@ -1085,7 +1097,7 @@ int main(int argc, char** argv) {
   gbtb::Env env(argc, argv, GB_TB_KSR != 0, GB_TB_SPAD_ROWS, seed);
   env.begin_test();
   env.set_deadline(uint64_t(jobs) * 200000 + 2000000);
-  gbtb::Soak soak(env, seed, jobs, stall);
+  gbtb::Soak soak(env, seed, jobs, stall, trace);
   try {
     soak.run();
   } catch (const gbtb::Timeout& e) {
