@@ -82,8 +82,9 @@ struct QueueState {
 
 class Soak {
  public:
-  Soak(Env& env, uint64_t seed, int jobs, uint64_t stall_cycles, bool trace)
-      : env_(env), seed_(seed), jobs_wanted_(jobs), stall_cycles_(stall_cycles), trace_(trace), rng_(seed * 0x9E3779B97F4A7C15ull + 17),
+  Soak(Env& env, uint64_t seed, int jobs, uint64_t stall_cycles, bool trace, double abort_rate)
+      : env_(env), seed_(seed), jobs_wanted_(jobs), stall_cycles_(stall_cycles), trace_(trace),
+        abort_rate_(abort_rate), rng_(seed * 0x9E3779B97F4A7C15ull + 17),
         checker_(env.ksr, env.spad_rows) {}
 
   void run();
@@ -142,6 +143,7 @@ class Soak {
   int jobs_wanted_;
   uint64_t stall_cycles_;  // cycles without a record that count as a hang
   bool trace_;             // print every descriptor, command and record
+  double abort_rate_;      // chance of an abort per queue and control step
   std::mt19937_64 rng_;
   gbm::Engine checker_;
   gbm::ErrorMap oracle_;
@@ -631,7 +633,7 @@ void Soak::control(int q) {
       qs.fetch_error = false;
       qs.poll_at = env_.cycle + 200;
       counts_["drain"]++;
-    } else if (p < 0.0009) {
+    } else if (p < 0.0007 + abort_rate_) {
       env_.queue_ctrl(q, GB_QCTRL_ABORT);
       qs.mode = QueueState::kAbort;
       qs.aborted = true;
@@ -1084,10 +1086,12 @@ int main(int argc, char** argv) {
   int jobs = 48;
   uint64_t stall = 400000;
   bool trace = false;
+  double abort_rate = 0.0002;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (!std::strncmp(argv[i], "+jobs=", 6)) jobs = std::atoi(argv[i] + 6);
     if (!std::strcmp(argv[i], "+trace=1")) trace = true;
+    if (!std::strncmp(argv[i], "+abort_rate=", 12)) abort_rate = std::strtod(argv[i] + 12, nullptr);
     if (!std::strncmp(argv[i], "+stall=", 7)) stall = std::strtoull(argv[i] + 7, nullptr, 0);
   }
   std::printf("gb_top random soak: KSR=%d SPAD_ROWS=%d seed %llu\n", GB_TB_KSR, GB_TB_SPAD_ROWS,
@@ -1097,7 +1101,7 @@ int main(int argc, char** argv) {
   gbtb::Env env(argc, argv, GB_TB_KSR != 0, GB_TB_SPAD_ROWS, seed);
   env.begin_test();
   env.set_deadline(uint64_t(jobs) * 200000 + 2000000);
-  gbtb::Soak soak(env, seed, jobs, stall, trace);
+  gbtb::Soak soak(env, seed, jobs, stall, trace, abort_rate);
   try {
     soak.run();
   } catch (const gbtb::Timeout& e) {
