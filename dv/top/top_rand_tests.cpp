@@ -377,6 +377,15 @@ int Soak::new_version(int slot, bool legal) {
     v.detail = c.detail;
   }
   if (!legal && v.status == gbm::ST_OK) fail("image meant to be refused passes the model's checks");
+  if (trace_) {
+    std::printf("  image %zu for slot %d at %#llx (%s), key sets:", versions_.size(), slot,
+                (unsigned long long)v.addr, v.kind.c_str());
+    for (int e = 0; e < gbm::kKeySets; e++)
+      if (v.img.keyset[e].dnum)
+        std::printf(" %d: dnum %u l_max %u k %u;", e, v.img.keyset[e].dnum, v.img.keyset[e].lmax,
+                    v.img.keyset[e].galois);
+    std::printf("\n");
+  }
   versions_.push_back(v);
   if (v.status == gbm::ST_OK) latest_[slot] = int(versions_.size()) - 1;
   return int(versions_.size()) - 1;
