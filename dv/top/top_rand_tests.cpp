@@ -88,6 +88,7 @@ class Soak {
         checker_(env.ksr, env.spad_rows) {}
 
   void run();
+  void run_rot_case(int nq, int np, int dnum, int lmax, int rots, int level, bool rescale);
   void summary() const;
 
  private:
@@ -1022,6 +1023,88 @@ void Soak::dump_state() {
   std::fflush(stdout);
 }
 
+// One ROT job alone on queue 0, for reducing a failure of the mix
+void Soak::run_rot_case(int nq, int np, int dnum, int lmax, int rots, int level, bool rescale) {
+  std::printf("  seed %llu: one ROT job, N = 2^12, %d Q and %d P primes, dnum %d, l_max %d, R %d, "
+              "level %d, rescale %d\n",
+              (unsigned long long)seed_, nq, np, dnum, lmax, rots, level, int(rescale));
+  env_.reset();
+  s_size_ = 4;
+  s_base_ = env_.alloc(64ull << s_size_);
+  env_.mem.fill_zero(s_base_, 64ull << s_size_);
+  env_.csr_write(GB_REG_S_BASE_LO, uint32_t(s_base_));
+  env_.csr_write(GB_REG_S_BASE_HI, uint32_t(s_base_ >> 32));
+  env_.csr_write(GB_REG_S_SIZE, s_size_);
+  queue_[0].size_log2 = 2;
+  env_.setup_queue(0, 2);
+  env_.queue_ctrl(0, GB_QCTRL_RUN);
+  shape_[0] = {12, nq, np};
+  for (int slot = 0; slot < gbm::kSlots; slot++) latest_[slot] = -1;
+  make_key_pool(0);
+
+  // Image with every rotation key set on one partition
+  const std::vector<uint64_t>& p = primes(12);
+  gbm::ImageSpec spec;
+  spec.logn = 12;
+  spec.q_primes.assign(p.begin(), p.begin() + nq);
+  spec.p_primes.assign(p.begin() + nq, p.begin() + nq + np);
+  spec.seed_base = seed_;
+  spec.keysets.resize(gbm::kKeySets);
+  for (int e = kRotSet0; e < gbm::kKeySets; e++) {
+    spec.keysets[e].dnum = uint8_t(dnum);
+    spec.keysets[e].lmax = uint8_t(lmax);
+    spec.keysets[e].galois = uint32_t(2 * uni(0, 4095) + 1);
+    spec.keysets[e].b_base = key_pool_[0][uni(0, kKeyRegions - 1)];
+  }
+  Version v;
+  v.img = gbm::build_image(spec);
+  v.kind = "rotation keys only";
+  v.addr = env_.place_image(v.img.encode());
+  versions_.push_back(v);
+  latest_[0] = 0;
+  Job load;
+  load.version = 0;
+  load.desc = env_.load_desc(0, v.addr, 0);
+  load.what = "PARAM_LOAD";
+  enqueue(0, load);
+  env_.doorbell(0);
+
+  Job j;
+  gbm::Desc& d = j.desc;
+  d.opcode = gbm::OP_ROT;
+  d.keyset = kRotSet0;
+  d.rots = uint8_t(rots);
+  d.level = uint8_t(level);
+  d.rescale = rescale;
+  const Shape& sh = shape_[0];
+  uint64_t out_bytes = 2 * uint64_t(rescale ? level : level + 1) * sh.lb();
+  d.stride = (out_bytes + 0xFFF) & ~0xFFFull;
+  d.input = poly(sh, level + 1, level + 1);
+  d.c0 = poly(sh, level + 1, level + 1);
+  d.dest = fill_region(uint64_t(rots) * d.stride);
+  for (int r = 0; r < rots; r++) add_output(j, d.dest + r * d.stride, out_bytes);
+  j.what = "ROT";
+  enqueue(0, j);
+  env_.doorbell(0);
+
+  start_cycle_ = env_.cycle;
+  last_record_cycle_ = env_.cycle;
+  stopping_ = true;
+  while (queue_[0].next < 2) {
+    control(0);
+    step(16);
+    if (env_.cycle - last_record_cycle_ > stall_cycles_) {
+      fail("no record for " + std::to_string(stall_cycles_) + " cycles");
+      dump_state();
+      fail("no record for " + job_str(jobs_.back()));
+      break;
+    }
+  }
+  if (queue_[0].next == 2)
+    progress("ROT record after %llu cycles", env_.cycle - start_cycle_);
+  final_checks();
+}
+
 void Soak::final_checks() {
   // Let the last record writes get their responses, which move S_PROD and JOBS
   for (int i = 0; i < 20000 && !env_.ct.idle(); i++) step();
@@ -1111,8 +1194,18 @@ int main(int argc, char** argv) {
   env.begin_test();
   env.set_deadline(uint64_t(jobs) * 200000 + 2000000);
   gbtb::Soak soak(env, seed, jobs, stall, trace, abort_rate);
+  auto arg = [&](const char* name, int def) {
+    std::string key = std::string("+") + name + "=";
+    for (int i = 1; i < argc; i++)
+      if (!std::strncmp(argv[i], key.c_str(), key.size())) return std::atoi(argv[i] + key.size());
+    return def;
+  };
   try {
-    soak.run();
+    if (arg("rot_case", 0))
+      soak.run_rot_case(arg("nq", 13), arg("np", 5), arg("dnum", 5), arg("lmax", 11),
+                        arg("rots", 4), arg("level", 10), arg("rescale", 0) != 0);
+    else
+      soak.run();
   } catch (const gbtb::Timeout& e) {
     env.fail("seed " + std::to_string(seed) + ": " + e.what());
   } catch (const std::exception& e) {
