@@ -6,7 +6,7 @@ rand_build = $(subst $(CURDIR)/dv/top/tb_top.cpp,$(CURDIR)/dv/top/top_rand_tests
 RAND_SEEDS ?= 1 2
 RAND_JOBS ?= 24
 RAND_LONG_SEEDS ?= $(shell seq 101 124)
-RAND_LONG_JOBS ?= 160
+RAND_LONG_JOBS ?= 100
 RAND_BUILDS ?= ks ksr
 
 top-rand-build:
