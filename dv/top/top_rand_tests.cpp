@@ -89,6 +89,7 @@ class Soak {
 
   void run();
   void run_rot_case(int nq, int np, int dnum, int lmax, int rots, int level, bool rescale);
+  void run_load_case(int loads, int same_slot);
   void summary() const;
 
  private:
@@ -1105,6 +1106,46 @@ void Soak::run_rot_case(int nq, int np, int dnum, int lmax, int rots, int level,
   final_checks();
 }
 
+// Image loads back to back on queue 0, for reducing a failure of the mix
+void Soak::run_load_case(int loads, int same_slot) {
+  std::printf("  seed %llu: %d loads back to back on queue 0, %s\n", (unsigned long long)seed_,
+              loads, same_slot ? "one slot" : "slots 0, 1, ...");
+  env_.reset();
+  s_size_ = 4;
+  s_base_ = env_.alloc(64ull << s_size_);
+  env_.mem.fill_zero(s_base_, 64ull << s_size_);
+  env_.csr_write(GB_REG_S_BASE_LO, uint32_t(s_base_));
+  env_.csr_write(GB_REG_S_BASE_HI, uint32_t(s_base_ >> 32));
+  env_.csr_write(GB_REG_S_SIZE, s_size_);
+  queue_[0].size_log2 = 4;
+  env_.setup_queue(0, 4);
+  for (int slot = 0; slot < gbm::kSlots; slot++) {
+    latest_[slot] = -1;
+    shape_[slot] = {12, 4, 2};
+  }
+  for (int k = 0; k < loads; k++) {
+    int slot = same_slot ? 0 : k % gbm::kSlots;
+    if (key_pool_[slot].empty()) make_key_pool(slot);
+    submit_load(0, slot, true);
+  }
+  env_.doorbell(0);
+  env_.queue_ctrl(0, GB_QCTRL_RUN);
+
+  start_cycle_ = env_.cycle;
+  last_record_cycle_ = env_.cycle;
+  stopping_ = true;
+  while (queue_[0].next < uint32_t(loads)) {
+    control(0);
+    step(16);
+    if (env_.cycle - last_record_cycle_ > stall_cycles_) {
+      fail("no record for " + std::to_string(stall_cycles_) + " cycles");
+      dump_state();
+      break;
+    }
+  }
+  final_checks();
+}
+
 void Soak::final_checks() {
   // Let the last record writes get their responses, which move S_PROD and JOBS
   for (int i = 0; i < 20000 && !env_.ct.idle(); i++) step();
@@ -1201,7 +1242,9 @@ int main(int argc, char** argv) {
     return def;
   };
   try {
-    if (arg("rot_case", 0))
+    if (arg("load_case", 0))
+      soak.run_load_case(arg("loads", 2), arg("same_slot", 0));
+    else if (arg("rot_case", 0))
       soak.run_rot_case(arg("nq", 13), arg("np", 5), arg("dnum", 5), arg("lmax", 11),
                         arg("rots", 4), arg("level", 10), arg("rescale", 0) != 0);
     else
