@@ -1,3 +1,4 @@
+# Constrained-random soak of the top level
 .PHONY: test-top-rand test-top-rand-long top-rand-build
 
 # The soak has its own main, so its builds swap tb_top.cpp for the soak's file
