@@ -1,6 +1,9 @@
 # Constrained-random soak of the top level
 .PHONY: test-top-rand test-top-rand-long top-rand-build
 
+# The short soak runs in make test
+UNIT_TESTS += top-rand
+
 # The soak has its own main, so its builds swap tb_top.cpp for the soak's file
 rand_build = $(subst $(CURDIR)/dv/top/tb_top.cpp,$(CURDIR)/dv/top/top_rand_tests.cpp,$(call top_build,$(1),$(2),$(3),$(4),0))
 
