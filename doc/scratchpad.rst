@@ -39,12 +39,15 @@ Each bank sits behind the single-port RAM wrapper. Only control state is
 reset. Bank contents are undefined after reset and no unit may read a line
 that it has not written since.
 
-The RTL decodes a slot without a divider. The group comes from the residue
-mod 4 (the two low bits) and the residue mod 3 (the sum of the base-4 digits,
-reduced in a tree), combined by a twelve-entry table. The row is the product
-of the slot and 43,691, shifted right by 19 bits, which is exact for every
-16-bit slot. The unit test checks both against ``s mod 12`` and
-``s div 12`` for every slot below ``12*ROWS``.
+The RTL decodes a slot without a divider. The residue mod 4 is the two low
+bits, and the residue mod 3 is the sum of the base-4 digits, added one-hot in
+a three-level tree. The two residues together are the group code
+``4*(s mod 3) + s mod 4``, which is equal for two slots exactly when their
+groups are. The one-hot group select is the AND of the one-hot residues. The
+row is the product of the slot and 43,691, shifted right by 19 bits, which is
+exact for every 16-bit slot. The unit test checks the select, the code and
+the row against ``s mod 12`` and ``s div 12`` for every slot below
+``12*ROWS``.
 
 Requesters and timing
 ---------------------
@@ -91,6 +94,15 @@ counter has reached the limit is aged. For every group the arbiter grants:
 1. the aged request with the lowest requester number, if any request for the
    group is aged;
 2. otherwise the request with the lowest requester number.
+
+The RTL forms no pick per group. It compares the requests in pairs on their
+group codes, and a request is granted unless another request for the same
+group beats it. A request beats another when it is aged and the other is not,
+or when both are equally aged and its number is lower. This gives the same
+grants as the rule above, with a path from ``req_slot`` to ``req_ready`` of
+the slot decoder, one 4-bit compare and a 12-input OR. The per-group grants
+that steer the write data are ``req_ready`` ANDed with the group select, so
+the wide steering selects load ``req_ready`` only through these gates.
 
 Every request is granted within 27 cycles of its first cycle, that is,
 ``req_ready`` is asserted no later than cycle ``t0 + 27`` for a request that
@@ -204,8 +216,10 @@ Formal proof
 ``make formal-spad`` runs four SymbiYosys tasks on the arbiter and the slot
 decoders, which takes about four minutes. Requests are free inputs, and the
 rule that a request holds its group until it is granted is an assumption.
-The arbiter proofs take the group of each request as a free input below the
-group count, because the decoders are proved on their own.
+The arbiter proofs take the group of each request as a free index below the
+group count and give it to the arbiter as its group code, because the
+decoders are proved on their own and any code that is equal exactly for
+equal groups gives the same grants.
 
 .. list-table::
    :header-rows: 1
@@ -272,11 +286,11 @@ buffer, while the lane arbitration is 4-way instead of 24-way.
      - slack (ps)
    * - gb_spad
      - 304 rows, 1 of 32 coefficients per bank
-     - 228,349
-     - 552,159
+     - 229,911
+     - 552,343
      - 11,046
      - 192 ``fakeram7_256x256``
-     - -112.7
+     - +315.8
    * - gb_kexp
      - 4 of 24 lanes
      - 166,042
@@ -290,13 +304,10 @@ SYN_PARAMS="BANK_COEFS 1"`` and ``make synth-kexp SYN_PARAMS="LANES 4"``.
 At 4 lanes the assembly RAMs are 8 words deep and use ``fakeregfile_32x46``,
 where the full unit uses ``fakeregfile_64x64``.
 
-gb_spad fails on one path, from a request slot through the group decoder
-and the arbiter to ``req_ready``. It is combinational from input to output
-and has 1,111 ps between the port delays. The arbiter forms one candidate
-set per group, picks its lowest aged or lowest numbered member and combines
-the twelve picks into the ready vector. An arbiter that compares the groups
-of the requests in pairs and blocks a request that another request for the
-same group beats gives the same grants with fewer levels. It passed
-``make test-spad`` and the ``decode`` and ``prove_5`` tasks, but
-``prove_7`` did not finish within its 600 s limit on the loaded build
-machine, so the change was taken back and the path is still open.
+The longest path of gb_spad runs from a request slot through the group
+decoder and the arbiter to ``req_ready``. It is combinational from input to
+output and has 1,111 ps between the port delays, of which it takes 795 ps.
+The one-hot residue tree, the pairwise arbiter and the grants formed after
+``req_ready`` (see Arbitration and the grant bound) keep it short. A pick
+per group with the steering selects taken from the picks missed by 113 ps.
+The gb_spad synthesis took 20 minutes and 1.0 GB of memory.

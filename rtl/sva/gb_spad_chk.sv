@@ -88,5 +88,5 @@ bind gb_spad gb_spad_chk u_gb_spad_chk (
     .req_slot (req_slot),
     .req_wdata(req_wdata),
     .rsp_valid(rsp_valid),
-    .grant    (arb_grant)
+    .grant    (grant)
 );

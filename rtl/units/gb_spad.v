@@ -22,11 +22,12 @@ module gb_spad #(
   localparam integer SlotW = `GB_SLOT_W;
   localparam integer RowW = $clog2(ROWS);
 
-  wire [Groups*NumReq-1:0] arb_grant;
   wire [     NumReq*4-1:0] req_group;
+  wire [NumReq*Groups-1:0] req_select;
   wire [  NumReq*RowW-1:0] req_row;
 
   // Grant stage
+  reg  [Groups*NumReq-1:0] grant;
   reg  [       Groups-1:0] grant_valid;
   reg  [     Groups*4-1:0] grant_index;
   wire [       Groups-1:0] grant_write;
@@ -59,8 +60,7 @@ module gb_spad #(
       .rst_n    (rst_n),
       .req_valid(req_valid),
       .req_group(req_group),
-      .req_ready(req_ready),
-      .grant    (arb_grant)
+      .req_ready(req_ready)
   );
 
   // Decode each requester's group and row
@@ -68,8 +68,9 @@ module gb_spad #(
   generate
     for (ri = 0; ri < NumReq; ri = ri + 1) begin : g_decode
       gb_spad_group u_group (
-          .slot (req_slot[ri*SlotW+:SlotW]),
-          .group(req_group[ri*4+:4])
+          .slot  (req_slot[ri*SlotW+:SlotW]),
+          .group (req_group[ri*4+:4]),
+          .select(req_select[ri*Groups+:Groups])
       );
 
       gb_spad_row #(
@@ -81,7 +82,7 @@ module gb_spad #(
     end
   endgenerate
 
-  // Encode each group's grant
+  // Split the grants by group and encode them
   always @* begin : encode_grant
     integer g;
     integer r;
@@ -90,7 +91,8 @@ module gb_spad #(
       grant_valid[g] = 1'b0;
       grant_index[g*4+:4] = 4'd0;
       for (r = 0; r < NumReq; r = r + 1) begin
-        if (arb_grant[g*NumReq+r]) begin
+        grant[g*NumReq+r] = req_ready[r] && req_select[r*Groups+g];
+        if (grant[g*NumReq+r]) begin
           grant_valid[g] = 1'b1;
           grant_index[g*4+:4] = grant_index[g*4+:4] | r[3:0];
         end

@@ -4,12 +4,13 @@
 module gb_spad_arb_fv #(
     parameter integer NUM_REQ   = `GB_SPAD_NUM_REQ,
     parameter integer GROUPS    = `GB_SPAD_GROUPS,
-    parameter integer AGE_LIMIT = `GB_SPAD_AGE_LIMIT
+    parameter integer AGE_LIMIT = `GB_SPAD_AGE_LIMIT,
+    localparam integer IndexW = GROUPS > 1 ? $clog2(GROUPS) : 1
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [  NUM_REQ-1:0] req_valid,
-    input logic [NUM_REQ*4-1:0] req_group
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [       NUM_REQ-1:0] req_valid,
+    input logic [NUM_REQ*IndexW-1:0] req_index
 );
 
   localparam integer NumReq = NUM_REQ;
@@ -19,26 +20,41 @@ module gb_spad_arb_fv #(
   localparam integer WaitW = $clog2(GrantBound + 2);
   localparam integer AgeW = $clog2(AgeLimit + 1);
 
+  logic [     NumReq*4-1:0] req_group;
   logic [       NumReq-1:0] req_ready;
   logic [Groups*NumReq-1:0] grant;
 
   logic                     started = 1'b0;
   logic [       NumReq-1:0] held_reg;
-  logic [     NumReq*4-1:0] held_group_reg;
+  logic [NumReq*IndexW-1:0] held_index_reg;
   logic [ NumReq*WaitW-1:0] wait_reg;
 
   gb_spad_arb #(
       .NUM_REQ  (NumReq),
-      .GROUPS   (Groups),
       .AGE_LIMIT(AgeLimit)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .req_valid(req_valid),
       .req_group(req_group),
-      .req_ready(req_ready),
-      .grant    (grant)
+      .req_ready(req_ready)
   );
+
+  // Widen each group index to a group code
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      req_group[r*4+:4] = 4'(req_index[r*IndexW+:IndexW]);
+    end
+  end
+
+  // Split the grants by group
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      for (int r = 0; r < NumReq; r++) begin
+        grant[g*NumReq+r] = req_ready[r] && req_group[r*4+:4] == g[3:0];
+      end
+    end
+  end
 
   // Start in reset
   always_ff @(posedge clk) started <= 1'b1;
@@ -57,19 +73,20 @@ module gb_spad_arb_fv #(
         held_reg[r] <= 1'b1;
         wait_reg[r*WaitW+:WaitW] <= wait_reg[r*WaitW+:WaitW] + 1'b1;
       end
-      held_group_reg[r*4+:4] <= req_group[r*4+:4];
+      held_index_reg[r*IndexW+:IndexW] <= req_index[r*IndexW+:IndexW];
     end
   end
 
   always_comb begin
     for (int r = 0; r < NumReq; r++) begin
-      // Groups come from the slot decoder, proved on its own
-      assume (req_group[r*4+:4] < Groups);
+      // Group codes come from the slot decoder, proved on its own. Any code
+      // that is equal exactly for equal groups will do, so the index is used.
+      assume (req_index[r*IndexW+:IndexW] < Groups);
 
       // Requests stay valid and unchanged until granted
       if (rst_n && held_reg[r]) begin
         assume (req_valid[r]);
-        assume (req_group[r*4+:4] == held_group_reg[r*4+:4]);
+        assume (req_index[r*IndexW+:IndexW] == held_index_reg[r*IndexW+:IndexW]);
       end
 
       // Every request is granted within the bound
