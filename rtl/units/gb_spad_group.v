@@ -29,7 +29,7 @@ module gb_spad_group (
   reg     [         3:0] mod4_select;
   integer                i;
 
-  // Sum the residues one-hot, which takes one complex gate per level
+  // Keep the residues mod 3 one-hot, so each tree level is one AND-OR gate
   always @* begin
     // Reduce each base-4 digit, since 4 is 1 mod 3
     for (i = 0; i < Digits; i = i + 1) begin
