@@ -210,7 +210,9 @@ Formal proof
 ~~~~~~~~~~~~
 
 ``make formal-spad`` runs four SymbiYosys tasks on the arbiter and the slot
-decoders, which takes about four minutes. Requests are free inputs, and the
+decoders, which takes about four minutes on an idle machine. The PDR tasks
+have a limit of 30 minutes of wall time, because on a loaded shared machine
+``prove_7`` took more than ten. Requests are free inputs, and the
 rule that a request holds its group until it is granted is an assumption.
 The arbiter proofs take the group of each request as a free index below the
 group count and give it to the arbiter as a one-hot select, because the
@@ -242,9 +244,10 @@ least one more than the number of other requesters. At full size neither PDR
 slows sharply from depth 28, the first depth at which the counting argument
 behind the bound matters. The task ``bmc_13`` is a bounded proof at 13
 requesters, age limit 16 and one group to depth 36. Groups are independent,
-so one group carries every case of contention. The task takes about 15
+so one group carries every case of contention. The task takes well over 15
 minutes, so it runs on its own with ``make formal-spad-bmc`` and not as part
-of ``make formal-spad``. The same properties run as concurrent assertions in
+of ``make formal-spad``. On the current arbiter it has been run to depth 31
+only (no counterexample, 24 minutes on a loaded machine), not to depth 36. The same properties run as concurrent assertions in
 the scratchpad checker during every simulation of the full-size unit.
 
 Synthesis

@@ -10,8 +10,8 @@ decode: mode bmc
 decode: depth 1
 prove_5: mode prove
 prove_7: mode prove
-prove_5: timeout 600
-prove_7: timeout 600
+prove_5: timeout 1800
+prove_7: timeout 1800
 reach_13: mode cover
 reach_13: depth 32
 bmc_13: mode bmc
