@@ -41,12 +41,13 @@ that it has not written since.
 
 The RTL decodes a slot without a divider. The residue mod 4 is the two low
 bits, and the residue mod 3 is the sum of the base-4 digits, added one-hot in
-a three-level tree. The one-hot group select is the AND of the one-hot
-residues, since group ``g`` is the one with ``g mod 3`` and ``g mod 4`` equal
-to the residues. The row is the product of the slot and 43,691, shifted
-right by 19 bits, which is exact for every 16-bit slot. The unit test checks
-the select and the row against ``s mod 12`` and ``s div 12`` for every slot
-below ``12*ROWS``.
+a three-level tree. The two residues together are the group code
+``4*(s mod 3) + s mod 4``, which is equal for two slots exactly when their
+groups are. The one-hot group select is the AND of the one-hot residues. The
+row is the product of the slot and 43,691, shifted right by 19 bits, which is
+exact for every 16-bit slot. The unit test checks the select, the code and
+the row against ``s mod 12`` and ``s div 12`` for every slot below
+``12*ROWS``.
 
 Requesters and timing
 ---------------------
@@ -94,11 +95,14 @@ counter has reached the limit is aged. For every group the arbiter grants:
    group is aged;
 2. otherwise the request with the lowest requester number.
 
-The arbiter takes the one-hot group selects straight from the decoders, so
-the path from ``req_slot`` to ``req_ready`` has no group compare. The
-per-group grants that steer the write data are ``req_ready`` ANDed with the
-group select, so the wide steering selects load ``req_ready`` only through
-these gates and never lie on its path.
+The RTL forms no pick per group. It compares the requests in pairs on their
+group codes, and a request is granted unless another request for the same
+group beats it. A request beats another when it is aged and the other is not,
+or when both are equally aged and its number is lower. This gives the same
+grants as the rule above, with a path from ``req_slot`` to ``req_ready`` of
+the slot decoder, one 4-bit compare and a 12-input OR. The per-group grants
+that steer the write data are ``req_ready`` ANDed with the group select, so
+the wide steering selects load ``req_ready`` only through these gates.
 
 Every request is granted within 27 cycles of its first cycle, that is,
 ``req_ready`` is asserted no later than cycle ``t0 + 27`` for a request that
@@ -212,11 +216,12 @@ Formal proof
 ``make formal-spad`` runs four SymbiYosys tasks on the arbiter and the slot
 decoders, which takes about four minutes on an idle machine. The PDR tasks
 have a limit of 30 minutes of wall time, because on a loaded shared machine
-``prove_7`` took more than ten. Requests are free inputs, and the
+``prove_7`` has taken 6 min 31 s. Requests are free inputs, and the
 rule that a request holds its group until it is granted is an assumption.
 The arbiter proofs take the group of each request as a free index below the
-group count and give it to the arbiter as a one-hot select, because the
-decoders are proved on their own.
+group count and give it to the arbiter as its group code, because the
+decoders are proved on their own and any code that is equal exactly for
+equal groups gives the same grants.
 
 .. list-table::
    :header-rows: 1
@@ -244,10 +249,13 @@ least one more than the number of other requesters. At full size neither PDR
 slows sharply from depth 28, the first depth at which the counting argument
 behind the bound matters. The task ``bmc_13`` is a bounded proof at 13
 requesters, age limit 16 and one group to depth 36. Groups are independent,
-so one group carries every case of contention. The task takes well over 15
-minutes, so it runs on its own with ``make formal-spad-bmc`` and not as part
-of ``make formal-spad``. On the current arbiter it has been run to depth 31
-only (no counterexample, 24 minutes on a loaded machine), not to depth 36. The same properties run as concurrent assertions in
+so one group carries every case of contention. It runs on its own with
+``make formal-spad-bmc`` and not as part of ``make formal-spad``. On the
+pairwise arbiter it has not finished: ``abc bmc3`` checked depth 27 within
+seconds and then ran for over an hour (about 30 minutes of CPU time) on depth
+28 without a result. At 13 requesters the bound is therefore checked only by
+the scratchpad checker in simulation, and ``reach_13`` shows that it is
+reached. The same properties run as concurrent assertions in
 the scratchpad checker during every simulation of the full-size unit.
 
 Synthesis
@@ -304,8 +312,8 @@ where the full unit uses ``fakeregfile_64x64``.
 
 The longest path of gb_spad runs from a request slot through the group
 decoder and the arbiter to ``req_ready``. It is combinational from input to
-output and has 1,111 ps between the port delays. The one-hot residue tree,
-the one-hot selects into the arbiter and the grants formed after
-``req_ready`` keep it short. With a binary group, a compare per group in the
-arbiter and the steering selects taken from the per-group picks it missed by
-113 ps.
+output and has 1,111 ps between the port delays, of which it takes 795 ps.
+The one-hot residue tree, the pairwise arbiter and the grants formed after
+``req_ready`` (see Arbitration and the grant bound) keep it short. A pick
+per group with the steering selects taken from the picks missed by 113 ps.
+The gb_spad synthesis took 20 minutes and 1.0 GB of memory.

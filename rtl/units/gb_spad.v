@@ -22,6 +22,7 @@ module gb_spad #(
   localparam integer SlotW = `GB_SLOT_W;
   localparam integer RowW = $clog2(ROWS);
 
+  wire [     NumReq*4-1:0] req_group;
   wire [NumReq*Groups-1:0] req_select;
   wire [  NumReq*RowW-1:0] req_row;
 
@@ -55,11 +56,11 @@ module gb_spad #(
   wire [ NumReq*LineW-1:0] rsp_mux;
 
   gb_spad_arb u_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req_valid (req_valid),
-      .req_select(req_select),
-      .req_ready (req_ready)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_group(req_group),
+      .req_ready(req_ready)
   );
 
   // Decode each requester's group and row
@@ -68,6 +69,7 @@ module gb_spad #(
     for (ri = 0; ri < NumReq; ri = ri + 1) begin : g_decode
       gb_spad_group u_group (
           .slot  (req_slot[ri*SlotW+:SlotW]),
+          .group (req_group[ri*4+:4]),
           .select(req_select[ri*Groups+:Groups])
       );
 

@@ -3,14 +3,13 @@
 
 module gb_spad_arb #(
     parameter integer NUM_REQ   = `GB_SPAD_NUM_REQ,
-    parameter integer GROUPS    = `GB_SPAD_GROUPS,
     parameter integer AGE_LIMIT = `GB_SPAD_AGE_LIMIT
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [       NUM_REQ-1:0] req_valid,
-    input  wire [NUM_REQ*GROUPS-1:0] req_select,
-    output wire [       NUM_REQ-1:0] req_ready
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire [  NUM_REQ-1:0] req_valid,
+    input  wire [NUM_REQ*4-1:0] req_group,
+    output wire [  NUM_REQ-1:0] req_ready
 );
 
   localparam integer AgeW = $clog2(AGE_LIMIT + 1);
@@ -19,31 +18,31 @@ module gb_spad_arb #(
   wire [     NUM_REQ-1:0] valid = req_valid & {NUM_REQ{rst_n}};
   reg  [NUM_REQ*AgeW-1:0] age_reg;
   reg  [     NUM_REQ-1:0] aged;
+  reg                     shared;
+  reg                     beats;
+  reg  [     NUM_REQ-1:0] blocked;
   reg  [     NUM_REQ-1:0] ready;
-  reg  [     NUM_REQ-1:0] candidate;
-  reg  [     NUM_REQ-1:0] old_candidate;
-  reg  [     NUM_REQ-1:0] pick;
 
-  // Pick one requester per group, aged requests first, then lowest number
+  // Block every request that another request for its group beats
+  // Requests are compared in pairs on their group codes, with no pick per
+  // group, to keep the path from a request slot to req_ready short.
   always @* begin : arbitrate
-    integer g;
     integer r;
+    integer q;
 
     for (r = 0; r < NUM_REQ; r = r + 1) begin
       aged[r] = (age_reg[r*AgeW+:AgeW] == AgeMax);
     end
-    ready = {NUM_REQ{1'b0}};
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      for (r = 0; r < NUM_REQ; r = r + 1) begin
-        candidate[r] = valid[r] && req_select[r*GROUPS+g];
+    for (r = 0; r < NUM_REQ; r = r + 1) begin
+      blocked[r] = 1'b0;
+      for (q = 0; q < NUM_REQ; q = q + 1) begin
+        shared = (req_group[q*4+:4] == req_group[r*4+:4]);
+        beats  = (aged[q] && !aged[r]) || (aged[q] == aged[r] && q < r);
+        if (valid[q] && shared && beats) begin
+          blocked[r] = 1'b1;
+        end
       end
-      old_candidate = candidate & aged;
-      if (old_candidate != {NUM_REQ{1'b0}}) begin
-        pick = old_candidate & (~old_candidate + 1'b1);
-      end else begin
-        pick = candidate & (~candidate + 1'b1);
-      end
-      ready = ready | pick;
+      ready[r] = valid[r] && !blocked[r];
     end
   end
 

@@ -3,6 +3,7 @@
 
 module gb_spad_group (
     input  wire [     `GB_SLOT_W-1:0] slot,
+    output reg  [                3:0] group,
     output reg  [`GB_SPAD_GROUPS-1:0] select
 );
 
@@ -24,6 +25,7 @@ module gb_spad_group (
   reg     [        11:0] level1;
   reg     [         5:0] level2;
   reg     [         2:0] mod3_select;
+  reg     [         1:0] mod3;
   reg     [         3:0] mod4_select;
   integer                i;
 
@@ -44,6 +46,10 @@ module gb_spad_group (
       level2[3*i+:3] = mod3_add(level1[6*i+:3], level1[6*i+3+:3]);
     end
     mod3_select = mod3_add(level2[2:0], level2[5:3]);
+    mod3 = {mod3_select[2], mod3_select[1]};
+
+    // Code the group as its residues mod 3 and mod 4
+    group = {mod3, slot[1:0]};
 
     // Select the group that has both residues
     for (i = 0; i < 4; i = i + 1) begin

@@ -20,7 +20,7 @@ module gb_spad_arb_fv #(
   localparam integer WaitW = $clog2(GrantBound + 2);
   localparam integer AgeW = $clog2(AgeLimit + 1);
 
-  logic [Groups*NumReq-1:0] req_select;
+  logic [     NumReq*4-1:0] req_group;
   logic [       NumReq-1:0] req_ready;
   logic [Groups*NumReq-1:0] grant;
 
@@ -31,22 +31,27 @@ module gb_spad_arb_fv #(
 
   gb_spad_arb #(
       .NUM_REQ  (NumReq),
-      .GROUPS   (Groups),
       .AGE_LIMIT(AgeLimit)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req_valid (req_valid),
-      .req_select(req_select),
-      .req_ready (req_ready)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_group(req_group),
+      .req_ready(req_ready)
   );
 
-  // Select each request's group and split the grants by group
+  // Widen each group index to a group code
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      req_group[r*4+:4] = 4'(req_index[r*IndexW+:IndexW]);
+    end
+  end
+
+  // Split the grants by group
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
       for (int r = 0; r < NumReq; r++) begin
-        req_select[r*Groups+g] = req_index[r*IndexW+:IndexW] == IndexW'(g);
-        grant[g*NumReq+r] = req_ready[r] && req_select[r*Groups+g];
+        grant[g*NumReq+r] = req_ready[r] && req_group[r*4+:4] == g[3:0];
       end
     end
   end

@@ -285,10 +285,12 @@ int main(int argc, char** argv) {
     for (uint32_t slot = 0; slot < static_cast<uint32_t>(kSlots); slot++) {
       bench.top()->map_slot = slot;
       bench.top()->eval();
-      if (bench.top()->map_select != 1u << (slot % kGroups) || bench.top()->map_row != slot / kGroups) {
-        char text[96];
-        std::snprintf(text, sizeof text, "slot %u decoded to group select 0x%03x row %u", slot,
-                      bench.top()->map_select, bench.top()->map_row);
+      uint32_t code = (slot % 3) * 4 + slot % 4;
+      if (bench.top()->map_select != 1u << (slot % kGroups) || bench.top()->map_group != code ||
+          bench.top()->map_row != slot / kGroups) {
+        char text[128];
+        std::snprintf(text, sizeof text, "slot %u decoded to group select 0x%03x code %u row %u", slot,
+                      bench.top()->map_select, bench.top()->map_group, bench.top()->map_row);
         bench.error(text);
       }
     }

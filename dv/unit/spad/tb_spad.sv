@@ -14,6 +14,7 @@ module tb_spad #(
     output logic [           `GB_SPAD_NUM_REQ-1:0] rsp_valid,
     output logic [`GB_SPAD_NUM_REQ*`GB_LINE_W-1:0] rsp_data,
     input  logic [                 `GB_SLOT_W-1:0] map_slot,
+    output logic [                            3:0] map_group,
     output logic [            `GB_SPAD_GROUPS-1:0] map_select,
     output logic [                 `GB_SLOT_W-1:0] map_row
 );
@@ -39,6 +40,7 @@ module tb_spad #(
   // Slot decoders, driven on their own for the exhaustive check
   gb_spad_group u_group (
       .slot  (map_slot),
+      .group (map_group),
       .select(map_select)
   );
 
