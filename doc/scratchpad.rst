@@ -316,4 +316,7 @@ output and has 1,111 ps between the port delays, of which it takes 795 ps.
 The one-hot residue tree, the pairwise arbiter and the grants formed after
 ``req_ready`` (see Arbitration and the grant bound) keep it short. A pick
 per group with the steering selects taken from the picks missed by 113 ps.
+A pick per group fed by the one-hot selects missed by 0.4 ps, because
+synthesis merged its per-group terms with the steering selects and put their
+buffer tree on the path.
 The gb_spad synthesis took 20 minutes and 1.0 GB of memory.
