@@ -26,13 +26,14 @@ module gb_bconv_mac #(
   localparam integer ACC_W = `GB_ACC_W;
   localparam integer QUARTER_LANES = LANES / 4;
   localparam integer LINE_QUARTER_LANES = `GB_LINE_COEFS / 4;
+  localparam integer GROUP_OUT_LANES = 2;
+  localparam integer GROUPS = (QUARTER_LANES + GROUP_OUT_LANES - 1) / GROUP_OUT_LANES;
 
   // Control stages
   reg               s1_valid_reg;
   reg               s1_first_reg;
   reg               s1_final_reg;
   reg  [ CTX_W-1:0] s1_ctx_reg;
-  reg  [COEF_W-1:0] s1_const_reg;
   reg               s2_valid_reg;
   // The lanes keep their own copy, and the checker counts products with this one
   /* verilator lint_off UNUSEDSIGNAL */
@@ -64,7 +65,6 @@ module gb_bconv_mac #(
       s1_first_reg <= in_first;
       s1_final_reg <= in_final;
       s1_ctx_reg   <= in_ctx;
-      s1_const_reg <= in_const;
     end
     if (s1_valid_reg) begin
       s2_first_reg <= s1_first_reg;
@@ -73,12 +73,32 @@ module gb_bconv_mac #(
     end
   end
 
+  // Register the constant once per group of eight lanes, because one copy
+  // cannot drive the multipliers of all 256 lanes within the cycle
+  wire [GROUPS*COEF_W-1:0] group_const;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [COEF_W-1:0] const_reg;
+
+      always @(posedge clk) begin
+        if (in_valid) begin
+          const_reg <= in_const;
+        end
+      end
+
+      assign group_const[group*COEF_W+:COEF_W] = const_reg;
+    end
+  endgenerate
+
   // Lane j of every quarter shares one output mux
   genvar out_lane;
   genvar quarter;
   generate
     for (out_lane = 0; out_lane < QUARTER_LANES; out_lane = out_lane + 1) begin : g_out
       wire [SUM_W-1:0] quarter_sum[0:3];
+      wire [COEF_W-1:0] lane_const = group_const[(out_lane/GROUP_OUT_LANES)*COEF_W+:COEF_W];
 
       for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
         localparam integer LANE = quarter * LINE_QUARTER_LANES + out_lane;
@@ -92,8 +112,8 @@ module gb_bconv_mac #(
         reg lane_first_reg;
         reg lane_final_reg;
 
-        wire [PART_W-1:0] part_low = operand_reg * s1_const_reg[HALF_W-1:0];
-        wire [PART_W-1:0] part_high = operand_reg * s1_const_reg[COEF_W-1:HALF_W];
+        wire [PART_W-1:0] part_low = operand_reg * lane_const[HALF_W-1:0];
+        wire [PART_W-1:0] part_high = operand_reg * lane_const[COEF_W-1:HALF_W];
         wire [ACC_W-1:0] base = lane_first_reg ? {ACC_W{1'b0}} : acc_reg;
         wire [ ACC_W-1:0] sum = base
             + {{(ACC_W - PART_W) {1'b0}}, low_reg}

@@ -31,12 +31,13 @@ module gb_bconv_reduce #(
   localparam integer REM_W = COEF_W + 2;
   localparam integer Q_LOW_W = COEF_W / 2;
   localparam integer STAGES = 6;
+  localparam integer GROUP_LANES = 2;
+  localparam integer GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   // Valid and side band through every stage
   reg     [ STAGES-1:0] valid_reg;
   reg     [ SIDE_W-1:0] side_reg  [0:STAGES-1];
   reg     [ COEF_W-1:0] q_reg     [0:STAGES-2];
-  reg     [CONST_W-1:0] m1_reg;
 
   integer               stage;
 
@@ -51,7 +52,6 @@ module gb_bconv_reduce #(
   always @(posedge clk) begin
     side_reg[0] <= in_side;
     q_reg[0] <= in_q;
-    m1_reg <= in_m;
     for (stage = 1; stage < STAGES; stage = stage + 1) begin
       side_reg[stage] <= side_reg[stage-1];
     end
@@ -60,9 +60,37 @@ module gb_bconv_reduce #(
     end
   end
 
+  // Copy the constants of the multipliers and the correction once per pair
+  // of reducers, because one copy cannot drive all 64 within the cycle
+  wire [GROUPS*CONST_W-1:0] group_m;
+  wire [ GROUPS*COEF_W-1:0] group_q2;
+  wire [ GROUPS*COEF_W-1:0] group_q4;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [CONST_W-1:0] m_reg;
+      reg [ COEF_W-1:0] q2_reg;
+      reg [ COEF_W-1:0] q4_reg;
+
+      always @(posedge clk) begin
+        m_reg  <= in_m;
+        q2_reg <= q_reg[1];
+        q4_reg <= q_reg[STAGES-3];
+      end
+
+      assign group_m[group*CONST_W+:CONST_W] = m_reg;
+      assign group_q2[group*COEF_W+:COEF_W] = q2_reg;
+      assign group_q4[group*COEF_W+:COEF_W] = q4_reg;
+    end
+  endgenerate
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [CONST_W-1:0] m1 = group_m[(lane/GROUP_LANES)*CONST_W+:CONST_W];
+      wire [ COEF_W-1:0] q2 = group_q2[(lane/GROUP_LANES)*COEF_W+:COEF_W];
+      wire [ COEF_W-1:0] q4 = group_q4[(lane/GROUP_LANES)*COEF_W+:COEF_W];
       reg [SUM_W-1:0] sum_reg;
       reg [PROD_LOW_W-1:0] prod_low_reg;
       reg [PROD_HIGH_W-1:0] prod_high_reg;
@@ -80,18 +108,18 @@ module gb_bconv_reduce #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [     PROD_W-1:0] prod = {{(PROD_W - PROD_LOW_W) {1'b0}}, prod_low_reg}
           + {prod_high_reg, {CONST_LOW_W{1'b0}}};
-      wire [QUOT_W+Q_LOW_W-1:0] qq_low = quot_reg * q_reg[2][Q_LOW_W-1:0];
-      wire [QUOT_W+COEF_W-Q_LOW_W-1:0] qq_high = quot_reg * q_reg[2][COEF_W-1:Q_LOW_W];
+      wire [QUOT_W+Q_LOW_W-1:0] qq_low = quot_reg * q2[Q_LOW_W-1:0];
+      wire [QUOT_W+COEF_W-Q_LOW_W-1:0] qq_high = quot_reg * q2[COEF_W-1:Q_LOW_W];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [REM_W-1:0] qq = qq_low_reg + qq_high_reg;
-      wire [REM_W-1:0] q_one = {2'b00, q_reg[STAGES-2]};
-      wire [REM_W-1:0] q_two = {1'b0, q_reg[STAGES-2], 1'b0};
+      wire [REM_W-1:0] q_one = {2'b00, q4};
+      wire [REM_W-1:0] q_two = {1'b0, q4, 1'b0};
 
       // Estimate the quotient from the high sum bits
       always @(posedge clk) begin
         sum_reg <= in_sum[lane*SUM_W+:SUM_W];
-        prod_low_reg <= sum_high * m1_reg[CONST_LOW_W-1:0];
-        prod_high_reg <= sum_high * m1_reg[CONST_W-1:CONST_LOW_W];
+        prod_low_reg <= sum_high * m1[CONST_LOW_W-1:0];
+        prod_high_reg <= sum_high * m1[CONST_W-1:CONST_LOW_W];
         sum_low2_reg <= sum_reg[REM_W-1:0];
         quot_reg <= prod[PROD_W-1:CONST_W];
         sum_low3_reg <= sum_low2_reg;
