@@ -37,6 +37,8 @@ module gb_mdown #(
   localparam integer OUT_ADDR_W = 3;
   localparam integer EARLY_GAP = 3;
   localparam integer TRIGGER_GAP = 4;
+  localparam integer GROUP_LANES = 4;
+  localparam integer GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   // Read kinds, only the pre-step accumulator waits in a RAM
   localparam [1:0] KIND_LATE = 2'd0;
@@ -108,13 +110,10 @@ module gb_mdown #(
   reg [QUARTER_W-1:0] sel_acc_reg;
   reg [QUARTER_W-1:0] sel_conv_reg;
   reg [QUARTER_W-1:0] sel_c_reg;
-  reg sel_combine_reg;
   reg [COEF_W-1:0] sel_s1_reg;
   reg [COEF_W-1:0] sel_s2_reg;
   reg [COEF_W-1:0] sel_q_reg;
   reg [MU_W-1:0] sel_mu_reg;
-  reg [COEF_W-1:0] op_s1_reg;
-  reg [COEF_W-1:0] op_s2_reg;
   reg [COEF_W-1:0] op_q_reg;
   reg [MU_W-1:0] op_mu_reg;
 
@@ -467,7 +466,6 @@ module gb_mdown #(
     sel_acc_reg <= acc_q;
     sel_conv_reg <= conv_q;
     sel_c_reg <= issue_use_c ? c_q : {QUARTER_W{1'b0}};
-    sel_combine_reg <= issue_combine;
     sel_s1_reg <= issue_s1;
     sel_s2_reg <= issue_s2;
     sel_q_reg <= issue_q;
@@ -475,11 +473,38 @@ module gb_mdown #(
   end
 
   always @(posedge clk) begin
-    op_s1_reg <= sel_s1_reg;
-    op_s2_reg <= sel_s2_reg;
     op_q_reg  <= sel_q_reg;
     op_mu_reg <= sel_mu_reg;
   end
+
+  // Copy the scalars, the prime and the select once per group of four lanes,
+  // because one copy cannot drive the arithmetic of all 64 lanes in the cycle
+  wire [       GROUPS-1:0] group_combine;
+  wire [GROUPS*COEF_W-1:0] group_q;
+  wire [GROUPS*COEF_W-1:0] group_s1;
+  wire [GROUPS*COEF_W-1:0] group_s2;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg              combine_reg;
+      reg [COEF_W-1:0] q_reg;
+      reg [COEF_W-1:0] s1_reg;
+      reg [COEF_W-1:0] s2_reg;
+
+      always @(posedge clk) begin
+        combine_reg <= issue_combine;
+        q_reg <= issue_q;
+        s1_reg <= sel_s1_reg;
+        s2_reg <= sel_s2_reg;
+      end
+
+      assign group_combine[group] = combine_reg;
+      assign group_q[group*COEF_W+:COEF_W] = q_reg;
+      assign group_s1[group*COEF_W+:COEF_W] = s1_reg;
+      assign group_s2[group*COEF_W+:COEF_W] = s2_reg;
+    end
+  endgenerate
 
   // The early tap only addresses the pre-step RAMs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -547,13 +572,17 @@ module gb_mdown #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire              lane_combine = group_combine[lane/GROUP_LANES];
+      wire [COEF_W-1:0] lane_q = group_q[(lane/GROUP_LANES)*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] lane_s1 = group_s1[(lane/GROUP_LANES)*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] lane_s2 = group_s2[(lane/GROUP_LANES)*COEF_W+:COEF_W];
       wire [COEF_W-1:0] acc_coef = sel_acc_reg[lane*COEF_W+:COEF_W];
       wire [COEF_W-1:0] conv_coef = sel_conv_reg[lane*COEF_W+:COEF_W];
       wire [COEF_W-1:0] c_coef = sel_c_reg[lane*COEF_W+:COEF_W];
       wire [  COEF_W:0] diff = {1'b0, acc_coef} - {1'b0, conv_coef};
-      wire [COEF_W-1:0] diff_mod = diff[COEF_W] ? diff[COEF_W-1:0] + sel_q_reg : diff[COEF_W-1:0];
-      wire [COEF_W-1:0] first_a = sel_combine_reg ? diff_mod : c_coef;
-      wire [COEF_W-1:0] second_a = sel_combine_reg ? c_coef : {COEF_W{1'b0}};
+      wire [COEF_W-1:0] diff_mod = diff[COEF_W] ? diff[COEF_W-1:0] + lane_q : diff[COEF_W-1:0];
+      wire [COEF_W-1:0] first_a = lane_combine ? diff_mod : c_coef;
+      wire [COEF_W-1:0] second_a = lane_combine ? c_coef : {COEF_W{1'b0}};
       reg  [COEF_W-1:0] first_a_reg;
       reg  [COEF_W-1:0] second_a_reg;
       wire [COEF_W-1:0] prod_first;
@@ -576,7 +605,7 @@ module gb_mdown #(
           .en       (1'b1),
           .in_valid (side_valid_reg[1]),
           .in_a     (first_a_reg),
-          .in_b     (op_s1_reg),
+          .in_b     (lane_s1),
           .in_q     (op_q_reg),
           .in_mu    (op_mu_reg),
           .out_valid(prod_first_valid),
@@ -589,7 +618,7 @@ module gb_mdown #(
           .en       (1'b1),
           .in_valid (side_valid_reg[1]),
           .in_a     (second_a_reg),
-          .in_b     (op_s2_reg),
+          .in_b     (lane_s2),
           .in_q     (op_q_reg),
           .in_mu    (op_mu_reg),
           .out_valid(prod_second_valid),
