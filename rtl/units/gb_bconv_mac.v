@@ -30,24 +30,24 @@ module gb_bconv_mac #(
   localparam integer GROUPS = (QUARTER_LANES + GROUP_OUT_LANES - 1) / GROUP_OUT_LANES;
 
   // Control stages
-  reg               s1_valid_reg;
-  reg               s1_first_reg;
-  reg               s1_final_reg;
-  reg  [ CTX_W-1:0] s1_ctx_reg;
-  reg               s2_valid_reg;
+  reg              s1_valid_reg;
+  reg              s1_first_reg;
+  reg              s1_final_reg;
+  reg  [CTX_W-1:0] s1_ctx_reg;
+  reg              s2_valid_reg;
   // The lanes keep their own copy, and the checker counts products with this one
   /* verilator lint_off UNUSEDSIGNAL */
-  reg               s2_first_reg;
+  reg              s2_first_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg               s2_final_reg;
-  reg  [ CTX_W-1:0] s2_ctx_reg;
+  reg              s2_final_reg;
+  reg  [CTX_W-1:0] s2_ctx_reg;
 
   // Hold line drain
-  reg  [ CTX_W-1:0] hold_ctx_reg;
-  reg               hold_valid_reg;
-  reg  [       1:0] drain_reg;
+  reg  [CTX_W-1:0] hold_ctx_reg;
+  reg              hold_valid_reg;
+  reg  [      1:0] drain_reg;
 
-  wire              hold_load = s2_valid_reg && s2_final_reg;
+  wire             hold_load = s2_valid_reg && s2_final_reg;
 
   // Advance the control stages
   always @(posedge clk) begin

@@ -35,11 +35,11 @@ module gb_bconv_reduce #(
   localparam integer GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   // Valid and side band through every stage
-  reg     [ STAGES-1:0] valid_reg;
-  reg     [ SIDE_W-1:0] side_reg  [0:STAGES-1];
-  reg     [ COEF_W-1:0] q_reg     [0:STAGES-2];
+  reg     [STAGES-1:0] valid_reg;
+  reg     [SIDE_W-1:0] side_reg  [0:STAGES-1];
+  reg     [COEF_W-1:0] q_reg     [0:STAGES-2];
 
-  integer               stage;
+  integer              stage;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -80,8 +80,8 @@ module gb_bconv_reduce #(
       end
 
       assign group_m[group*CONST_W+:CONST_W] = m_reg;
-      assign group_q2[group*COEF_W+:COEF_W] = q2_reg;
-      assign group_q4[group*COEF_W+:COEF_W] = q4_reg;
+      assign group_q2[group*COEF_W+:COEF_W]  = q2_reg;
+      assign group_q4[group*COEF_W+:COEF_W]  = q4_reg;
     end
   endgenerate
 
@@ -89,8 +89,8 @@ module gb_bconv_reduce #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [CONST_W-1:0] m1 = group_m[(lane/GROUP_LANES)*CONST_W+:CONST_W];
-      wire [ COEF_W-1:0] q2 = group_q2[(lane/GROUP_LANES)*COEF_W+:COEF_W];
-      wire [ COEF_W-1:0] q4 = group_q4[(lane/GROUP_LANES)*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] q2 = group_q2[(lane/GROUP_LANES)*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] q4 = group_q4[(lane/GROUP_LANES)*COEF_W+:COEF_W];
       reg [SUM_W-1:0] sum_reg;
       reg [PROD_LOW_W-1:0] prod_low_reg;
       reg [PROD_HIGH_W-1:0] prod_high_reg;

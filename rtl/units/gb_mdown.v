@@ -477,47 +477,17 @@ module gb_mdown #(
     op_mu_reg <= sel_mu_reg;
   end
 
-  // Copy the scalars, the prime and the select once per group of four lanes,
-  // because one copy cannot drive the arithmetic of all 64 lanes in the cycle
-  wire [       GROUPS-1:0] group_combine;
-  wire [GROUPS*COEF_W-1:0] group_q;
-  wire [GROUPS*COEF_W-1:0] group_s1;
-  wire [GROUPS*COEF_W-1:0] group_s2;
-
-  genvar group;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg              combine_reg;
-      reg [COEF_W-1:0] q_reg;
-      reg [COEF_W-1:0] s1_reg;
-      reg [COEF_W-1:0] s2_reg;
-
-      always @(posedge clk) begin
-        combine_reg <= issue_combine;
-        q_reg <= issue_q;
-        s1_reg <= sel_s1_reg;
-        s2_reg <= sel_s2_reg;
-      end
-
-      assign group_combine[group] = combine_reg;
-      assign group_q[group*COEF_W+:COEF_W] = q_reg;
-      assign group_s1[group*COEF_W+:COEF_W] = s1_reg;
-      assign group_s2[group*COEF_W+:COEF_W] = s2_reg;
-    end
-  endgenerate
-
-  // The early tap only addresses the pre-step RAMs
+  // The early tap addresses the pre-step RAMs and feeds the lane groups,
+  // which copy the prime and the combine select, so each tap uses part
   /* verilator lint_off UNUSEDSIGNAL */
   wire [     SIDE_W-1:0] pre_side = side_reg[SIDE_W*(STAGES-1)-1-:SIDE_W];
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [     SIDE_W-1:0] out_side = side_reg[SIDE_W*STAGES-1-:SIDE_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                   pre_valid = side_valid_reg[STAGES-2];
   wire                   out_valid = side_valid_reg[STAGES-1];
   wire [            1:0] pre_quarter = pre_side[SIDE_W-1-:2];
   wire [LATE_ADDR_W-1:0] pre_late = pre_side[SIDE_W-4-:LATE_ADDR_W];
   wire [            1:0] out_quarter = out_side[SIDE_W-1-:2];
-  wire                   out_combine = out_side[SIDE_W-3];
-  wire [     COEF_W-1:0] out_q = out_side[SLOT_W+1+:COEF_W];
   wire [     SLOT_W-1:0] out_slot = out_side[1+:SLOT_W];
   wire                   out_last = out_side[0];
 
@@ -567,7 +537,46 @@ module gb_mdown #(
   endgenerate
 
   // Scale and add, 64 lanes with two products each
-  wire [QUARTER_W-1:0] late_out = late_q[out_quarter];
+  // Copy the scalars, primes and selects once per group of four lanes,
+  // because one copy cannot drive the arithmetic of all 64 lanes in the cycle
+  wire [       GROUPS-1:0] group_combine;
+  wire [GROUPS*COEF_W-1:0] group_q;
+  wire [GROUPS*COEF_W-1:0] group_s1;
+  wire [GROUPS*COEF_W-1:0] group_s2;
+  wire [       GROUPS-1:0] group_out_combine;
+  wire [GROUPS*COEF_W-1:0] group_out_q;
+  wire [     GROUPS*2-1:0] group_out_quarter;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg              combine_reg;
+      reg [COEF_W-1:0] q_reg;
+      reg [COEF_W-1:0] s1_reg;
+      reg [COEF_W-1:0] s2_reg;
+      reg              out_combine_reg;
+      reg [COEF_W-1:0] out_q_reg;
+      reg [       1:0] out_quarter_reg;
+
+      always @(posedge clk) begin
+        combine_reg <= issue_combine;
+        q_reg <= issue_q;
+        s1_reg <= sel_s1_reg;
+        s2_reg <= sel_s2_reg;
+        out_combine_reg <= pre_side[SIDE_W-3];
+        out_q_reg <= pre_side[SLOT_W+1+:COEF_W];
+        out_quarter_reg <= pre_side[SIDE_W-1-:2];
+      end
+
+      assign group_combine[group] = combine_reg;
+      assign group_q[group*COEF_W+:COEF_W] = q_reg;
+      assign group_s1[group*COEF_W+:COEF_W] = s1_reg;
+      assign group_s2[group*COEF_W+:COEF_W] = s2_reg;
+      assign group_out_combine[group] = out_combine_reg;
+      assign group_out_q[group*COEF_W+:COEF_W] = out_q_reg;
+      assign group_out_quarter[group*2+:2] = out_quarter_reg;
+    end
+  endgenerate
 
   genvar lane;
   generate
@@ -576,6 +585,10 @@ module gb_mdown #(
       wire [COEF_W-1:0] lane_q = group_q[(lane/GROUP_LANES)*COEF_W+:COEF_W];
       wire [COEF_W-1:0] lane_s1 = group_s1[(lane/GROUP_LANES)*COEF_W+:COEF_W];
       wire [COEF_W-1:0] lane_s2 = group_s2[(lane/GROUP_LANES)*COEF_W+:COEF_W];
+      wire              lane_out_combine = group_out_combine[lane/GROUP_LANES];
+      wire [COEF_W-1:0] lane_out_q = group_out_q[(lane/GROUP_LANES)*COEF_W+:COEF_W];
+      wire [       1:0] lane_out_quarter = group_out_quarter[(lane/GROUP_LANES)*2+:2];
+      wire [COEF_W-1:0] late_coef = late_q[lane_out_quarter][lane*COEF_W+:COEF_W];
       wire [COEF_W-1:0] acc_coef = sel_acc_reg[lane*COEF_W+:COEF_W];
       wire [COEF_W-1:0] conv_coef = sel_conv_reg[lane*COEF_W+:COEF_W];
       wire [COEF_W-1:0] c_coef = sel_c_reg[lane*COEF_W+:COEF_W];
@@ -625,9 +638,9 @@ module gb_mdown #(
           .out_r    (prod_second)
       );
 
-      wire [COEF_W-1:0] addend = out_combine ? prod_second : late_out[lane*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] addend = lane_out_combine ? prod_second : late_coef;
       wire [  COEF_W:0] sum = {1'b0, addend} + {1'b0, prod_first};
-      wire [  COEF_W:0] reduced = sum - {1'b0, out_q};
+      wire [  COEF_W:0] reduced = sum - {1'b0, lane_out_q};
 
       assign res_q[lane*COEF_W+:COEF_W] = reduced[COEF_W] ? sum[COEF_W-1:0] : reduced[COEF_W-1:0];
     end
