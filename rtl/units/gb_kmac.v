@@ -36,6 +36,8 @@ module gb_kmac #(
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_ADDR_W = 2;
   localparam integer X_GAP = 3;
+  localparam integer GROUP_LANES = 4;
+  localparam integer GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   // Read kinds in issue order
   localparam [2:0] KIND_ACC0 = 3'd0;
@@ -358,18 +360,17 @@ module gb_kmac #(
     op_mu_reg <= issue_mu;
   end
 
-  // The early tap only addresses the accumulator RAMs
+  // The early tap addresses the accumulator RAMs and feeds the lane groups,
+  // which copy the prime and the first flag, so each tap uses part
   /* verilator lint_off UNUSEDSIGNAL */
   wire [     SIDE_W-1:0] pre_side = side_reg[SIDE_W*(STAGES-1)-1-:SIDE_W];
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [     SIDE_W-1:0] out_side = side_reg[SIDE_W*STAGES-1-:SIDE_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                   pre_valid = side_valid_reg[STAGES-2];
   wire                   out_valid = side_valid_reg[STAGES-1];
   wire [            1:0] pre_quarter = pre_side[SIDE_W-1-:2];
   wire [ ACC_ADDR_W-1:0] pre_acc = pre_side[SIDE_W-4-:ACC_ADDR_W];
   wire [            1:0] out_quarter = out_side[SIDE_W-1-:2];
-  wire                   out_first = out_side[SIDE_W-3];
-  wire [     COEF_W-1:0] out_q = out_side[2*SLOT_W+1+:COEF_W];
   wire [     SLOT_W-1:0] out_slot0 = out_side[SLOT_W+1+:SLOT_W];
   wire [     SLOT_W-1:0] out_slot1 = out_side[1+:SLOT_W];
   wire                   out_last = out_side[0];
@@ -452,13 +453,40 @@ module gb_kmac #(
     end
   endgenerate
 
-  // Multiply and add, 64 lanes with two products each
-  wire [QUARTER_W-1:0] acc0_out = acc0_q[out_quarter];
-  wire [QUARTER_W-1:0] acc1_out = acc1_q[out_quarter];
+  // Copy the prime and the selects once per group of four lanes, because one
+  // copy cannot drive the sums of all 64 lanes within the cycle
+  wire [       GROUPS-1:0] group_first;
+  wire [GROUPS*COEF_W-1:0] group_q;
+  wire [     GROUPS*2-1:0] group_quarter;
 
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg              first_reg;
+      reg [COEF_W-1:0] q_reg;
+      reg [       1:0] quarter_reg;
+
+      always @(posedge clk) begin
+        first_reg <= pre_side[SIDE_W-3];
+        q_reg <= pre_side[2*SLOT_W+1+:COEF_W];
+        quarter_reg <= pre_side[SIDE_W-1-:2];
+      end
+
+      assign group_first[group] = first_reg;
+      assign group_q[group*COEF_W+:COEF_W] = q_reg;
+      assign group_quarter[group*2+:2] = quarter_reg;
+    end
+  endgenerate
+
+  // Multiply and add, 64 lanes with two products each
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire              lane_first = group_first[lane/GROUP_LANES];
+      wire [COEF_W-1:0] lane_q = group_q[(lane/GROUP_LANES)*COEF_W+:COEF_W];
+      wire [       1:0] lane_quarter = group_quarter[(lane/GROUP_LANES)*2+:2];
+      wire [COEF_W-1:0] acc0_coef = acc0_q[lane_quarter][lane*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] acc1_coef = acc1_q[lane_quarter][lane*COEF_W+:COEF_W];
       wire [COEF_W-1:0] prod_b;
       wire [COEF_W-1:0] prod_a;
       // The side band carries the valid of both products
@@ -493,13 +521,13 @@ module gb_kmac #(
           .out_r    (prod_a)
       );
 
-      wire [COEF_W:0] sum0 = {1'b0, acc0_out[lane*COEF_W+:COEF_W]} + {1'b0, prod_b};
-      wire [COEF_W:0] sum1 = {1'b0, acc1_out[lane*COEF_W+:COEF_W]} + {1'b0, prod_a};
-      wire [COEF_W:0] red0 = sum0 - {1'b0, out_q};
-      wire [COEF_W:0] red1 = sum1 - {1'b0, out_q};
+      wire [COEF_W:0] sum0 = {1'b0, acc0_coef} + {1'b0, prod_b};
+      wire [COEF_W:0] sum1 = {1'b0, acc1_coef} + {1'b0, prod_a};
+      wire [COEF_W:0] red0 = sum0 - {1'b0, lane_q};
+      wire [COEF_W:0] red1 = sum1 - {1'b0, lane_q};
 
-      assign res0_q[lane*COEF_W+:COEF_W] = out_first ? prod_b : (red0[COEF_W] ? sum0[COEF_W-1:0] : red0[COEF_W-1:0]);
-      assign res1_q[lane*COEF_W+:COEF_W] = out_first ? prod_a : (red1[COEF_W] ? sum1[COEF_W-1:0] : red1[COEF_W-1:0]);
+      assign res0_q[lane*COEF_W+:COEF_W] = lane_first ? prod_b : (red0[COEF_W] ? sum0[COEF_W-1:0] : red0[COEF_W-1:0]);
+      assign res1_q[lane*COEF_W+:COEF_W] = lane_first ? prod_a : (red1[COEF_W] ? sum1[COEF_W-1:0] : red1[COEF_W-1:0]);
     end
   endgenerate
 
