@@ -139,27 +139,27 @@ rates at ``N = 2^16`` (``N*max(S, 4)/256`` per target, ``N/64`` per YSTEP).
    * - 1
      - 64
      - 10
-     - 99
+     - 100
    * - 4
      - 64
-     - 52
-     - 122
+     - 55
+     - 125
    * - 5
      - 80
-     - 67
-     - 149
+     - 71
+     - 153
    * - 8
      - 128
-     - 112
-     - 230
+     - 119
+     - 237
    * - 12
      - 192
-     - 172
-     - 358
+     - 183
+     - 359
    * - 13
      - 208
-     - 198
-     - 398
+     - 199
+     - 399
 
 Every YSTEP took 64 cycles per limb at ``N = 2^12``.
 
@@ -232,17 +232,23 @@ Synthesis
 At full width the three units hold 256 MAC lanes with 64 reducers
 (gb_bconv) and 128 Barrett multipliers (gb_kmac and gb_mdown), several
 million cells each, which one ``make synth-UNIT`` run on the shared build
-machine does not finish in 40 minutes. They were synthesized with fewer
+machine does not finish in 40 minutes. They are synthesized with fewer
 lanes through their ``LANES`` parameter, which removes whole lanes and
-changes nothing else. Every lane is identical, so a reduced run times the
-lane paths, while the command, read, write and constant logic keep their
-full size. The fanout of the shared control signals to the lanes is
-smaller than in the full units, and the buffering that it needs is
-therefore not timed.
+changes nothing else. You run a reduced synthesis with, for example,
+``make synth-bconv SYN_PARAMS="LANES 8"``. The target prints the cell
+count, area, flip-flops and RAM macros of the netlist and the worst setup
+slack at the slow corner against the 2,778 ps clock, after the
+pre-placement buffering of the flow.
 
-You run a reduced synthesis with, for example,
-``make synth-bconv SYN_PARAMS="LANES 8"``. The slack is the worst setup
-slack at the slow corner against the 2,778 ps clock.
+Lanes that share a constant or a select take it from a register of their
+own group: eight MAC lanes and two reducers in gb_bconv, four lanes in
+gb_kmac and gb_mdown. Every group register loads in the same cycle as the
+shared register that it copies, so the groups add no latency. The reduced
+runs below hold exactly one group, so they time every lane path with the
+fanout that it has at full size. They do not time the distribution of the
+command fields, the read response and its valid to the 32 or 16 group
+registers and to the full number of lane registers, which is a register
+to register fanout with no logic behind it.
 
 .. list-table::
    :header-rows: 1
@@ -254,49 +260,64 @@ slack at the slow corner against the 2,778 ps clock.
      - flip-flops
      - RAM macros
      - slack (ps)
-   * - gb_bconv, before the fix below
+     - make target
+   * - gb_bconv
      - 8 of 256 (2 reducers)
-     - 169,327
-     - 21,734
-     - 13,545
+     - 172,924
+     - 22,118
+     - 13,695
      - 0
-     - -264.8
-   * - gb_kmac, before the fix below
-     - 2 of 64
-     - 134,167
-     - 17,270
-     - 11,545
+     - +418.0
+     - ``make synth-bconv SYN_PARAMS="LANES 8"``
+   * - gb_kmac
+     - 4 of 64
+     - 242,800
+     - 31,890
+     - 21,453
      - 0
-     - -98.2
-   * - gb_mdown, before the fix below
-     - 2 of 64
-     - 150,672
-     - 19,395
-     - 11,834
+     - +359.8
+     - ``make synth-kmac SYN_PARAMS="LANES 4"``
+   * - gb_mdown
+     - 4 of 64
+     - 253,207
+     - 33,107
+     - 20,214
      - 0
-     - -26.6
+     - +447.9
+     - ``make synth-mdown SYN_PARAMS="LANES 4"``
 
-The output and accumulator RAMs hold 72 to 288 bits per word at these
+The gb_mdown run used this revision. The gb_bconv and gb_kmac runs were
+made before their group registers were added. At these sizes each of the
+two units holds one group, and its group registers take the place of
+shared registers that drove the same lanes, so the lane paths of those
+runs are the ones of this revision. The runs took 13, 28 and 34 minutes on
+the loaded build machine and at most 1.1 GB of memory.
+
+The output and accumulator RAMs hold 72 or 144 bits per word at these
 sizes and stay in flops, while the full units tile them from register-file
-macros.
+macros. The worst path of gb_bconv is the 80-bit accumulation, from the
+first flag of a lane through the sum into its accumulator. In gb_kmac and
+gb_mdown it is the sum of the four partial products in the second stage of
+a ``gb_modmul``.
 
-Every failing path started at a read response valid (``prd_rsp_valid`` in
-gb_bconv's constant generator, ``spad_rd_rsp_valid`` in gb_kmac and
-gb_mdown). The valid arrives 833 ps into the cycle, selects the operands of
-every lane and fed the first multiplier stage (gb_bconv, gb_kmac) or the
-difference ``acc - conv`` (gb_mdown) in the same cycle. Each unit now
-registers the selected operands first, which adds one cycle of latency and
-leaves the line rates unchanged.
+Earlier runs at 8 lanes of gb_bconv and 2 lanes of gb_kmac and gb_mdown
+missed the clock by 265, 98 and 27 ps. Every failing path started at a read
+response valid (``prd_rsp_valid`` in gb_bconv's constant generator,
+``spad_rd_rsp_valid`` in gb_kmac and gb_mdown), which arrives 833 ps into
+the cycle, selected the operands of every lane and fed the first multiplier
+stage (gb_bconv, gb_kmac) or the difference ``acc - conv`` (gb_mdown) in
+the same cycle. Each unit now registers the selected operands first. This
+adds one cycle to the product pipe of gb_bconv's constant generator, so a
+SETUP or the first TARGET of a source set completes up to 11 cycles later
+(see Measured cycles), and one cycle to the side band of gb_kmac and
+gb_mdown. The line rates are unchanged.
 
-In gb_bconv at eight lanes, the accumulator select ``s2_first_reg`` passed
-about 1.5 ns of buffers to reach 640 accumulator bits and met the clock by
-103 ps. At 256 lanes it would drive 20,480 bits. Every MAC lane now
-registers its own copy of the stage-2 valid, first and final flags.
-
-The table gives the runs before these changes. ``make test-bconv``,
-``make test-kmac`` and ``make test-mdown`` pass with them, but synthesis was
-not run again after them, so the slack of the changed units is not yet
-measured.
+The groups replace single registers that drove every lane. At 8 lanes the
+constant register of gb_bconv's MAC array reached the multipliers through
+1.3 ns of buffers, and at 4 lanes the quarter select of gb_kmac's side band
+reached the accumulator sums through 0.75 ns. At full size these nets would
+drive 32 and 16 times as many gates. In the MAC array, the valid, first and
+final flags of stage 2 were already registered in every lane.
 
 Verification
 ------------
