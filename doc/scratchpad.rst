@@ -161,13 +161,15 @@ Rate
 ~~~~
 
 With every lane busy the lanes produce 24 x 168 bytes every 24 cycles, that
-is 168 bytes of SHAKE output per cycle. A lane takes its next command in the
-cycle in which its sampler accepts the last value of a limb, and it runs the
-first round of the new command while the seed loads, so a lane with a command
-waiting loses no round. A round is lost only when two lanes finish in the
-same cycle, because the command port takes one command per cycle, or when a
-sampler has not emptied its window when the next block is ready. The block in
-flight when a limb completes is discarded.
+is 168 bytes of SHAKE output per cycle. A lane goes idle in the cycle in which
+its last segment is granted, and it is offered to the command port one cycle
+later, because its idle flag depends on the segment arbiters of all lanes.
+It runs the first round of the new command while the seed loads, so a lane
+with a command waiting loses one round per limb. A round is also lost when
+two lanes are offered in the same cycle, because the command port takes one
+command per cycle, and when a sampler has not emptied its window when the
+next block is ready. The block in flight when a limb completes is
+discarded.
 
 With primes just under ``2^36`` nearly every chunk is accepted, so a limb of
 ``N = 2^13`` needs 244 blocks. A prime just over ``2^35`` accepts about half
@@ -195,7 +197,7 @@ Measured results
      - proved at 5 and 7 requesters, bound reached at 13
      - ``make formal-spad``
    * - SHAKE output with commands waiting for every lane, ``N = 2^13``
-     - 167.96 bytes per cycle (target 168)
+     - 167.91 bytes per cycle (target 168)
      - ``make test-kexp``
 
 Formal proof

@@ -24,10 +24,12 @@ module gb_kexp #(
   localparam integer SlotW = `GB_SLOT_W;
   localparam integer TagW = `GB_TAG_W;
   localparam [LANES-1:0] NoLane = {LANES{1'b0}};
+  localparam [LANES-1:0] AllLanes = {LANES{1'b1}};
 
   // Command
   wire [      LANES-1:0] lane_idle;
-  wire [      LANES-1:0] start_select = lane_idle & (~lane_idle + 1'b1);
+  reg  [      LANES-1:0] free_reg;
+  wire [      LANES-1:0] start_select = free_reg & (~free_reg + 1'b1);
   wire                   cmd_fire = cmd_valid && cmd_ready;
   wire [         1599:0] start_state;
 
@@ -79,7 +81,18 @@ module gb_kexp #(
   reg  [       TagW-1:0] done_tag_reg;
   wire                   out_sent = out_valid_reg && spad_wr_req_ready;
 
-  assign cmd_ready = rst_n && (lane_idle != NoLane);
+  // Offer a lane one cycle after it goes idle. A lane goes idle in the cycle
+  // in which its last segment is granted, so its idle flag passes the segment
+  // arbiters of every lane and cannot reach the port within the cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_reg <= AllLanes;
+    end else begin
+      free_reg <= lane_idle & ~(start_select &{LANES{cmd_fire}});
+    end
+  end
+
+  assign cmd_ready = rst_n && (free_reg != NoLane);
 
   // Absorb seed || keyset || digit with the SHAKE128 padding in one block
   assign start_state = {
