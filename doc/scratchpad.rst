@@ -256,11 +256,11 @@ but the selects of the full unit drive 32 times as many bits.
 
 gb_kexp does not finish at 24 lanes. Yosys flattens the unit and ABC maps
 it as one network. Alone, one Keccak round (8,064 gates before mapping)
-took 81 s to map and one sampler (7,363 gates) 60 s, and four lanes (about
-105,000 gates) took 17 minutes of synthesis, so 24 lanes (about 590,000
-gates) take well over 40 minutes. gb_kexp was synthesized with 4 lanes
-(``LANES`` = 4). This times the Keccak round, the sampler and the line
-buffer, while the lane arbitration is 4-way instead of 24-way.
+took 81 s to map and one sampler (7,363 gates) 60 s, and eight lanes took
+28 minutes of synthesis and 1.4 GB of memory on the loaded build machine,
+so 24 lanes take well over 40 minutes. gb_kexp was synthesized with 8 lanes
+(``LANES`` = 8). This times the Keccak round, the sampler and the line
+buffer, while the lane arbitration is 8-way instead of 24-way.
 
 .. list-table::
    :header-rows: 1
@@ -280,17 +280,24 @@ buffer, while the lane arbitration is 4-way instead of 24-way.
      - 192 ``fakeram7_256x256``
      - -112.7
    * - gb_kexp
-     - 4 of 24 lanes
-     - 166,042
-     - 39,277
-     - 20,001
+     - 8 of 24 lanes
+     - 340,026
+     - 61,632
+     - 37,643
      - 208 ``fakeregfile_32x46``
-     - +699.3
+     - +267.3
 
 You run these with ``make synth-spad SYN_SPAD_ROWS=304
-SYN_PARAMS="BANK_COEFS 1"`` and ``make synth-kexp SYN_PARAMS="LANES 4"``.
-At 4 lanes the assembly RAMs are 8 words deep and use ``fakeregfile_32x46``,
+SYN_PARAMS="BANK_COEFS 1"`` and ``make synth-kexp SYN_PARAMS="LANES 8"``.
+At 8 lanes the assembly RAMs are 16 words deep and use ``fakeregfile_32x46``,
 where the full unit uses ``fakeregfile_64x64``.
+
+The gb_kexp run was made before the register of free lanes was added. Its
+worst path ran from a sampler's segment count through the segment arbiters
+of all lanes and the idle flags to ``cmd_ready``, and its slack fell from
++699.3 ps at 4 lanes to +267.3 ps at 8 lanes, so it would not have held at
+24 lanes. ``cmd_ready`` and the lane choice now come from that register
+(see Rate).
 
 gb_spad fails on one path, from a request slot through the group decoder
 and the arbiter to ``req_ready``. It is combinational from input to output
