@@ -294,10 +294,11 @@ where the full unit uses ``fakeregfile_64x64``.
 
 The gb_kexp run was made before the register of free lanes was added. Its
 worst path ran from a sampler's segment count through the segment arbiters
-of all lanes and the idle flags to ``cmd_ready``, and its slack fell from
-+699.3 ps at 4 lanes to +267.3 ps at 8 lanes, so it would not have held at
-24 lanes. ``cmd_ready`` and the lane choice now come from that register
-(see Rate).
+of all lanes and the idle flags to ``cmd_ready``. The path lengthens with
+the lane count, and its slack fell from +699.3 ps at 4 lanes to +267.3 ps
+at 8 lanes. ``cmd_ready`` and the lane choice now come from that register
+(see Rate), which ends the path at a flop. ``make synth-kexp`` has not been
+run again since.
 
 gb_spad fails on one path, from a request slot through the group decoder
 and the arbiter to ``req_ready``. It is combinational from input to output
