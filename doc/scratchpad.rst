@@ -257,7 +257,7 @@ but the selects of the full unit drive 32 times as many bits.
 gb_kexp does not finish at 24 lanes. Yosys flattens the unit and ABC maps
 it as one network. Alone, one Keccak round (8,064 gates before mapping)
 took 81 s to map and one sampler (7,363 gates) 60 s, and eight lanes took
-28 minutes of synthesis and 1.4 GB of memory on the loaded build machine,
+26 minutes of synthesis and 1.4 GB of memory on the loaded build machine,
 so 24 lanes take well over 40 minutes. gb_kexp was synthesized with 8 lanes
 (``LANES`` = 8). This times the Keccak round, the sampler and the line
 buffer, while the lane arbitration is 8-way instead of 24-way.
@@ -281,24 +281,24 @@ buffer, while the lane arbitration is 8-way instead of 24-way.
      - -112.7
    * - gb_kexp
      - 8 of 24 lanes
-     - 340,026
-     - 61,632
-     - 37,643
+     - 333,554
+     - 60,124
+     - 37,651
      - 208 ``fakeregfile_32x46``
-     - +267.3
+     - +849.1
 
 You run these with ``make synth-spad SYN_SPAD_ROWS=304
 SYN_PARAMS="BANK_COEFS 1"`` and ``make synth-kexp SYN_PARAMS="LANES 8"``.
 At 8 lanes the assembly RAMs are 16 words deep and use ``fakeregfile_32x46``,
 where the full unit uses ``fakeregfile_64x64``.
 
-The gb_kexp run was made before the register of free lanes was added. Its
-worst path ran from a sampler's segment count through the segment arbiters
-of all lanes and the idle flags to ``cmd_ready``. The path lengthens with
-the lane count, and its slack fell from +699.3 ps at 4 lanes to +267.3 ps
-at 8 lanes. ``cmd_ready`` and the lane choice now come from that register
-(see Rate), which ends the path at a flop. ``make synth-kexp`` has not been
-run again since.
+Before the register of free lanes was added, the worst path of gb_kexp ran
+from a sampler's segment count through the segment arbiters of all lanes
+and the idle flags to ``cmd_ready``. The path lengthens with the lane
+count, and its slack fell from +699.3 ps at 4 lanes to +267.3 ps at 8
+lanes. ``cmd_ready`` and the lane choice now come from that register (see
+Rate), which ends the path at a flop, and the run in the table was made
+with it.
 
 gb_spad fails on one path, from a request slot through the group decoder
 and the arbiter to ``req_ready``. It is combinational from input to output
