@@ -173,13 +173,15 @@ Rate
 ~~~~
 
 With every lane busy the lanes produce 24 x 168 bytes every 24 cycles, that
-is 168 bytes of SHAKE output per cycle. A lane takes its next command in the
-cycle in which its sampler accepts the last value of a limb, and it runs the
-first round of the new command while the seed loads, so a lane with a command
-waiting loses no round. A round is lost only when two lanes finish in the
-same cycle, because the command port takes one command per cycle, or when a
-sampler has not emptied its window when the next block is ready. The block in
-flight when a limb completes is discarded.
+is 168 bytes of SHAKE output per cycle. A lane goes idle in the cycle in which
+its last segment is granted, and it is offered to the command port one cycle
+later, because its idle flag depends on the segment arbiters of all lanes.
+It runs the first round of the new command while the seed loads, so a lane
+with a command waiting loses one round per limb. A round is also lost when
+two lanes are offered in the same cycle, because the command port takes one
+command per cycle, and when a sampler has not emptied its window when the
+next block is ready. The block in flight when a limb completes is
+discarded.
 
 With primes just under ``2^36`` nearly every chunk is accepted, so a limb of
 ``N = 2^13`` needs 244 blocks. A prime just over ``2^35`` accepts about half
@@ -207,7 +209,7 @@ Measured results
      - proved at 5 and 7 requesters, bound reached at 13
      - ``make formal-spad``
    * - SHAKE output with commands waiting for every lane, ``N = 2^13``
-     - 167.96 bytes per cycle (target 168)
+     - 167.91 bytes per cycle (target 168)
      - ``make test-kexp``
 
 Formal proof
@@ -274,11 +276,11 @@ but the selects of the full unit drive 32 times as many bits.
 
 gb_kexp does not finish at 24 lanes. Yosys flattens the unit and ABC maps
 it as one network. Alone, one Keccak round (8,064 gates before mapping)
-took 81 s to map and one sampler (7,363 gates) 60 s, and four lanes (about
-105,000 gates) took 17 minutes of synthesis, so 24 lanes (about 590,000
-gates) take well over 40 minutes. gb_kexp was synthesized with 4 lanes
-(``LANES`` = 4). This times the Keccak round, the sampler and the line
-buffer, while the lane arbitration is 4-way instead of 24-way.
+took 81 s to map and one sampler (7,363 gates) 60 s, and eight lanes took
+26 minutes of synthesis and 1.4 GB of memory on the loaded build machine,
+so 24 lanes take well over 40 minutes. gb_kexp was synthesized with 8 lanes
+(``LANES`` = 8). This times the Keccak round, the sampler and the line
+buffer, while the lane arbitration is 8-way instead of 24-way.
 
 .. list-table::
    :header-rows: 1
@@ -298,17 +300,25 @@ buffer, while the lane arbitration is 4-way instead of 24-way.
      - 192 ``fakeram7_256x256``
      - +315.8
    * - gb_kexp
-     - 4 of 24 lanes
-     - 166,042
-     - 39,277
-     - 20,001
+     - 8 of 24 lanes
+     - 333,554
+     - 60,124
+     - 37,651
      - 208 ``fakeregfile_32x46``
-     - +699.3
+     - +849.1
 
 You run these with ``make synth-spad SYN_SPAD_ROWS=304
-SYN_PARAMS="BANK_COEFS 1"`` and ``make synth-kexp SYN_PARAMS="LANES 4"``.
-At 4 lanes the assembly RAMs are 8 words deep and use ``fakeregfile_32x46``,
+SYN_PARAMS="BANK_COEFS 1"`` and ``make synth-kexp SYN_PARAMS="LANES 8"``.
+At 8 lanes the assembly RAMs are 16 words deep and use ``fakeregfile_32x46``,
 where the full unit uses ``fakeregfile_64x64``.
+
+Before the register of free lanes was added, the worst path of gb_kexp ran
+from a sampler's segment count through the segment arbiters of all lanes
+and the idle flags to ``cmd_ready``. The path lengthens with the lane
+count, and its slack fell from +699.3 ps at 4 lanes to +267.3 ps at 8
+lanes. ``cmd_ready`` and the lane choice now come from that register (see
+Rate), which ends the path at a flop, and the run in the table was made
+with it.
 
 The longest path of gb_spad runs from a request slot through the group
 decoder and the arbiter to ``req_ready``. It is combinational from input to
