@@ -124,95 +124,176 @@ single timing corner, which is used at both corners.
 Results
 -------
 
-The slack is the worst setup slack at the slow corner.
+Every unit meets the 2,778 ps clock at the slow corner after pre-placement
+buffering, with ideal wires and clock. The slack is the worst setup slack.
+A parent run that links timing models counts each model as one cell of its
+block's area and none of its flip-flops (NTT chapter, Synthesis timing).
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - size
      - measured by
      - cells
      - area (µm²)
+     - flip-flops
+     - RAM macros
      - slack (ps)
    * - ``gb_modmul``
+     - full
      - ``make synth-modmul``
      - 23,737
      - 2,962
+     - 1,019
+     - 0
      - 445.7
    * - ``gb_cmd``
+     - full
      - ``make synth-cmd``
      - 28,542
      - 3,898
+     - 4,666
+     - 0
      - 369.3
    * - ``gb_param``
+     - full
      - ``make synth-param``
-     - 127,642
-     - 130,444
-     - 450.5
+     - 126,102
+     - 130,370
+     - 3,877
+     - 492
+     - 517.1
+   * - ``gb_seq``, ``KSR`` = 1
+     - full
+     - ``make synth-seq``
+     - 72,271
+     - 13,524
+     - 10,055
+     - 16
+     - 522.0
    * - ``gb_dma``
+     - full
      - ``make synth-dma``
      - 191,130
      - 44,805
+     - 45,829
+     - 64
      - 725.6
    * - ``gb_auto``
+     - full
      - ``make synth-auto``
      - 357,041
      - 54,287
+     - 19,767
+     - 201
      - 840.9
-   * - ``gb_seq`` (KSR = 1), before the second accumulator pair was added
-     - ``make synth-seq``
-     - 70,059
-     - 13,239
-     - 633.2
-   * - ``gb_kexp``, 4 of 24 lanes
-     - ``make synth-kexp SYN_PARAMS="LANES 4"``
-     - 166,042
-     - 39,277
-     - 699.3
-   * - ``gb_spad``, one coefficient per bank
-     - ``make synth-spad SYN_PARAMS="BANK_COEFS 1"``
-     - 228,349
-     - 552,159
-     - -112.7
-   * - ``gb_bconv``, 8 of 256 lanes
+   * - ``gb_ntt_bfly``
+     - full
+     - ``make synth-ntt_bfly``
+     - 25,113
+     - 3,435
+     - 2,046
+     - 0
+     - 899.4
+   * - ``gb_ntt_sched``
+     - full
+     - ``make synth-ntt_sched``
+     - 935
+     - 110
+     - 66
+     - 0
+     - 403.3
+   * - ``gb_ntt_lead``
+     - full
+     - ``make synth-ntt_lead``
+     - 17,456
+     - 2,327
+     - 3,008
+     - 0
+     - 555.1
+   * - ``gb_xpose``
+     - full
+     - ``make synth-xpose``
+     - 486,755
+     - 272,254
+     - 18,461
+     - 144
+     - 1,239.9
+   * - ``gb_twid``
+     - full, 174 ``gb_modmul`` models
+     - ``make synth-twid``
+     - 157,360
+     - 542,498
+     - 33,371
+     - 0
+     - 1,041.8
+   * - ``gb_ntt``
+     - full, 128 ``gb_ntt_bfly`` models and the ``gb_xpose`` and ``gb_twid`` models
+     - ``make synth-ntt``
+     - 25,563
+     - 1,272,282
+     - 4,488
+     - 144 (in ``gb_xpose``)
+     - 954.7
+   * - ``gb_bconv``
+     - 8 of 256 lanes
      - ``make synth-bconv SYN_PARAMS="LANES 8"``
-     - 169,327
-     - 21,734
-     - -264.8
-   * - ``gb_kmac``, 2 of 64 lanes
-     - ``make synth-kmac SYN_PARAMS="LANES 2"``
-     - 134,167
-     - 17,270
-     - -98.2
-   * - ``gb_mdown``, 2 of 64 lanes
-     - ``make synth-mdown SYN_PARAMS="LANES 2"``
-     - 150,672
-     - 19,395
-     - -26.6
-   * - ``gb_ntt_sched`` and ``gb_ntt_lead``
-     - ``make syn-ntt-ctrl``
-     -
-     -
-     - 1,059.8 and 1,163.8
+     - 172,924
+     - 22,118
+     - 13,695
+     - 0
+     - 418.0
+   * - ``gb_kmac``
+     - 4 of 64 lanes
+     - ``make synth-kmac SYN_PARAMS="LANES 4"``
+     - 242,800
+     - 31,890
+     - 21,453
+     - 0
+     - 359.8
+   * - ``gb_mdown``
+     - 4 of 64 lanes
+     - ``make synth-mdown SYN_PARAMS="LANES 4"``
+     - 253,207
+     - 33,107
+     - 20,214
+     - 0
+     - 447.9
+   * - ``gb_kexp``
+     - 8 of 24 lanes
+     - ``make synth-kexp SYN_PARAMS="LANES 8"``
+     - 333,554
+     - 60,124
+     - 37,651
+     - 208
+     - 849.1
+   * - ``gb_spad``
+     - 304 rows, 1 of 32 coefficients per bank
+     - ``make synth-spad SYN_SPAD_ROWS=304 SYN_PARAMS="BANK_COEFS 1"``
+     - 229,911
+     - 552,343
+     - 11,046
+     - 192
+     - 315.8
 
 Most of the area of ``gb_param`` is its 492 register-file macros (about
 117,000 µm²), 488 of them in the eight parameter slots. ``gb_dma`` keeps its
-line buffers in 64 register-file macros and has 45,829 flops, 36,864 of them
-in four line registers. ``gb_auto``'s line buffer is 201 register-file macros,
-and it has 19,767 flops.
+line buffers in 64 register-file macros and has 36,864 of its flops in four
+line registers. ``gb_auto``'s line buffer is 201 register-file macros.
 
-The ``gb_bconv``, ``gb_kmac`` and ``gb_mdown`` runs above missed on paths from
-a scratchpad read-response valid, which arrives 833 ps into the cycle and
-selected every lane's operands ahead of the first multiplier stage in the
-same cycle. Each unit now registers the selected operands first, one cycle
-more latency at the same line rate, but the runs have not been repeated, so
-their slack after the fix is not measured. ``gb_spad`` misses on the
-combinational path from a request slot through the group decoder and the
-arbiter to ``req_ready``. In ``gb_seq`` the key-limb address sum, which
-missed by 210 ps, is now formed over two registered steps.
-
-The reduced runs time every lane path, but the fanout of the shared control
-to the full lane count is not timed.
+Units that do not fit this machine at full size were synthesized with fewer
+identical lanes through ``SYN_PARAMS``. ``gb_bconv``, ``gb_kmac`` and
+``gb_mdown`` give their lanes the shared constants and selects from a copy
+register per lane group (8 MAC lanes and 2 reducers, 4 lanes and 4 lanes),
+and each reduced run holds exactly one group, so every lane path is timed at
+its full-size fanout. The distribution of command fields and read responses
+to all group registers is not timed at full size. ``gb_bconv`` and
+``gb_kmac`` were synthesized before their lane groups were added, when one
+group was the whole reduced unit, and were not run again. The NTT engine
+is timed through slow-corner models of its blocks, because ``gb_twid``
+alone holds 174 Barrett multipliers and the line width fixes the transpose
+buffer at full size.
 
 ``gb_modmul`` was taken through the whole flow with ``make pnr-modmul``.
 
@@ -254,15 +335,12 @@ same cycle.
 Not yet run
 -----------
 
-- ``make synth`` (``gb_top`` at full size). ``gb_ntt`` alone holds 128
-  butterflies, each with a Barrett multiplier of 23,737 cells, so the design
-  is expected to exceed three million cells.
-- ``make pnr`` for every unit other than ``gb_modmul``.
-- ``make synth-ntt`` (``gb_ntt`` with ``gb_xpose`` and ``gb_twid``). Its lane
-  count is not a parameter, so no reduced run exists, and only its two
-  control modules were timed.
+- ``make synth`` (``gb_top`` at full size). Its 128 butterflies and the 174
+  multipliers of ``gb_twid`` alone come to about seven million cells when
+  flattened.
+- ``make pnr`` for every unit other than ``gb_modmul``. The NTT block models
+  are slow-corner only and have not been placed.
 - Full-size runs of ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_spad`` and
-  ``gb_kexp``, and reduced runs of ``gb_bconv``, ``gb_kmac``, ``gb_mdown``
-  after their operand registers were added. ``gb_kexp`` at 24 lanes spends
-  well over 40 minutes in ABC technology mapping.
+  ``gb_kexp``. ``gb_kexp`` at 24 lanes spends well over 40 minutes in ABC
+  technology mapping.
 - The gate-level test of a synthesized netlist in Icarus Verilog.

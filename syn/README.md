@@ -10,11 +10,12 @@ These files run the stock OpenROAD flow for ASAP7 on one unit at a time. You nee
 | `signoff.tcl` | routed timing at both corners, router DRC count and unrouted-net count |
 | `fakeram/` | maps from the RAM wrappers onto the platform's fakeram and fakeregfile macros |
 | `syn.mk` | make targets, included by the top Makefile |
-| `ntt/` | the NTT datapath's own synthesis runs |
+| `ntt/` | timing models of the NTT blocks (`abstract.tcl`), which the `gb_twid` and `gb_ntt` runs link, and their targets |
 
 | target | what it does |
 | --- | --- |
-| `make synth-UNIT` | synthesizes `gb_UNIT` at full size and times it at the slow corner; fails on negative slack |
+| `make synth-UNIT` | synthesizes `gb_UNIT` at full size (`SYN_PARAMS` reduces its lane count) and times it at the slow corner; fails on negative slack |
+| `make syn-ntt-ctrl` | `synth-ntt_bfly`, `synth-ntt_sched` and `synth-ntt_lead` |
 | `make synth` | the same for `gb_top`, the full-size design |
 | `make pnr-UNIT` | takes `gb_UNIT` through the whole flow with `SPAD_ROWS = 304` (4 MiB) and checks it at both corners |
 | `make pnr` | runs `pnr-UNIT` for every unit in turn |
