@@ -144,107 +144,114 @@ SeenRecord run_alone(Env& env, int q, const gbm::Desc& d, const char* what) {
   return s;
 }
 
-// The 4 MiB scratchpad at N = 2^13 holds 3,648 lines, F = 114 limbs of 32 lines
-constexpr int kFitLogn = 13, kFitNq = 25, kFitNp = 12;
-const std::vector<KeyDef> kFitKeys = {{6, 20}, {6, 20}, {2, 17}, {2, 17}, {5, 24}, {6, 23}};
+// The 4 MiB scratchpad holds 3,648 lines: F = 114 limbs at N = 2^13 and F = 57 at N = 2^14.
+// Jobs one limb over it are refused at N = 2^13. Jobs that fill it run at N = 2^14 with
+// dnum = 1, because such a job gets one-limb rings and a single key expansion lane.
+const std::vector<KeyDef> kOverKeys = {{6, 23}, {2, 17}, {2, 17}, {2, 23}};
 
-gbm::Image fit_image(Env& env, bool rotation_keys) {
-  std::map<int, uint32_t> galois;
-  if (rotation_keys) {
-    std::vector<uint32_t> g = galois_elements(kFitLogn, 2);
-    galois = {{0, g[0]}, {1, g[1]}};
-  }
-  return keyed_image(env, kFitLogn, kFitNq, kFitNp, kFitKeys, galois, {4}, 301);
-}
-
-// Check the chosen shapes against the launch-check formulas before anything runs
-void expect_footprint(Env& env, bool rot, int l, int keyset, int64_t want) {
-  int64_t f = spec_footprint(rot, l, kFitKeys[keyset].dnum, kFitNp);
-  int64_t lines = f * ((int64_t(1) << kFitLogn) / 256), capacity = 12 * int64_t(env.spad_rows);
-  std::printf("  %s job at l = %d with key set %d: F = %lld limbs, %lld of %lld lines\n",
-              rot ? "ROT" : "KS", l, keyset, (long long)f, (long long)lines, (long long)capacity);
+// Check a shape against the launch-check formulas before anything runs
+void expect_footprint(Env& env, bool rot, int logn, int l, int dnum, int k, int64_t want) {
+  int64_t f = spec_footprint(rot, l, dnum, k);
+  int64_t lines = f * ((int64_t(1) << logn) / 256), capacity = 12 * int64_t(env.spad_rows);
+  std::printf("  %s job at N = 2^%d, l = %d, dnum %d, K = %d: F = %lld limbs, %lld of %lld lines\n",
+              rot ? "ROT" : "KS", logn, l, dnum, k, (long long)f, (long long)lines,
+              (long long)capacity);
   std::fflush(stdout);
   expect_eq(env, uint64_t(f), uint64_t(want), "footprint of the chosen shape");
 }
 
-// Launch check 9 for KS jobs: F = 114 at N = 2^13 fills the 4 MiB scratchpad and runs exactly,
-// F = 115 is TOO_LARGE
+// Image of the refused jobs, without keys, in slot 1
+gbm::Image over_image(Env& env, uint32_t tag) {
+  expect_eq(env, uint64_t(env.spad_rows), uint64_t(gbm::kSpadRowsPnr), "SPAD_ROWS of this test");
+  progress("building the image of the refused jobs (N = 2^13, 25 Q and 12 P primes)");
+  gbm::Image img = make_image(env, 13, 25, 12, kOverKeys, 300, false);
+  load_ok(env, 0, 1, img, tag);
+  return img;
+}
+
+// Launch check 9 for KS jobs: F = 115 is TOO_LARGE, F = 57 at N = 2^14 fills the scratchpad
+// and runs exactly
 [[maybe_unused]] void test_long_too_large_ks(Env& env) {
   env.set_deadline(3000000);
   std::mt19937_64 rng(env.seed + 301);
   standard_setup(env, 6, 4);
-  expect_eq(env, uint64_t(env.spad_rows), uint64_t(gbm::kSpadRowsPnr), "SPAD_ROWS of this test");
-  expect_footprint(env, false, 20, 4, 114);
-  expect_footprint(env, false, 21, 5, 115);
-  progress("building the image (N = 2^13, 25 Q and 12 P primes)");
-  gbm::Image img = fit_image(env, false);
-  load_ok(env, 0, 0, img, 0x9000);
+  expect_footprint(env, false, 13, 21, 6, 12, 115);
+  expect_footprint(env, false, 14, 4, 1, 9, 57);
+  gbm::Image over = over_image(env, 0x9000);
 
   std::vector<LaunchCase> cases;
-  gbm::Desc over = ks_desc(env, img, 0, 5, 21, true, true, 0, rng);
-  over.host_tag = 0x9001;
-  cases.push_back({"KS, F = 115", over, gbm::ST_TOO_LARGE});
-  over.rescale = false;
-  over.host_tag = 0x9002;
-  cases.push_back({"KS without RESCALE, F = 115", over, gbm::ST_TOO_LARGE});
-  over.level = 22;
-  over.host_tag = 0x9003;
-  cases.push_back({"KS at l = 22, F = 118", over, gbm::ST_TOO_LARGE});
-  over.level = 24;
-  over.host_tag = 0x9004;
-  cases.push_back({"KS above l_max, also too large", over, gbm::ST_BAD_LEVEL});
+  gbm::Desc d = ks_desc(env, over, 1, 0, 21, true, true, 0x9001, rng);
+  cases.push_back({"KS, F = 115", d, gbm::ST_TOO_LARGE});
+  d.rescale = false;
+  d.host_tag = 0x9002;
+  cases.push_back({"KS without RESCALE, F = 115", d, gbm::ST_TOO_LARGE});
+  d.level = 22;
+  d.host_tag = 0x9003;
+  cases.push_back({"KS at l = 22, F = 118", d, gbm::ST_TOO_LARGE});
+  d.level = 24;
+  d.host_tag = 0x9004;
+  cases.push_back({"KS above l_max, also too large", d, gbm::ST_BAD_LEVEL});
+  d.keyset = 3;
+  d.level = 21;
+  d.host_tag = 0x9005;
+  cases.push_back({"KS of another alpha, also too large", d, gbm::ST_BAD_PARTITION});
   run_rejections(env, 1, cases);
 
-  progress("running the model on the KS job with F = 114");
-  SeenRecord s = run_alone(env, 2, ks_desc(env, img, 0, 4, 20, true, true, 0x9005, rng),
-                           "KS, F = 114, with RESCALE");
-  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the KS job that fills the scratchpad");
-  s = run_alone(env, 3, ks_desc(env, img, 0, 4, 20, false, false, 0x9006, rng),
-                "KS, F = 114, without RESCALE");
+  progress("building the image of the fitting job (N = 2^14, 5 Q and 9 P primes)");
+  gbm::Image fit = make_image(env, 14, 5, 9, {{1, 4}}, 301);
+  load_ok(env, 0, 0, fit, 0x9006);
+  progress("running the model on the KS job with F = 57");
+  SeenRecord s = run_alone(env, 2, ks_desc(env, fit, 0, 0, 4, true, true, 0x9007, rng),
+                           "KS, F = 57, with RESCALE");
   expect_eq(env, s.rec.status, gbm::ST_OK, "status of the KS job that fills the scratchpad");
   expect_eq(env, slot_refs(env, 0), 0, "slot references at the end");
 }
 
-// Launch check 9 for ROT jobs, after the overlap check: F = 114 runs with one accumulator pair
-// and the ModUp repeated, F = 115 is TOO_LARGE
+// Launch check 9 for ROT jobs, after the overlap check: F = 115 is TOO_LARGE, F = 57 at
+// N = 2^14 runs with one accumulator pair and the ModUp repeated
 [[maybe_unused]] void test_long_too_large_rot(Env& env) {
   env.set_deadline(4000000);
   std::mt19937_64 rng(env.seed + 302);
   standard_setup(env, 6, 4);
-  expect_eq(env, uint64_t(env.spad_rows), uint64_t(gbm::kSpadRowsPnr), "SPAD_ROWS of this test");
-  expect_footprint(env, true, 20, 0, 114);
-  expect_footprint(env, true, 17, 2, 115);
-  progress("building the image and two rotation keys (N = 2^13, 25 Q and 12 P primes)");
-  gbm::Image img = fit_image(env, true);
-  load_ok(env, 0, 0, img, 0x9100);
-  const uint64_t lb = gbm::limb_bytes(kFitLogn);
+  expect_footprint(env, true, 13, 17, 2, 12, 115);
+  expect_footprint(env, true, 14, 3, 1, 10, 57);
+  gbm::Image over = over_image(env, 0x9100);
+  const uint64_t lb13 = gbm::limb_bytes(13);
 
   // Rejections, with inputs in memory that would be readable
-  uint64_t in17 = make_poly(env, img, 18, rng), c017 = make_poly(env, img, 18, rng);
-  uint64_t stride17 = (2 * 18 * lb + kPage - 1) & ~(kPage - 1);
-  uint64_t dest17 = env.alloc(2 * stride17);
+  uint64_t input = make_poly(env, over, 18, rng), c0 = make_poly(env, over, 18, rng);
+  uint64_t stride = (2 * 18 * lb13 + kPage - 1) & ~(kPage - 1);
+  uint64_t dest = env.alloc(2 * stride);
   std::vector<LaunchCase> cases;
-  cases.push_back({"ROT R = 2, F = 115", rot_on(2, 2, 17, true, in17, c017, dest17, stride17, 0x9101),
+  cases.push_back({"ROT R = 2, F = 115", rot_on(1, 2, 17, true, input, c0, dest, stride, 0x9101),
                    gbm::ST_TOO_LARGE});
-  cases.push_back({"ROT R = 1, F = 115", rot_on(3, 1, 17, false, in17, c017, dest17, stride17, 0x9102),
+  cases.push_back({"ROT R = 1, F = 115", rot_on(2, 1, 17, false, input, c0, dest, stride, 0x9102),
                    gbm::ST_TOO_LARGE});
-  cases.push_back({"ROT R = 2, F = 115, DEST on c0", rot_on(2, 2, 17, true, in17, c017, c017, stride17, 0x9103),
+  cases.push_back({"ROT R = 2, F = 115, DEST on c0", rot_on(1, 2, 17, true, input, c0, c0, stride, 0x9103),
                    gbm::ST_OVERLAP});
   cases.push_back({"ROT R = 2, F = 115, output 1 on the input",
-                   rot_on(2, 2, 17, true, in17, c017, in17 - stride17, stride17, 0x9104),
-                   gbm::ST_OVERLAP});
-  for (LaunchCase& c : cases) c.d.slot = 0;
+                   rot_on(1, 2, 17, true, input, c0, input - stride, stride, 0x9104), gbm::ST_OVERLAP});
+  cases.push_back({"ROT R = 3 past the last key set of its shape, also too large",
+                   rot_on(1, 3, 17, true, input, c0, dest, stride, 0x9105), gbm::ST_BAD_PARTITION});
+  for (LaunchCase& c : cases) c.d.slot = 1;
   run_rejections(env, 1, cases);
 
   // Two rotations that fill the scratchpad, run alone
-  const int l = 20;
-  uint64_t input = make_poly(env, img, l + 1, rng), c0 = make_poly(env, img, l + 1, rng);
-  uint64_t stride = (2 * uint64_t(l) * lb + kPage - 1) & ~(kPage - 1);
-  uint64_t dest = env.alloc(2 * stride);
+  const int l = 3, logn = 14;
+  std::vector<uint32_t> g = galois_elements(logn, 2);
+  progress("building the image and two rotation keys (N = 2^14, 4 Q and 10 P primes)");
+  gbm::Image fit = keyed_image(env, logn, 4, 10, {{1, 3}, {1, 3}}, {{0, g[0]}, {1, g[1]}}, {}, 302);
+  load_ok(env, 0, 0, fit, 0x9106);
+  const uint64_t lb = gbm::limb_bytes(logn);
+  input = make_poly(env, fit, l + 1, rng);
+  c0 = make_poly(env, fit, l + 1, rng);
+  stride = (2 * uint64_t(l) * lb + kPage - 1) & ~(kPage - 1);
+  dest = env.alloc(2 * stride);
   env.host_write(dest, std::vector<uint8_t>(2 * stride, kFill));
-  gbm::Desc d = rot_on(0, 2, l, true, input, c0, dest, stride, 0x9105);
-  progress("running the model on two rotations with F = 114");
-  SeenRecord s = run_alone(env, 2, d, "ROT R = 2, F = 114, with RESCALE");
+  gbm::Desc d = rot_on(0, 2, l, true, input, c0, dest, stride, 0x9107);
+  d.slot = 0;
+  progress("running the model on two rotations with F = 57");
+  SeenRecord s = run_alone(env, 2, d, "ROT R = 2, F = 57, with RESCALE");
   expect_eq(env, s.rec.status, gbm::ST_OK, "status of the ROT job that fills the scratchpad");
   expect_eq(env, s.rec.rots_done, 2, "ROTS_DONE of the ROT job that fills the scratchpad");
   expect_eq(env, slot_refs(env, 0), 0, "slot references at the end");
@@ -385,30 +392,37 @@ void test_long_rot_ranges(Env& env) {
                     gbm::ST_OK});
   }
 
-  size_t n = env.records.size();
-  for (RunCase& c : runs) {
-    c.d.slot = 0;
-    uint32_t index = env.enqueue(0, c.d);
-    Expected& e = env.expected(0, index);
-    expect(env, e.rec.status == c.status,
-           std::string("model disagrees with the rotation rules on '") + c.name + "'");
-    // Compare outputs at the addresses the block uses, without the ignored bits
-    if (e.rec.status == gbm::ST_OK) {
+  // Run the rejections first, so their untouched outputs are checked before the jobs that
+  // share their memory write it
+  for (bool rejections : {true, false}) {
+    size_t n = env.records.size();
+    std::vector<const RunCase*> batch;
+    for (RunCase& c : runs) {
+      if ((c.status != gbm::ST_OK) != rejections) continue;
+      c.d.slot = 0;
+      uint32_t index = env.enqueue(0, c.d);
+      Expected& e = env.expected(0, index);
+      expect(env, e.rec.status == c.status,
+             std::string("model disagrees with the rotation rules on '") + c.name + "'");
+      batch.push_back(&c);
+      if (e.rec.status != gbm::ST_OK) continue;
+
+      // Compare outputs at the addresses the block uses, without the ignored bits
       e.out_ranges.clear();
       uint64_t bytes = c.d.rescale ? out_fused : out_plain;
       for (int r = 0; r < c.d.rots; r++)
         e.out_ranges.push_back({(c.d.dest & gbm::kAddrMask) + r * (c.d.stride & gbm::kAddrMask), bytes});
     }
-  }
-  env.doorbell(0);
-  env.wait_records(n + runs.size());
-  for (size_t i = 0; i < runs.size(); i++) {
-    const SeenRecord& s = env.records[n + i];
-    std::printf("  %s: status %u ROTS_DONE %u, %llu cycles\n", runs[i].name, s.rec.status,
-                s.rec.rots_done, (unsigned long long)(s.end - s.start));
-    expect(env, s.rec.status == runs[i].status,
-           std::string("case '") + runs[i].name + "': status " + std::to_string(s.rec.status) +
-               ", the rotation rules say " + std::to_string(runs[i].status));
+    env.doorbell(0);
+    env.wait_records(n + batch.size());
+    for (size_t i = 0; i < batch.size(); i++) {
+      const SeenRecord& s = env.records[n + i];
+      std::printf("  %s: status %u ROTS_DONE %u, %llu cycles\n", batch[i]->name, s.rec.status,
+                  s.rec.rots_done, (unsigned long long)(s.end - s.start));
+      expect(env, s.rec.status == batch[i]->status,
+             std::string("case '") + batch[i]->name + "': status " + std::to_string(s.rec.status) +
+                 ", the rotation rules say " + std::to_string(batch[i]->status));
+    }
   }
   std::fflush(stdout);
   expect_eq(env, slot_refs(env, 0), 0, "slot references at the end");
@@ -438,6 +452,10 @@ void test_long_record_error(Env& env) {
   std::vector<Case> cases = {{"OK job, record write SLVERR", ok_job, GB_RESP_SLVERR},
                              {"BAD_SLOT rejection, record write DECERR", rejected, GB_RESP_DECERR}};
   for (const Case& c : cases) {
+    // Start once every earlier record has its write response
+    bool settled = step_until(env, [&] { return env.csr_read(GB_REG_S_PROD) == env.records.size(); },
+                              20000, 20);
+    expect(env, settled, std::string(c.name) + ": S_PROD behind the records before the case");
     env.csr_write(GB_REG_IRQ_STATUS, GB_IRQ_ALL);
     expect(env, !env.top->irq, std::string(c.name) + ": irq high before the job");
     uint32_t prod = env.csr_read(GB_REG_S_PROD);
@@ -486,7 +504,9 @@ void test_long_record_error(Env& env) {
                            "the next job");
   expect_eq(env, s.rec.status, gbm::ST_OK, "status of the next job");
   expect_eq(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_ERROR, 0, "ERROR cause after an OK record");
-  expect_eq(env, env.csr_read(GB_REG_S_PROD), uint32_t(env.records.size()), "S_PROD at the end");
+  bool settled = step_until(env, [&] { return env.csr_read(GB_REG_S_PROD) == env.records.size(); },
+                            20000, 20);
+  expect(env, settled, "S_PROD at the end differs from the records written");
   env.csr_write(GB_REG_IRQ_ENABLE, 0);
 }
 

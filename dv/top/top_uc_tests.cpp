@@ -872,31 +872,37 @@ void test_uc5_write_desc(Env& env) {
   expect_eq(env, env.records.back().rec.status, gbm::ST_OK, "the descriptor fetched again");
 }
 
+const std::vector<TestDef>& long_tests();
+
 const std::vector<TestDef>& uc_tests() {
-  static const std::vector<TestDef> tests = {
-      {"top_uc4_abort", test_uc4_abort, false},
-      {"top_uc4_abort_drain", test_uc4_abort_drain, false},
-      {"top_uc4_abort_waiting", test_uc4_abort_waiting, false},
-      {"top_uc4_abort_parked_load", test_uc4_abort_parked_load, false},
-      {"top_uc4_abort_loading", test_uc4_abort_loading, false},
-      {"top_uc5_slverr", test_uc5_slverr, false},
-      {"top_uc5_decerr", test_uc5_decerr, true},
-      {"top_uc5_region", test_uc5_region, true},
-      {"top_uc5_write_desc", test_uc5_write_desc, false},
-      {"top_corner_rescale_l1", test_corner_rescale_l1, true},
-      {"top_corner_dnum1", test_corner_dnum1, true},
-      {"top_corner_short_digit", test_corner_short_digit, true},
-      {"top_corner_barrett_max", test_corner_barrett_max, true},
-      {"top_corner_commit_race", test_corner_commit_race, true},
+  static const std::vector<TestDef> tests = [] {
+    std::vector<TestDef> list = {
+        {"top_uc4_abort", test_uc4_abort, false},
+        {"top_uc4_abort_drain", test_uc4_abort_drain, false},
+        {"top_uc4_abort_waiting", test_uc4_abort_waiting, false},
+        {"top_uc4_abort_parked_load", test_uc4_abort_parked_load, false},
+        {"top_uc4_abort_loading", test_uc4_abort_loading, false},
+        {"top_uc5_slverr", test_uc5_slverr, false},
+        {"top_uc5_decerr", test_uc5_decerr, true},
+        {"top_uc5_region", test_uc5_region, true},
+        {"top_uc5_write_desc", test_uc5_write_desc, false},
+        {"top_corner_rescale_l1", test_corner_rescale_l1, true},
+        {"top_corner_dnum1", test_corner_dnum1, true},
+        {"top_corner_short_digit", test_corner_short_digit, true},
+        {"top_corner_barrett_max", test_corner_barrett_max, true},
+        {"top_corner_commit_race", test_corner_commit_race, true},
 #if GB_TB_SPAD_ROWS >= 4864
-      // Only the full scratchpad holds these ring degrees and levels
-      {"top_uc1_13", test_uc1_13, true},
-      {"top_ring_14", test_ring_14, true},
-      {"top_ring_15", test_ring_15, true},
-      {"top_ring_16", test_ring_16, true},
-      {"top_ring_16_max", test_ring_16_max, true},
+        // Only the full scratchpad holds these ring degrees and levels
+        {"top_uc1_13", test_uc1_13, true},
+        {"top_ring_14", test_ring_14, true},
+        {"top_ring_15", test_ring_15, true},
+        {"top_ring_16", test_ring_16, true},
+        {"top_ring_16_max", test_ring_16_max, true},
 #endif
-  };
+    };
+    list.insert(list.end(), long_tests().begin(), long_tests().end());
+    return list;
+  }();
   return tests;
 }
 

@@ -47,3 +47,12 @@ RACE_WINDOW ?= 24
 comma := ,
 UC45_TESTS := top_uc4_abort top_uc4_abort_drain top_uc4_abort_waiting top_uc4_abort_parked_load \
 	top_uc4_abort_loading top_uc5_slverr top_uc5_decerr top_uc5_region top_uc5_write_desc
+
+# Launch limits, rotation output ranges and status-ring rules on the 4 MiB KSR build
+TOP_TB_SRC += dv/top/top_long_tests.cpp
+LONG_RULE_TESTS := top_long_rot_ranges top_long_record_error top_long_ring_full_abort \
+	top_long_too_large_ks top_long_too_large_rot
+.PHONY: test-top-long-rules
+test-top-long-rules:
+	$(call top_build,ksr,ksr,1,304,0)
+	$(BUILD)/top/ksr/Vtb_top $(TOP_RUN) +tests=$(subst $(eval) ,$(comma),$(LONG_RULE_TESTS))
