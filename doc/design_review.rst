@@ -142,7 +142,7 @@ are named with the make target that runs them.
      - major
      - 24 lanes with one Keccak round per cycle each. The hoisted job is then
        bound by its 608 transforms.
-     - test-kexp's rate check (167.96 bytes per cycle over 24 lanes) and
+     - test-kexp's rate check (167.91 bytes per cycle over 24 lanes) and
        ``make test-top-uc6`` (67.2 %, target missed)
    * - DR-11
      - A PARAM_LOAD waiting for its image to drain held a job context, so

@@ -132,7 +132,7 @@ state of the design than this revision, the row says so.
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (431 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
 | DMA write rate at 500 cycles of latency | 0.978 beats per cycle | | `test-dma` |
-| key expansion rate, 24 lanes busy | 167.96 bytes per cycle | 168 | `test-kexp` |
+| key expansion rate, 24 lanes busy | 167.91 bytes per cycle | 168 | `test-kexp` |
 | scratchpad grant bound | 27 cycles, reached in a directed case | the stated bound | `test-spad`, `formal-spad` |
 | automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
@@ -144,22 +144,28 @@ state of the design than this revision, the row says so.
 Synthesis at the slow corner against 2,778 ps, after pre-placement
 buffering. Units marked reduced were synthesized with fewer identical lanes
 through `SYN_PARAMS`, because full size does not fit this machine's memory or
-time.
+time. The NTT engine was timed hierarchically: each block is synthesized on
+its own and written out as a slow-corner timing model, which the parent run
+links, and a parent's cells count each model as one cell.
 
-| unit | size | cells | flops | RAM macros | worst slack | make target |
-| --- | --- | --- | --- | --- | --- | --- |
-| gb_modmul | full | 23,737 | | | +446 ps | `synth-modmul` |
-| gb_cmd | full | 28,542 | | | +369 ps | `synth-cmd` |
-| gb_param | full | 126,102 | | 492 | +517 ps | `synth-param` |
-| gb_dma | full | 191,130 | 45,829 | 64 | +726 ps | `synth-dma` |
-| gb_auto | full | 357,041 | 19,767 | 201 | +841 ps | `synth-auto` |
-| gb_seq, KSR = 1 | full, before the second accumulator pair | 70,059 | | | +633 ps | `synth-seq` |
-| gb_kexp | reduced, 4 of 24 lanes | 166,042 | 20,001 | 208 | +699 ps | `synth-kexp` |
-| gb_spad | reduced, one coefficient per bank | 228,349 | 11,046 | 192 | −113 ps (missed) | `synth-spad` |
-| gb_bconv | reduced, 8 of 256 lanes | 169,327 | 13,545 | | −265 ps (missed, fixed in RTL, not rerun) | `synth-bconv` |
-| gb_kmac | reduced, 2 of 64 lanes | 134,167 | 11,545 | | −98 ps (missed, fixed in RTL, not rerun) | `synth-kmac` |
-| gb_mdown | reduced, 2 of 64 lanes | 150,672 | 11,834 | | −27 ps (missed, fixed in RTL, not rerun) | `synth-mdown` |
-| gb_ntt_sched, gb_ntt_lead | full | | | | +1,060 / +1,164 ps | `syn-ntt-ctrl` |
+| unit | size | cells | area (µm²) | flops | RAM macros | worst slack | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +446 ps | `synth-modmul` |
+| gb_cmd | full | 28,542 | 3,898 | 4,666 | 0 | +369 ps | `synth-cmd` |
+| gb_param | full | 126,102 | 130,370 | 3,877 | 492 | +517 ps | `synth-param` |
+| gb_seq, KSR = 1 | full | 72,271 | 13,524 | 10,055 | 16 | +522 ps | `synth-seq` |
+| gb_dma | full | 191,130 | 44,805 | 45,829 | 64 | +726 ps | `synth-dma` |
+| gb_auto | full | 357,041 | 54,287 | 19,767 | 201 | +841 ps | `synth-auto` |
+| gb_ntt_bfly | full | 25,113 | 3,435 | 2,046 | 0 | +899 ps | `synth-ntt_bfly` |
+| gb_ntt_sched, gb_ntt_lead | full | 935 / 17,456 | 110 / 2,327 | 66 / 3,008 | 0 | +403 / +555 ps | `syn-ntt-ctrl` |
+| gb_xpose | full | 486,755 | 272,254 | 18,461 | 144 | +1,240 ps | `synth-xpose` |
+| gb_twid | full, 174 multiplier models | 157,360 | 542,498 | 33,371 | 0 | +1,042 ps | `synth-twid` |
+| gb_ntt | full, 128 butterfly models and the gb_xpose and gb_twid models | 25,563 | 1,272,282 | 4,488 | in gb_xpose | +955 ps | `synth-ntt` |
+| gb_bconv | reduced, 8 of 256 lanes | 172,924 | 22,118 | 13,695 | 0 | +418 ps (before the lane groups) | `synth-bconv` |
+| gb_kmac | reduced, 4 of 64 lanes | 242,800 | 31,890 | 21,453 | 0 | +360 ps (before the lane groups) | `synth-kmac` |
+| gb_mdown | reduced, 4 of 64 lanes | 253,207 | 33,107 | 20,214 | 0 | +448 ps | `synth-mdown` |
+| gb_kexp | reduced, 8 of 24 lanes | 333,554 | 60,124 | 37,651 | 208 | +849 ps | `synth-kexp` |
+| gb_spad | reduced, 304 rows, 1 of 32 coefficients per bank | 229,911 | 552,343 | 11,046 | 192 | +316 ps | `synth-spad` |
 
 The proofs that were run:
 
@@ -167,7 +173,7 @@ The proofs that were run:
 | --- | --- | --- |
 | gb_param_ctrl: no mixed generation, no reference-count underflow, no lost commit, a cancelled load never commits | unbounded pass (abc pdr), 2 queues, 2 slots | `formal-param` |
 | gb_cmd: per-queue record order, nothing lost or duplicated, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
-| gb_spad: every grant within the bound, one grant per group | unbounded pass at 5 and 7 requesters; at the full 13 requesters a bounded proof to depth 36 and a cover of the 27-cycle wait | `formal-spad`, `formal-spad-bmc` |
+| gb_spad: every grant within the bound, one grant per group | unbounded pass at 5 and 7 requesters and a cover of the 27-cycle wait at the full 13; the bounded proof at 13 requesters does not finish on the pairwise arbiter (see Known issues) | `formal-spad`, `formal-spad-bmc` |
 
 Besides CI, these longer targets were run while this revision was built, some
 before the last changes to the units they cover, as the tables say:
