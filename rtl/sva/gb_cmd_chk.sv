@@ -89,6 +89,12 @@ module gb_cmd_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !load_done_valid || (load_open_reg[load_done_queue] && !load_done_reg[load_done_queue]));
 
+  // Launch nothing more from a queue until its load's record is written
+  for (genvar gq = 0; gq < Queues; gq++) begin : g_load_blocks
+    a_load_blocks_launch :
+    assert property (@(posedge clk) disable iff (!rst_n) !launch_fire[gq] || !load_open_reg[gq]);
+  end
+
   for (genvar gq = 0; gq < Queues; gq++) begin : g_abort
     a_abort_waits_load :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -68,6 +68,7 @@ module gb_cmd_queue #(
   localparam [1:0] OwnNone = 2'd0;
   localparam [1:0] OwnWaitLoad = 2'd1;
   localparam [1:0] OwnReady = 2'd2;
+  localparam [1:0] OwnWriting = 2'd3;
 
   reg  [     63:6] base_reg;
   reg  [      4:0] size_reg;
@@ -249,6 +250,9 @@ module gb_cmd_queue #(
     `GB_ST_DESC_ERROR
   };
 
+  // Step the own record. It stays owned until the record stage has written it,
+  // because the next descriptor of the queue waits for the write and not for the
+  // hand-over.
   always @(posedge clk) begin
     if (!rst_n) begin
       own_state_reg <= OwnNone;
@@ -263,6 +267,8 @@ module gb_cmd_queue #(
       end else if ((own_state_reg == OwnWaitLoad) && load_done_valid) begin
         own_state_reg <= OwnReady;
       end else if ((own_state_reg == OwnReady) && own_take) begin
+        own_state_reg <= OwnWriting;
+      end else if ((own_state_reg == OwnWriting) && !rec_busy) begin
         own_state_reg <= OwnNone;
       end
     end

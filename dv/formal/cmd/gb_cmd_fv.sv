@@ -258,10 +258,25 @@ module gb_cmd_fv (
     end
   end
 
+  // Follow each queue's load from its launch to its record
+  logic [Queues-1:0] load_rec_open_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_rec_open_reg <= '0;
+    end else begin
+      if (rec_fire && (stat_req_data[`GB_REC_OPCODE] == `GB_OP_PARAM_LOAD)
+          && (rec_status != `GB_ST_DESC_ERROR))
+        load_rec_open_reg[rec_queue] <= 1'b0;
+      if (load_valid && load_ready) load_rec_open_reg[load_queue] <= 1'b1;
+    end
+  end
+
   // Where each owed record sits
   logic [2:0] held[0:Queues-1];
   logic [1:0] own_state[0:Queues-1];
   logic [7:0] own_status[0:Queues-1];
+  logic [7:0] own_opcode[0:Queues-1];
+  logic own_holds[0:Queues-1];
   logic [31:0] cons[0:Queues-1];
   always_comb begin
     own_state[0]  = dut.g_queue[0].u_queue.own_state_reg;
@@ -272,10 +287,15 @@ module gb_cmd_fv (
     own_status[1] = dut.g_queue[1].u_queue.own_reg[7:0];
     own_status[2] = dut.g_queue[2].u_queue.own_reg[7:0];
     own_status[3] = dut.g_queue[3].u_queue.own_reg[7:0];
+    own_opcode[0] = dut.g_queue[0].u_queue.own_reg[23:16];
+    own_opcode[1] = dut.g_queue[1].u_queue.own_reg[23:16];
+    own_opcode[2] = dut.g_queue[2].u_queue.own_reg[23:16];
+    own_opcode[3] = dut.g_queue[3].u_queue.own_reg[23:16];
     for (int q = 0; q < Queues; q++) begin
+      own_holds[q] = (own_state[q] == 2'd1) || (own_state[q] == 2'd2);
       cons[q] = dut.q_cons[32*q+:32];
       held[q] = {1'b0, seq_count_reg[q]}
-          + {2'd0, (own_state[q] != 2'd0) && (own_status[q] != `GB_ST_DESC_ERROR)}
+          + {2'd0, own_holds[q] && (own_status[q] != `GB_ST_DESC_ERROR)}
           + {2'd0, dut.u_stat.hold_reg && !dut.u_stat.sent_reg && (dut.u_stat.queue_reg == q)
                    && (dut.u_stat.data_reg[7:0] != `GB_ST_DESC_ERROR)};
     end
@@ -287,12 +307,14 @@ module gb_cmd_fv (
   logic        writer_holds  [0:Queues-1];
   logic [31:0] writer_index;
   logic [ 7:0] writer_status;
+  logic [ 7:0] writer_opcode;
   assign own_index[0]  = dut.g_queue[0].u_queue.own_reg[287:256];
   assign own_index[1]  = dut.g_queue[1].u_queue.own_reg[287:256];
   assign own_index[2]  = dut.g_queue[2].u_queue.own_reg[287:256];
   assign own_index[3]  = dut.g_queue[3].u_queue.own_reg[287:256];
   assign writer_index  = dut.u_stat.data_reg[287:256];
   assign writer_status = dut.u_stat.data_reg[7:0];
+  assign writer_opcode = dut.u_stat.data_reg[23:16];
   always_comb begin
     for (int q = 0; q < Queues; q++) begin
       writer_holds[q] = dut.u_stat.hold_reg && !dut.u_stat.sent_reg && (dut.u_stat.queue_reg == q)
@@ -321,18 +343,32 @@ module gb_cmd_fv (
           assert (seq_head_reg[q] == next_index_reg[q] + {31'd0, writer_holds[q]});
         if (seq_count_reg[q] == 2'd2) assert (seq_next_reg[q] == seq_head_reg[q] + 32'd1);
         assert (seq_count_reg[q] != 2'd3);
-        if ((own_state[q] != 2'd0) && (own_status[q] != `GB_ST_DESC_ERROR)) begin
+        if (own_holds[q] && (own_status[q] != `GB_ST_DESC_ERROR)) begin
           assert (own_index[q] == next_index_reg[q] + {31'd0, writer_holds[q]});
           assert (seq_count_reg[q] == 2'd0);
         end
-        if ((own_state[q] != 2'd0) && (own_status[q] == `GB_ST_DESC_ERROR)) begin
+        if (own_holds[q] && (own_status[q] == `GB_ST_DESC_ERROR)) begin
           assert (own_index[q] == cons[q]);
           assert (cons[q] == next_index_reg[q] + {31'd0, writer_holds[q]});
           assert (seq_count_reg[q] == 2'd0);
         end
         if (own_state[q] == 2'd1) assert (load_open_reg[q] && (own_status[q] != `GB_ST_DESC_ERROR));
         if (own_state[q] != 2'd1) assert (!load_open_reg[q]);
-        assert (own_state[q] != 2'd3);
+        if (own_state[q] == 2'd3) begin
+          assert (!dut.u_stat.hold_reg || (dut.u_stat.queue_reg == q));
+          assert (seq_count_reg[q] == 2'd0);
+        end
+
+        // Hold the queue's launches until its load's record is written
+        assert (load_rec_open_reg[q] == ((own_state[q] == 2'd1)
+            || ((own_state[q] == 2'd2) && (own_opcode[q] == `GB_OP_PARAM_LOAD)
+                && (own_status[q] != `GB_ST_DESC_ERROR))
+            || ((own_state[q] == 2'd3) && dut.u_stat.hold_reg && !dut.u_stat.sent_reg
+                && (writer_opcode == `GB_OP_PARAM_LOAD) && (writer_status != `GB_ST_DESC_ERROR))));
+        if (own_state[q] == 2'd1) assert (own_opcode[q] == `GB_OP_PARAM_LOAD);
+        if (dut.u_stat.hold_reg && (dut.u_stat.queue_reg == q) && (writer_opcode == `GB_OP_PARAM_LOAD))
+          assert (own_state[q] == 2'd3);
+        if (launch_fire[q]) assert (!load_rec_open_reg[q]);
       end
       if (dut.u_stat.hold_reg && !dut.u_stat.sent_reg && (writer_status == `GB_ST_DESC_ERROR))
         assert (writer_index == next_index_reg[dut.u_stat.queue_reg]);

@@ -169,6 +169,7 @@ class Bench {
   std::map<std::pair<int, uint32_t>, Record> job_records;
   uint32_t slot_gen[8] = {};
   uint64_t records_checked = 0;
+  std::map<std::pair<int, uint32_t>, Line> seen_records;
   std::array<uint64_t, kQueues> records_per_queue{};
   uint32_t jobs_ok = 0;
 
@@ -188,6 +189,14 @@ class Bench {
   uint64_t desc_due = 0, desc_addr = 0;
   bool stat_busy = false;
   uint64_t stat_due = 0;
+  int stat_min = 2, stat_span = 20;
+  int stat_queue = 0;
+  uint8_t stat_opcode = 0;
+
+  // Loads whose record is not yet written, and the cycles of each load's launch and record
+  std::array<bool, kQueues> load_unwritten{};
+  std::vector<std::pair<uint64_t, int>> load_launches;
+  std::vector<std::pair<uint64_t, int>> load_writes;
 
   void reset(int cycles) {
     m_->rst_n = 0;
@@ -195,6 +204,7 @@ class Bench {
     jobs.clear();
     for (auto& l : loads) l = Load{};
     desc_busy = stat_busy = false;
+    load_unwritten.fill(false);
     for (int i = 0; i < cycles; ++i) {
       tick();
       check(!m_->s_axil_awready && !m_->s_axil_wready && !m_->s_axil_arready && !m_->s_axil_bvalid &&
@@ -206,6 +216,7 @@ class Bench {
     for (auto& q : qref) q = QueueRef{};
     s_size = s_cons = 0;
     job_records.clear();
+    seen_records.clear();
     for (auto& g : slot_gen) g = 0;
     jobs_ok = 0;
   }
@@ -347,6 +358,7 @@ class Bench {
       j.status = chance(8) ? kStMemError : kStOk;
       check(ctx_free_now, "job offered only with a free context");
       check(!get_bits(j.desc, 34, 1) || !(queue_busy_mask() >> q & 1), "fenced job waits for its queue");
+      check(!load_unwritten[q], "job waits for the record of its queue's load", j.index);
       uint8_t op = uint8_t(get_bits(j.desc, 0, 8));
       check(op == kOpKs || op == kOpRot, "only KS and ROT reach the sequencer", op);
       auto it = qref[q].descs.find(j.index);
@@ -381,6 +393,9 @@ class Bench {
       int q = m_->load_queue;
       check(!loads[q].valid, "one load per queue");
       check(!(queue_busy_mask() >> q & 1), "load waits for its queue");
+      check(!load_unwritten[q], "load waits for the record of its queue's last load");
+      load_unwritten[q] = true;
+      load_launches.push_back({cycle_, q});
       loads[q].valid = true;
       loads[q].aborted = false;
       loads[q].slot = m_->load_slot;
@@ -399,12 +414,21 @@ class Bench {
       desc_addr = m_->desc_req_addr;
       desc_due = cycle_ + 2 + rand(20);
     }
-    if (stat_busy && m_->stat_done_valid) stat_busy = false;
+    if (stat_busy && m_->stat_done_valid) {
+      stat_busy = false;
+      if (stat_opcode == kOpLoad) {
+        load_unwritten[stat_queue] = false;
+        load_writes.push_back({cycle_, stat_queue});
+      }
+    }
     if (m_->stat_req_valid && stat_ready_now) {
       check(!stat_busy, "one record write outstanding");
-      mem[m_->stat_req_addr] = from_wide(m_->stat_req_data);
+      Line line = from_wide(m_->stat_req_data);
+      mem[m_->stat_req_addr] = line;
       stat_busy = true;
-      stat_due = cycle_ + 2 + rand(20);
+      stat_due = cycle_ + uint64_t(stat_min) + rand(uint32_t(stat_span));
+      stat_queue = int(get_bits(line, 8, 2));
+      stat_opcode = uint8_t(get_bits(line, 16, 8));
     }
   }
 
@@ -599,6 +623,7 @@ class Bench {
     check(index == r.next_record, "records of a queue in descriptor order", index, r.next_record);
     Line body = line;
     set_bits(body, 31, 1, 0);
+    seen_records[{q, index}] = line;
     if (status == kStDescError) {
       Record want;
       want.status = kStDescError;
@@ -1090,6 +1115,80 @@ void test_abort_running_load(Bench& b) {
   b.check(outcome[0] > 0 && outcome[1] > 0, "offsets straddle the commit", outcome[0], outcome[1]);
 }
 
+// Two loads back to back on one queue, then jobs that use them
+void run_load_pair(Bench& b, int slot0, int slot1, bool full_ring) {
+  b.reset(20);
+  b.setup_ring(full_ring ? 1 : 4);
+  b.setup_queue(0, 0x1000'0000ull, 3);
+  b.setup_queue(1, 0x2000'0000ull, 3);
+  b.write(b.qreg(0, kQCtrl), kRun);
+  b.write(b.qreg(1, kQCtrl), kRun);
+  if (full_ring) {
+    // Fill the ring of two with queue 1's records so the first load's record waits
+    b.submit(1, 2, true, kOpKs);
+    b.idle(400);
+    b.check(b.read(kSProd) == 2, "ring full before the loads", b.read(kSProd), 2);
+  }
+  b.load_min = 30;
+  b.load_span = 1;
+  size_t launches = b.load_launches.size();
+  size_t writes = b.load_writes.size();
+  uint32_t gen0 = b.slot_gen[slot0], gen1 = b.slot_gen[slot1];
+  uint32_t index = b.qref[0].prod;
+  b.submit_load(0, slot0, false);
+  b.submit_load(0, slot1, false);
+  b.submit(0, 2, true, kOpKs);
+  if (full_ring) {
+    b.idle(1500);
+    b.check(b.load_launches.size() == launches + 1, "second load held while the first record waits",
+            b.load_launches.size() - launches, 1);
+    b.check(b.read(b.qreg(0, kQCons)) == index + 1, "queue holds the second load", b.read(b.qreg(0, kQCons)),
+            index + 1);
+  }
+  b.check(b.settle(), "queue settles after two loads");
+  b.load_min = 3;
+  b.load_span = 40;
+  // Wait out the slow record writes that settle() does not see
+  b.idle(2 * b.stat_min + 100);
+  b.consume_records();
+  b.check(b.all_recorded(), "every descriptor recorded after two loads");
+
+  // Check the launch and record order of the two loads
+  b.check(b.load_launches.size() == launches + 2, "two loads launched", b.load_launches.size() - launches, 2);
+  b.check(b.load_writes.size() == writes + 2, "two load records written", b.load_writes.size() - writes, 2);
+  if (b.load_launches.size() == launches + 2 && b.load_writes.size() == writes + 2) {
+    b.check(b.load_launches[launches + 1].first > b.load_writes[writes].first,
+            "second load launched after the first record", b.load_launches[launches + 1].first,
+            b.load_writes[writes].first);
+  }
+
+  // Check the generation each record carries
+  uint32_t want0 = gen0 + 1;
+  uint32_t want1 = (slot1 == slot0 ? want0 : gen1) + 1;
+  Line rec0 = b.seen_records[{0, index}];
+  Line rec1 = b.seen_records[{0, index + 1}];
+  b.check(get_bits(rec0, 16, 8) == kOpLoad && get_bits(rec0, 0, 8) == kStOk && get_bits(rec0, 64, 32) == want0,
+          "first load commits", get_bits(rec0, 64, 32), want0);
+  b.check(get_bits(rec1, 16, 8) == kOpLoad && get_bits(rec1, 0, 8) == kStOk && get_bits(rec1, 64, 32) == want1,
+          "second load commits", get_bits(rec1, 64, 32), want1);
+  b.check(get_bits(rec1, 128, 64) > get_bits(rec0, 192, 64), "second START after the first END",
+          get_bits(rec1, 128, 64), get_bits(rec0, 192, 64));
+}
+
+void test_load_pair(Bench& b) {
+  std::printf("two parameter loads back to back on one queue\n");
+  for (int latency : {2, 200}) {
+    b.stat_min = latency;
+    b.stat_span = 4;
+    run_load_pair(b, 4, 4, false);
+    run_load_pair(b, 4, 6, false);
+  }
+  b.stat_min = 2;
+  b.stat_span = 20;
+  run_load_pair(b, 2, 2, true);
+  run_load_pair(b, 2, 7, true);
+}
+
 void test_abort_reassign(Bench& b) {
   std::printf("slot handed to another queue after an abort of its parked load\n");
   b.reset(20);
@@ -1152,6 +1251,8 @@ int main(int argc, char** argv) {
   test_abort_parked_load(bench);
   std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
   test_abort_running_load(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_load_pair(bench);
   std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
   test_abort_reassign(bench);
   std::printf("records checked: %llu\n", (unsigned long long)bench.records_checked);
