@@ -59,8 +59,11 @@ same descriptor until it is taken. A queue may launch when:
 
 ``Q_CONS`` advances in the launch cycle. A PARAM_LOAD, a BAD_OPCODE and a
 DESC_ERROR each occupy the queue's own record register, and the queue
-launches nothing else until that record has been written. This keeps every
-queue's records in descriptor order without a per-queue reorder buffer. A
+launches nothing else until that record has been written. The register is
+released by the write response of the record, not when the record stage takes
+it, so a second PARAM_LOAD on the queue never starts while the first one's
+record is still on its way to the ring. This keeps every queue's records in
+descriptor order without a per-queue reorder buffer. A
 PARAM_LOAD record takes STATUS, DETAIL and GEN from ``load_done_*`` and its
 other fields from the descriptor. START is the cycle of the launch and END
 the cycle of ``load_done_valid``. A BAD_OPCODE or DESC_ERROR record has START
@@ -285,9 +288,13 @@ Verification
        cycles after the doorbells of its own queue and another queue, an
        abort of a queue with a parked PARAM_LOAD, an abort written 0 to 39
        cycles after a PARAM_LOAD so that it lands before, at and after the
-       load's done, and a slot handed to another queue after an abort of its
-       parked load, with ``gb_axil_chk`` and ``gb_cmd_chk`` bound
-     - 4,370 checks passed, 376 records checked
+       load's done, a slot handed to another queue after an abort of its
+       parked load, and two PARAM_LOADs back to back on one queue (one slot
+       and two slots, record writes of 2 and 200 cycles, and a full ring
+       that holds the first record back), with ``gb_axil_chk`` and
+       ``gb_cmd_chk`` bound. Every launch is checked to wait for the record
+       of its queue's last load.
+     - 5,187 checks passed, 404 records checked
    * - ``make test-param``
      - legal images from a Python generator (Miller-Rabin primes, zlib CRC), every
        legality code, CRC mismatch, read error, two loads to one slot from two
@@ -315,7 +322,8 @@ Verification
        retires in order within a queue, by k-induction at depth 4
      - unbounded proof: records of a queue are written in descriptor order,
        every descriptor that left the ring is held in exactly one place
-       until its record is written, and an abort completes only after the
+       until its record is written, a queue launches nothing while its
+       load's record is unwritten, and an abort completes only after the
        queue's load is done and recorded
 
 The expected values of both testbenches come from their own reference code,
