@@ -1116,6 +1116,7 @@ void Soak::run_load_case(int loads, int same_slot) {
   env_.csr_write(GB_REG_S_BASE_LO, uint32_t(s_base_));
   env_.csr_write(GB_REG_S_BASE_HI, uint32_t(s_base_ >> 32));
   env_.csr_write(GB_REG_S_SIZE, s_size_);
+  env_.csr_write(GB_REG_IRQ_ENABLE, GB_IRQ_ALL);
   queue_[0].size_log2 = 4;
   env_.setup_queue(0, 4);
   for (int slot = 0; slot < gbm::kSlots; slot++) {
