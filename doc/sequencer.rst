@@ -209,19 +209,31 @@ starts one lane per free limb and has 24 lanes. ``ONE_LIMB_RINGS = 1`` always
 takes (1, 1).
 
 A ROT job with R > 1 first decides whether it keeps its extended digits. It
-keeps them when the footprint plus the kept digits fits the free space under
-the same half rule, and the ring depths are then chosen on top of that. The
-decision is registered, and the job requests its region from the second
-cycle of the wait, so the plan never changes in the grant cycle. An R = 1
-job never keeps its digits.
+keeps them when the footprint plus the kept digits plus the 20 limbs of the
+(2, 16) ring choice fits the free space under the same half rule, and the
+ring depths are then chosen on top of that. The decision is registered, and
+the job requests its region from the second cycle of the wait. A job that
+keeps its digits requests its region only while a choice of at least (2, 16)
+fits, so a plan made before the other context took space waits a cycle and is
+made again. An R = 1 job never keeps its digits, and with
+``ONE_LIMB_RINGS = 1`` the 20 ring limbs are not counted.
+
+The ring limbs are counted because a plan that keeps the digits beside
+one-limb rings is far slower than one that recomputes the ModUp. With a key a
+ring of one limb gb_kexp runs one lane, and every key inner product waits for
+a whole expansion (about 3,000 cycles at N = 2^12). A job at N = 2^12 with
+13 Q and 5 P primes, dnum = 5, l = 10 and R = 2 fills exactly half of the
+4 MiB scratchpad with its kept digits, and so took (1, 1) rings and needed
+more than 400,000 cycles. It now recomputes the ModUp with (4, 16) rings.
 
 A job that keeps its digits also takes the second accumulator pair when the
-footprint plus the kept digits plus 2*(l+1+K) limbs fits the free space under
-the same half rule and comes to at most 445 limbs, which keeps every
-offset in the region, deepest rings included, within nine bits. Without kept digits the
-second pair is never taken, because every rotation then needs gb_ntt and
-gb_bconv for its own ModUp. The pair count is decided in the same registered
-step as the kept digits.
+footprint plus the kept digits plus 2*(l+1+K) limbs plus the same 20 ring
+limbs fits the free space under the same half rule, and the footprint plus
+the kept digits plus the pair comes to at most 445 limbs, which keeps every
+offset in the region, deepest rings included, within nine bits. Without kept
+digits the second pair is never taken, because every rotation then needs
+gb_ntt and gb_bconv for its own ModUp. The pair count is decided in the same
+registered step as the kept digits.
 
 Regions are placed either right after the other context's region or at slot
 0, and free space is compared in lines, so a partial grain at the end of the
@@ -508,8 +520,11 @@ checker ``gb_seq_chk`` checks the command, record and constant handshakes,
 one reference released per reference taken, per-queue record order, that
 the younger job offers no new transform while two are in flight, that no
 write-back is issued while an input read of its context is outstanding or
-after one failed, and that an automorphism command holds until taken, has an odd
-k and never has its source equal to its destination.
+after one failed, that an automorphism command holds until taken, has an odd
+k and never has its source equal to its destination, and, in the builds with
+deep rings, that a region with kept digits has rings at least two limbs deep
+and a key a ring of at least 16 limbs (``a_kept_rings``). A testbench run
+with ``+case=NAME`` runs that case alone.
 
 .. list-table:: Cases of ``make test-seq``
    :header-rows: 1
@@ -562,6 +577,11 @@ k and never has its source equal to its destination.
    * - rot_big_one_limb_rings
      - KSR: R = 2 at N = 2^13, l = 21, K = 8, which fits only with one-limb
        rings and recomputes the ModUp
+   * - rot_r2_kept_short_wide_k
+     - KSR: R = 2 plain at N = 2^12 with 13 Q and 5 P primes, dnum = 5,
+       l_max = 11 and l = 10 (digits of 3, 3, 3 and 2 limbs, K = 5), whose
+       kept digits fill half of the scratchpad. With deep rings gb_kexp takes
+       3,000 cycles per limb, and the job must finish within 150,000 cycles.
    * - rot_key_error_fifth, rot_c0_error, rot_write_error
      - KSR: SLVERR on a key b limb of the fifth rotation (ROTS_DONE 4),
        DECERR on c0, SLVERR on a write of the second output, each followed
@@ -574,7 +594,7 @@ k and never has its source equal to its destination.
        differing key sets and for a foreign alpha, BAD_LEVEL, OVERLAP with c0
        and with the input, TOO_LARGE, BAD_KEYSET, then an accepted R = 1 job
 
-The KS builds run the first 23 cases and the KSR builds all 33. The KS build
+The KS builds run the first 23 cases and the KSR builds all 34. The KS build
 with deeper rings runs them twice, with testbench seeds 12345 and 2718, and
 the KSR builds once each, with seeds 12345 (deep rings) and 2718 (one-limb
 rings).

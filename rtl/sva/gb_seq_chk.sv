@@ -1,7 +1,9 @@
 // Sequencer checker
 `include "gb_defs.vh"
 
-module gb_seq_chk (
+module gb_seq_chk #(
+    parameter integer ONE_LIMB_RINGS = 0
+) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      job_valid,
@@ -49,7 +51,10 @@ module gb_seq_chk (
     input logic                      auto_cmd_valid,
     input logic                      auto_cmd_ready,
     input logic [     `GB_AUC_W-1:0] auto_cmd_data,
-    input logic [               1:0] accept
+    input logic [               1:0] accept,
+    input logic [               1:0] kept_region,
+    input logic [               7:0] ring_depth,
+    input logic [              11:0] ka_depth
 );
 
   localparam int TagCtx = `GB_TAG_W - 1;
@@ -325,9 +330,19 @@ module gb_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dma_fire && dma_write) || (dma_cmd_data[`GB_DMC_PORT] == `GB_PORT_CT));
 
+  // Place kept digits only beside rings two limbs deep with a key a ring of 16 limbs
+  for (genvar c = 0; c < 2; c++) begin : g_plan
+    a_kept_rings :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(kept_region[c] && (ONE_LIMB_RINGS == 0)) ||
+        ((ring_depth[c*4+:4] >= 4'd2) && (ka_depth[c*6+:6] >= 6'd16)));
+  end
+
 endmodule
 
-bind gb_seq gb_seq_chk u_gb_seq_chk (
+bind gb_seq gb_seq_chk #(
+    .ONE_LIMB_RINGS(ONE_LIMB_RINGS)
+) u_gb_seq_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .job_valid      (job_valid),
@@ -375,5 +390,11 @@ bind gb_seq gb_seq_chk u_gb_seq_chk (
     .auto_cmd_valid (auto_cmd_valid),
     .auto_cmd_ready (auto_cmd_ready),
     .auto_cmd_data  (auto_cmd_data),
-    .accept         (accept)
+    .accept         (accept),
+    .kept_region    ({
+      g_ctx[1].u_ctx.region_reg && g_ctx[1].u_ctx.keep_job_reg,
+      g_ctx[0].u_ctx.region_reg && g_ctx[0].u_ctx.keep_job_reg
+    }),
+    .ring_depth     ({g_ctx[1].u_ctx.ring_depth_reg, g_ctx[0].u_ctx.ring_depth_reg}),
+    .ka_depth       ({g_ctx[1].u_ctx.ka_depth_reg, g_ctx[0].u_ctx.ka_depth_reg})
 );

@@ -307,18 +307,23 @@ module gb_seq_ctx #(
                       (job_desc[`GB_DESC_ROTS] <= `GB_ROT_MAX) &&
                       (desc_sets_end <= `GB_KEYSETS);
 
-  // Keep the extended digits of a rotation job when they fit beside the smallest rings
+  // Keep the extended digits of a rotation job when they fit beside rings two limbs deep
+  // with a key a ring of 16 limbs
+  // With one-limb rings gb_kexp runs one lane, so every key inner product waits for a whole
+  // key a expansion, which costs far more than the ModUp that keeping the digits saves.
   // The choice is registered, and a region is requested only from the second cycle of
   // the wait, so that the plan is always settled before the grant.
+  wire deep_ok = (ONE_LIMB_RINGS == 0);
+  wire [9:0] keep_rings = deep_ok ? 10'd20 : 10'd0;
   wire [18:0] half_lines = SPAD_LINES[19:1];
-  wire [18:0] lines_keep = {10'd0, foot_keep} << shift;
+  wire [18:0] lines_keep = {9'd0, {1'b0, foot_keep} + keep_rings} << shift;
   wire [18:0] lines_foot = {10'd0, foot} << shift;
   wire fit_keep = rot_reg && (rots_reg != 4'd1) && (lines_keep <= free_lines) &&
                   ((lines_keep <= half_lines) || (lines_foot > half_lines));
 
   // Keep a second accumulator pair after the kept digits when it fits as well
   wire [9:0] foot_two = {1'b0, foot_keep} + {3'd0, limbs, 1'b0} + {5'd0, specials, 1'b0};
-  wire [18:0] lines_two = {9'd0, foot_two} << shift;
+  wire [18:0] lines_two = {9'd0, foot_two + keep_rings} << shift;
   wire fit_two = fit_keep && (foot_two <= 10'd445) && (lines_two <= free_lines) &&
                  ((lines_two <= half_lines) || (lines_foot > half_lines));
   wire [8:0] foot_plan = two_reg ? foot_two[8:0] : keep_reg ? foot_keep : foot;
@@ -335,7 +340,6 @@ module gb_seq_ctx #(
   wire [18:0] lines_o4 = {10'd0, foot_plan + (rot_reg ? 9'd12 : 9'd10)} << shift;
   wire [18:0] lines_o5 = {10'd0, foot_plan + 9'd7} << shift;
   wire big_job = (lines_min > half_lines);
-  wire deep_ok = (ONE_LIMB_RINGS == 0);
   wire fit_o0 = deep_ok && (lines_o0 <= free_lines) && ((lines_o0 <= half_lines) || big_job);
   wire fit_o1 = deep_ok && (lines_o1 <= free_lines) && ((lines_o1 <= half_lines) || big_job);
   wire fit_o2 = deep_ok && (lines_o2 <= free_lines) && ((lines_o2 <= half_lines) || big_job);
@@ -343,6 +347,9 @@ module gb_seq_ctx #(
   wire fit_o4 = deep_ok && (lines_o4 <= free_lines) && ((lines_o4 <= half_lines) || big_job);
   wire fit_o5 = deep_ok && (lines_o5 <= free_lines) && ((lines_o5 <= half_lines) || big_job);
   wire fit_min = (lines_min <= free_lines);
+  // A plan with kept digits waits for rings at least two limbs deep, because the other
+  // context may have taken space since the plan was registered
+  wire fit_plan = (keep_reg && deep_ok) ? (fit_o0 || fit_o1 || fit_o2) : fit_min;
   reg [3:0] depth;
   reg [5:0] ka_depth;
   reg [18:0] lines_pick;
@@ -667,7 +674,7 @@ module gb_seq_ctx #(
   assign job_op = (opcode_reg == `GB_OP_KS) || ((KSR != 0) && (opcode_reg == `GB_OP_ROT));
   assign queue_id = queue_reg;
   assign alloc_wait = (state_reg == ST_ALLOC);
-  assign alloc_req = (state_reg == ST_ALLOC) && !abort_reg && !plan_wait_reg && fit_min;
+  assign alloc_req = (state_reg == ST_ALLOC) && !abort_reg && !plan_wait_reg && fit_plan;
   assign alloc_grains = grains_pick[7:0];
   assign alloc_lines = lines_pick;
   assign region_free = (state_reg == ST_RELEASE) && region_reg;

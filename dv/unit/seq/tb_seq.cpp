@@ -34,6 +34,7 @@ namespace {
 constexpr int kTotalLines = 12 * SPAD_ROWS;
 constexpr uint64_t kImageAddr = 0x10000000;
 constexpr uint64_t kImageAddrBig = 0x10100000;
+constexpr uint64_t kImageAddrWide = 0x10200000;
 constexpr uint64_t kKeyBase = 0x20000000;
 constexpr uint64_t kDataBase = 0x40000000;
 // A scenario ends early when no command, launch or record happens for this long
@@ -103,6 +104,7 @@ struct Scenario {
   uint64_t abort_after = 0;
   uint64_t reset_after = 0;
   uint64_t max_cycles = 4000000;
+  int kexp_delay = 0;
 };
 
 struct Harness {
@@ -116,6 +118,7 @@ struct Harness {
   gbm::Memory mem;
   gbm::Image image_a;
   gbm::Image image_b;
+  gbm::Image image_c;
   std::vector<std::vector<uint64_t>> spad;
   std::vector<uint8_t> written;
   std::vector<std::array<int, U_COUNT>> readers;
@@ -179,6 +182,7 @@ struct Harness {
   const gbm::Image* image_of(int slot) const {
     if (slot == 0) return &image_a;
     if (slot == 1) return &image_b;
+    if (slot == 3 && !perf) return &image_c;
     return nullptr;
   }
 
@@ -749,6 +753,7 @@ struct Harness {
     gbm::Engine engine(KSR != 0, SPAD_ROWS);
     engine.param_load(model_mem, 0, 0, kImageAddr);
     engine.param_load(model_mem, 0, 1, kImageAddrBig);
+    if (!perf) engine.param_load(model_mem, 0, 3, kImageAddrWide);
     std::vector<gbm::Record> expect;
     for (JobSpec& j : sc.jobs) {
       uint8_t bytes[64];
@@ -1016,6 +1021,7 @@ struct Harness {
 struct World {
   gbm::Image a;
   gbm::Image b;
+  gbm::Image c;
   uint64_t next_addr = kDataBase;
   gbm::Rng rng{7};
 
@@ -1078,8 +1084,34 @@ struct World {
       gbm::store_keyset(h.mem, b, 1, secret_b, gbm::automorphism_coeff(secret_b, 16383), rng);
     }
     h.mem.write(kImageAddrBig, b.encode());
+
+    // Slot 3: 13 Q and 5 P primes with rotation key sets 8 and 9 at dnum 5 and l_max 11, so a
+    // job at level 10 has digits of 3, 3, 3 and 2 limbs and K = 5 above alpha = 3
+    gbm::ImageSpec wide;
+    wide.logn = 12;
+    std::vector<uint64_t> wp = gbm::find_ntt_primes(12, 18, uint64_t(1) << 36);
+    wide.q_primes.assign(wp.begin(), wp.begin() + 13);
+    wide.p_primes.assign(wp.begin() + 13, wp.end());
+    wide.seed_base = 17;
+    wide.keysets.resize(16);
+    for (int e = 8; e < 10; e++) {
+      wide.keysets[e].dnum = 5;
+      wide.keysets[e].lmax = 11;
+      wide.keysets[e].galois = e == 8 ? 25 : 8191;
+      wide.keysets[e].b_base = kKeyBase + 0x18000000 + uint64_t(e - 8) * 0x1000000;
+    }
+    c = gbm::build_image(wide);
+    if (KSR != 0) {
+      gbm::IntPoly secret_c = rng.ternary(c.n(), gbm::kSecretWeight);
+      for (int e = 8; e < 10; e++) {
+        gbm::store_keyset(h.mem, c, e, secret_c,
+                          gbm::automorphism_coeff(secret_c, c.keyset[e].galois), rng);
+      }
+    }
+    h.mem.write(kImageAddrWide, c.encode());
     h.image_a = a;
     h.image_b = b;
+    h.image_c = c;
   }
 
   // Use case 2 parameters: N = 2^13, 24 Q limbs, K = 8, dnum = 3
@@ -1141,7 +1173,7 @@ struct World {
 
   // A KS descriptor with fresh random input, c0 and c1
   gbm::Desc ks(Harness& h, int keyset, int level, bool rescale, bool add_c1, int slot = 0) {
-    const gbm::Image& a = slot == 1 ? b : this->a;
+    const gbm::Image& a = slot == 1 ? b : slot == 3 ? c : this->a;
     gbm::Desc d;
     d.opcode = gbm::OP_KS;
     d.slot = uint8_t(slot);
@@ -1169,7 +1201,7 @@ struct World {
   // A ROT descriptor with R outputs one page-rounded stride apart
   gbm::Desc rot(Harness& h, int keyset, int rots, int level, bool rescale, int slot = 0) {
     gbm::Desc d = ks(h, keyset, level, rescale, false, slot);
-    const gbm::Image& img = slot == 1 ? b : a;
+    const gbm::Image& img = slot == 1 ? b : slot == 3 ? c : a;
     d.opcode = gbm::OP_ROT;
     d.rots = uint8_t(rots);
     uint64_t out = 2 * gbm::limb_bytes(img.logn) * uint64_t(level + 1);
@@ -1444,6 +1476,14 @@ int main(int argc, char** argv) {
     rot_single("rot_r8_short_rescale", 8, 8, 6, true, 0);
     rot_single("rot_big_one_limb_rings", 0, 2, 21, true, 1);
     cases.back().max_cycles = 12000000;
+    // A key a expansion at N = 2^12 takes about 3,000 cycles in gb_kexp, so a plan that
+    // keeps the digits beside a one-limb key a ring runs its 128 expansions one at a time.
+    // One-limb rings always do, so only the deep-ring build times the case.
+    rot_single("rot_r2_kept_short_wide_k", 8, 2, 10, false, 3);
+    if (ONE_LIMB_RINGS == 0) {
+      cases.back().kexp_delay = 3000;
+      cases.back().max_cycles = 150000;
+    }
     {
       Scenario sc;
       sc.name = "rot_key_error_fifth";
@@ -1550,11 +1590,23 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Run only the named case when +case= is given
+  const char* case_arg = Verilated::commandArgsPlusMatch("case=");
+  std::string only = case_arg[0] != 0 ? std::string(case_arg + 6) : std::string();
   int passed = 0;
   int failed = 0;
   for (Scenario& sc : cases) {
+    if (!only.empty() && sc.name != only) continue;
     int before = h.failures;
+    int kexp_min = h.unit[U_KEXP].min_delay;
+    int kexp_max = h.unit[U_KEXP].max_delay;
+    if (sc.kexp_delay != 0) {
+      h.unit[U_KEXP].min_delay = sc.kexp_delay;
+      h.unit[U_KEXP].max_delay = sc.kexp_delay;
+    }
     h.run(sc);
+    h.unit[U_KEXP].min_delay = kexp_min;
+    h.unit[U_KEXP].max_delay = kexp_max;
     if (h.failures == before) {
       passed++;
     } else {
