@@ -609,7 +609,7 @@ Measured figures
      - value
      - measured by
    * - cases passed
-     - 23 of 23 in each of the three KS runs, 33 of 33 in each of the two
+     - 23 of 23 in each of the three KS runs, 34 of 34 in each of the two
        KSR runs
      - ``make test-seq``
    * - launch to first fetch of an accepted job
