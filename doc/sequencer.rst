@@ -223,8 +223,9 @@ one-limb rings is far slower than one that recomputes the ModUp. With a key a
 ring of one limb gb_kexp runs one lane, and every key inner product waits for
 a whole expansion (about 3,000 cycles at N = 2^12). A job at N = 2^12 with
 13 Q and 5 P primes, dnum = 5, l = 10 and R = 2 fills exactly half of the
-4 MiB scratchpad with its kept digits, and so took (1, 1) rings and needed
-more than 400,000 cycles. It now recomputes the ModUp with (4, 16) rings.
+4 MiB scratchpad with its kept digits. It used to take (1, 1) rings and run
+its 128 expansions one at a time, and it now recomputes the ModUp with
+(4, 16) rings.
 
 A job that keeps its digits also takes the second accumulator pair when the
 footprint plus the kept digits plus 2*(l+1+K) limbs plus the same 20 ring
