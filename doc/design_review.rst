@@ -62,7 +62,7 @@ are named with the make target that runs them.
        footprint formula is published. gb_kexp starts no more lanes than the
        a-ring has free limbs.
      - top_ring_16_max in ``make test-top-rings`` runs that job on the RTL,
-       fused, bit-exact (2,417,974 cycles). A unit check of the footprint
+       fused, bit-exact (2,409,639 cycles from doorbell to record). A unit check of the footprint
        against the allocator has not been run
    * - DR-4
      - A rotation at N = 2^16 stored permuted copies of every extended digit
@@ -100,7 +100,8 @@ are named with the make target that runs them.
        written whole and later ones untouched, and the record counts them.
      - top_rot_key_error in ``make test-top-ksr`` (SLVERR and DECERR in the
        fifth of eight rotations, four outputs exact, the rest untouched,
-       ROTS_DONE = 4). Use case 6 (``make test-top-uc6``) runs bit-exact but
+       ROTS_DONE = 4). ``make synth-seq`` times gb_seq with both pairs and the
+       rotation overlap (+522 ps). Use case 6 (``make test-top-uc6``) runs bit-exact but
        misses its target at 67.2 % of eight separate key switches, a known
        issue
    * - DR-7
@@ -195,7 +196,9 @@ are named with the make target that runs them.
      - Launch rejects with OVERLAP when R > 1 and an output range overlaps
        the input or c0.
      - top_rot_checks in ``make test-top-ksr`` (R = 2 with DEST on c0 gets
-       OVERLAP, among 17 launch-check cases)
+       OVERLAP, among 17 launch-check cases), and top_long_rot_ranges in
+       ``make test-top-long-rules`` (only output 7 of 8 overlapping, an output
+       that holds c0 whole, touching ranges)
    * - R2-4
      - Queue 2's PARAM_LOAD for slot 3 is parked behind references. The host
        aborts queue 2 and gives slot 3 to queue 1, which loads its own image
@@ -219,7 +222,7 @@ are named with the make target that runs them.
      - TOO_LARGE uses the one-pair footprint, and a job takes a second pair
        and keeps its extended digits only when they fit, so the largest ROT
        job runs.
-     - top_rot_n16_r1 in ``make test-top-rot-long`` (bit-exact, 3,595,301
+     - top_rot_n16_r1 in ``make test-top-rot-long`` (bit-exact, 3,082,768
        cycles) and the model's footprint self-test at R = 1 and R = 8.
        top_rot_n16_r8 (about 30 million cycles) has not been run
 
@@ -234,3 +237,60 @@ soon as their first lane seeds exist. gb_dma keeps its line buffers in
 register-file macros with one line register per engine instead of
 flip-flop slices.
 
+Faults found after the review
+-----------------------------
+
+These faults were found by the random soak and by synthesis after the
+review. Each was fixed in the RTL, except where the last column says it is
+open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F-1
+     - A ROT job at N = 2^12 with 13 Q and 5 P primes, dnum = 5, l = 10 and
+       R = 2 kept its extended digits in exactly half of the 4 MiB
+       scratchpad, which left room only for one-limb rings. gb_kexp then ran
+       one lane, every key inner product waited for a whole expansion, and
+       the job took 432,880 cycles, which the soak reported as a hang.
+     - major
+     - The keep and second-pair decisions also count the 20 limbs of the
+       (2, 16) ring choice, and a plan with kept digits requests its region
+       only while such rings fit.
+     - ``a_kept_rings`` in gb_seq_chk, the case rot_r2_kept_short_wide_k of
+       ``make test-seq``, and ``make test-top-rand`` (KSR seed 1, now 53,872
+       cycles for the reduced job)
+   * - F-2
+     - A queue launched its next descriptor when its own record (PARAM_LOAD,
+       BAD_OPCODE or DESC_ERROR) entered the record stage, before the record
+       was written, so a second PARAM_LOAD could be open while the first
+       one's record was in flight.
+     - major
+     - The queue holds its own record register until the record stage has
+       written it.
+     - ``a_load_blocks_launch`` in gb_cmd_chk, the back-to-back load case of
+       ``make test-cmd``, ``make formal-cmd``, and the long-soak seeds KS 204
+       and 207 and KSR 201 and 204
+   * - F-3
+     - gb_xpose's write registers and gb_twid's lane seeds were indexed
+       arrays that synthesis inferred as memories above 4,096 bits, and
+       gb_twid's lane-seed part-select over all contexts ran synthesis out of
+       memory, so the NTT engine could not be synthesized.
+     - minor
+     - Separate registers and a flat vector, and a context multiplexer
+       ahead of fixed per-lane positions.
+     - ``make synth-xpose``, ``make synth-twid``, ``make test-ntt``
+   * - F-4
+     - With two queues aborted 75 cycles apart while a ROT job and an
+       in-place KS job held the two contexts, gb_seq_chk's ``a_bconv_hold``
+       (an offered gb_bconv command holds until taken) fired once. It was
+       seen with an earlier revision of the soak and has not been reduced.
+     - open
+     - open
+     - the soak of that revision, KSR seed 103, 120 descriptors

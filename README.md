@@ -74,7 +74,7 @@ What the repository holds and what its tests show:
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every unit and on every build in `BUILDS` (default `ks ksr`) |
-| `make test` | every unit test, the model's self-checks and the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) |
+| `make test` | every unit test, the model's self-checks, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) and a short random soak on both builds (`test-top-rand`) |
 | `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check |
 | `make coverage` | line and branch coverage per unit of the unit tests and the quick top-level suite, against 90 % (not in CI) |
@@ -84,6 +84,7 @@ What the repository holds and what its tests show:
 | `make test-top-rings`, `make test-top-corners` | key switches at N = 2^14 to 2^16 with the largest KS job, and the requirements' corner cases |
 | `make test-top-uc45`, `make test-top-commit-race` | use cases 4 and 5 alone, and launches swept across a commit with the checker's cover point counted |
 | `make test-top-perf`, `make test-top-uc3`, `make test-top-uc6` | use cases 2, 3 and 6 with their figures |
+| `make test-top-rand-long`, `make test-top-long-rules` | the random soak over 24 seeds of 100 descriptors, and the launch-limit, rotation-range and status-ring rules |
 | `make test-top-rot-long` | the largest rotation jobs, a job that repeats its ModUp, and rotations with one-limb rings |
 | `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long`, `make test-seq-perf` | longer unit and model runs |
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
@@ -116,10 +117,11 @@ state of the design than this revision, the row says so.
 | --- | --- | --- | --- |
 | KS job, N = 2^12, l = 3, K = 2, dnum = 2, with / without rescale | 10,822 / 11,061 cycles, bit-exact | | `test-top-ks` |
 | use case 1 at N = 2^12: every legal level 1..24 and dnum in {1,2,3,4,6} | 106 legal pairs bit-exact, the 14 with alpha > K rejected (run before the rotation overlap in gb_seq) | all legal pairs bit-exact | `test-top-long` (top_uc1_sweep) |
-| use case 1 at N = 2^13, with and without rescale | 212 legal jobs bit-exact, the 28 with alpha > K rejected (run before this revision's NTT, DMA and sequencer changes) | all legal pairs bit-exact | `test-top-uc1-13` |
+| use case 1 at N = 2^13, with and without rescale | 212 legal jobs bit-exact, the 28 with alpha > K rejected, on the design before this revision's NTT, DMA and sequencer changes; on this revision the run was stopped at 171 of the 212, all bit-exact so far, and 28 rejections | all legal pairs bit-exact | `test-top-uc1-13` |
 | use case 1, reference model: CRT error of c0' + c1'*s at N = 2^12 and 2^13 | 90 to 200 against a bound of 780 (plain) and 845 (fused) at K = 12 | within the stated bound | `test-model-long` |
-| key switches at N = 2^14, 2^15, 2^16; largest KS job (N = 2^16, l+1 = 48, K = 12, fused) | bit-exact; 2,417,974 cycles for the largest (run before this revision's NTT, DMA and sequencer changes) | bit-exact | `test-top-rings` |
-| corner cases: dnum = 1, short last digit, rescale at level 1, every input at q-1 under primes just below 2^36 | bit-exact (run before this revision's NTT, DMA and sequencer changes) | bit-exact | `test-top-corners` |
+| key switches at N = 2^14, 2^15, 2^16; largest KS job (N = 2^16, l+1 = 48, K = 12, fused) | bit-exact; 2,409,639 cycles from doorbell to record for the largest | bit-exact | `test-top-rings` |
+| corner cases: dnum = 1, short last digit, rescale at level 1, every input at q-1 under primes just below 2^36 | bit-exact | bit-exact | `test-top-corners` |
+| launch limits, rotation output ranges, record write errors, a full ring during an abort | 5 of 5 as specified; jobs that fill the scratchpad exactly bit-exact | | `test-top-long-rules` |
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
 | use case 2, back-to-back KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory | 78,724 cycles per job, NTT utilization 78.4 %, 10 of 10 bit-exact (utilization target missed) | at most 80,000 cycles, at least 85 % | `test-top-perf` |
 | use case 2 with functional unit models (not the RTL datapath) | 68,024 cycles per job, NTT busy 99.7 % | | `test-seq-perf` |
@@ -136,7 +138,7 @@ state of the design than this revision, the row says so.
 | scratchpad grant bound | 27 cycles, reached in a directed case | the stated bound | `test-spad`, `formal-spad` |
 | automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
-| line and branch coverage per unit | at least 91.7 % of lines and 91.5 % of branches in every unit (run before the rotation overlap; gb_cmd and gb_param from the top-level suite only) | 90 % | `coverage` |
+| line and branch coverage per unit | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
 | CI (`bash .ci/run`) on a loaded shared machine | 15 and 17 minutes on eight cores (both builds, 184 checks); 32 to 61 minutes on two cores (KS build only, 34 to 36 CPU-minutes) | about 15 minutes on eight cores | `.ci/run` |
