@@ -241,8 +241,7 @@ Faults found after the review
 -----------------------------
 
 These faults were found by the random soak and by synthesis after the
-review. Each was fixed in the RTL, except where the last column says it is
-open.
+review. Each was fixed in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -289,8 +288,14 @@ open.
    * - F-4
      - With two queues aborted 75 cycles apart while a ROT job and an
        in-place KS job held the two contexts, gb_seq_chk's ``a_bconv_hold``
-       (an offered gb_bconv command holds until taken) fired once. It was
-       seen with an earlier revision of the soak and has not been reduced.
-     - open
-     - open
-     - the soak of that revision, KSR seed 103, 120 descriptors
+       (an offered gb_bconv command holds until taken) fired. gb_seq chose
+       the constant bank of an offered SETUP from the other context's bank
+       state, and the other context freed its bank while the offer waited,
+       so the bank bit of the offered command changed.
+     - major
+     - gb_seq keeps the bank of an offer that waits, and records the bank
+       that was issued.
+     - ``a_bconv_hold`` in every simulation. The case was reproduced with an
+       earlier revision of the soak (KSR seed 103, 120 descriptors) before
+       and after the fix; that revision is not kept, and the present soak
+       does not reach it

@@ -350,7 +350,25 @@ module gb_seq #(
   wire bconv_other_held = bconv_sel ? bank_held_reg[0] : bank_held_reg[1];
   wire bconv_other_bank = bconv_sel ? bank_of_reg[0] : bank_of_reg[1];
   wire bconv_new_bank = bconv_other_held ? !bconv_other_bank : !bank_last_reg;
-  wire bconv_bank = bconv_setup ? bconv_new_bank : (bconv_sel ? bank_of_reg[1] : bank_of_reg[0]);
+  wire bconv_bank_now = bconv_setup ? bconv_new_bank :
+                                      (bconv_sel ? bank_of_reg[1] : bank_of_reg[0]);
+
+  // Keep the bank of a held offer. The other context can free its bank while
+  // the offer waits, which would otherwise change the offered command.
+  reg bconv_wait_reg;
+  reg bconv_wait_bank_reg;
+  wire bconv_bank = bconv_wait_reg ? bconv_wait_bank_reg : bconv_bank_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bconv_wait_reg      <= 1'b0;
+      bconv_wait_bank_reg <= 1'b0;
+    end else begin
+      bconv_wait_reg      <= bconv_cmd_valid && !bconv_cmd_ready;
+      bconv_wait_bank_reg <= bconv_bank;
+    end
+  end
+
   // Only the kind field of the tag marks the end of a digit
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GB_TAG_W-1:0] bconv_tag = bconv_pick[`GB_BCC_TAG];
@@ -369,8 +387,8 @@ module gb_seq #(
       if (bconv_cmd_valid && bconv_cmd_ready) begin
         if (bconv_setup) begin
           bank_held_reg[bconv_sel] <= 1'b1;
-          bank_of_reg[bconv_sel]   <= bconv_new_bank;
-          bank_last_reg            <= bconv_new_bank;
+          bank_of_reg[bconv_sel]   <= bconv_bank;
+          bank_last_reg            <= bconv_bank;
         end else if (bconv_last) begin
           bank_held_reg[bconv_sel] <= 1'b0;
         end

@@ -177,16 +177,19 @@ The proofs that were run:
 | gb_cmd: per-queue record order, nothing lost or duplicated, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at 5 and 7 requesters and a cover of the 27-cycle wait at the full 13; the bounded proof at 13 requesters does not finish on the pairwise arbiter (see Known issues) | `formal-spad`, `formal-spad-bmc` |
 
-Besides CI, these longer targets were run while this revision was built, some
-before the last changes to the units they cover, as the tables say:
-`test-top-uc1-13`, `test-top-rings`, `test-top-corners`, `test-top-uc45`,
-`test-top-commit-race`, `test-top-perf`, `test-top-uc6`, top_uc1_sweep of `test-top-long`, the parts
-`top_rot_n16_r1` and `top_rot_recompute` of `test-top-rot-long`,
-`test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`,
-`test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `syn-ntt-ctrl`
-and the `synth-UNIT` runs in the table. `make synth`, the full
-`make pnr` and the gate-level check of a synthesized netlist have not been
-run.
+Besides CI, these longer targets were run on this revision, some before its
+last fixes in gb_cmd and gb_seq: `test-top-rings`, `test-top-corners`,
+`test-top-long-rules`, `test-top-uc3`, the one-limb-ring and KSR parts of
+`test-top-long`, `top_rot_n16_r1` of `test-top-rot-long`, `test-ntt-long`,
+`test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `formal-spad`,
+`syn-ntt-ctrl` and every `synth-UNIT` run in the table. `test-top-uc1-13`
+and the use-case-1 sweep of `test-top-long` were stopped part-way (see Known
+issues). `test-top-perf`, `test-top-uc6`, `test-top-uc45`,
+`test-top-commit-race`, `test-model-long`, `test-auto-long` and
+`test-dma-seeds` ran on the previous revision, before the changes to gb_cmd,
+gb_seq, gb_spad, the datapath lane groups and the NTT blocks. `make synth`,
+the full `make pnr` and the gate-level check of a synthesized netlist have
+not been run.
 
 ## Known issues
 
@@ -210,52 +213,69 @@ report these without failing CI.
   the younger job's queued transforms from 2 to 3 or 4 did not change the
   figure (78.7 %).
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
-  cycles) and the rotations on the one-limb-ring build in
-  `test-top-rot-long` have not been run.
-- Timing: gb_spad misses by 113 ps on the combinational path from a request
-  slot to `req_ready`. A pairwise arbiter that shortens it was written but
-  taken out again because the 7-requester proof did not finish in 600 s.
-  gb_bconv, gb_kmac and gb_mdown missed by 265, 98 and 27 ps at reduced lane
-  counts; operand registers were added but synthesis was not rerun. gb_seq's
-  slack was measured before the second accumulator pair was added.
-- Synthesis of gb_ntt with gb_xpose and gb_twid has not been run (its lane
-  count is not a parameter, so there is no reduced run), nor has any
-  datapath unit been synthesized at full size, so the fanout of shared
-  control to the full lane count is not timed. `make synth` for the
-  full-size gb_top, `make pnr` beyond gb_modmul and the gate-level check of a
-  synthesized netlist in Icarus have not been run.
+  cycles) was started on this revision and stopped after 3.7 million cycles
+  of it, and the rotations on the one-limb-ring build in
+  `test-top-rot-long` have not been run. `top_rot_n16_r1` passed.
+- Timing: every unit meets 2,778 ps at the slow corner, but the datapath
+  units only at reduced lane counts (gb_bconv 8 of 256, gb_kmac and gb_mdown
+  4 of 64, gb_kexp 8 of 24, gb_spad one coefficient per bank). Their lanes
+  take shared constants from a register per lane group and each reduced run
+  holds one group, but the distribution of command fields and read responses
+  to every group is not timed at full size. gb_bconv and gb_kmac were not
+  synthesized again after the lane groups were added. The NTT engine is
+  timed through slow-corner models of its blocks and has not been placed.
+  gb_seq was not synthesized again after the ring-depth rule of its buffer
+  plan changed (one constant adder and one multiplexer level added) and
+  after the bank of a waiting gb_bconv offer was registered.
+- `make synth` for the full-size gb_top, `make pnr` beyond gb_modmul and the
+  gate-level check of a synthesized netlist in Icarus have not been run.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only; M30
   (gb_keccak_round) makes the simulator stop on a combinational loop, which
   is not a kill. Both waivers are used, for M07 (gb_cmd) and M16 (gb_kmac),
   also by argument; an eqy run on M07 did not close its induction. M18's line
-  left gb_mdown with its hand-written output queue, so its row was dropped.
-  M31 and M32, drawn later for the rotation path of gb_seq, run against
+  left gb_mdown with its hand-written output queue, and M28's line left
+  gb_spad's arbiter, so their rows were dropped; M33 was written for the new
+  arbiter. M31 and M32, drawn for the rotation path of gb_seq, run against
   gb_seq's unit test, not against the top-level rotation tests, because a
   top-level build for each mutant does not fit CI's time.
-- The gb_spad grant-bound proof is unbounded only at 5 and 7 requesters; at
-  the full 13 it is bounded (depth 36).
+- The gb_spad grant-bound proof is unbounded only at 5 and 7 requesters. At
+  the full 13 requesters `make formal-spad-bmc` does not finish on the
+  pairwise arbiter that closes timing: depth 27 takes seconds, and depth 28
+  ran for over an hour with abc bmc3, and for more than 30 minutes with
+  smtbmc on yices and on bitwuzla, without a result. The earlier arbiter,
+  which missed timing by 113 ps, passed it to depth 36. At 13 requesters the
+  bound is checked by the checker in simulation, and `reach_13` covers the
+  27-cycle wait.
+- The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) was
+  reproduced only with an earlier revision of the random soak, which is not
+  kept. No directed test of it exists; the checker watches the handshake in
+  every simulation.
+- `test-top-rand-long` (24 seeds of 100 descriptors) has not been run whole;
+  the soak ran 1,068 descriptors over about 30 seeds while it was written,
+  and the seeds that failed then pass after the fixes in gb_cmd and gb_seq.
+  The soak never reaches TOO_LARGE and does not write to status records with
+  errors; `test-top-long-rules` covers both.
+- Use case 1 at N = 2^13 (`test-top-uc1-13`) was stopped at 171 of its 212
+  legal jobs on this revision (all bit-exact so far), and the use-case-1
+  sweep at N = 2^12 in `test-top-long` was stopped at 119 of its 123
+  records, before it reports bit-exactness. Both completed on the design
+  before this revision's NTT, DMA and sequencer changes.
 - The checks of gb_seq's bound checker and its testbench that a write-back
   follows the job's reads count input reads only, because the next rotation's
   key b and c reads are in flight during a rotation's write-back by design.
   The per-rotation rule is covered end to end by the rotation error tests.
-- Key expansion runs at 167.96 bytes per cycle, 99.98 % of 168, because a lane
-  loses a round when two lanes finish in the same cycle. Its test accepts
-  this with a stated tolerance.
+- Key expansion runs at 167.91 bytes per cycle, 99.95 % of 168, because a lane
+  is offered one cycle after it goes idle and loses a round when two lanes
+  finish in the same cycle. Its test accepts this with a stated tolerance.
 - The DMA write engine keeps one scratchpad line read in flight, so
   write-back holds one beat per cycle only while reads are granted within
   about nine cycles on average (0.978 at 60 % grants in `test-dma`). This has
   not been measured at the top level.
 - Legality checks do not test primality, so a composite q that passes the
   table and root checks is accepted.
-- `make coverage` is not in CI. tb_cmd and tb_param do not write coverage
-  data, so the target reports two failures, and the checkers hold few cover
-  points; there is no list of test-plan cover points.
-- CI was timed only on a machine loaded by other builds: 15 and 17 minutes
-  on eight cores for both builds with long simulations running beside it, and 32 to
-  61 minutes on two cores for the KS build alone. It has not been timed on an
-  idle two-core machine. The KS elaboration peaks at 6.3 GB, and one
-  two-core run failed elaboration when the kernel stopped Yosys for memory
-  on the shared machine.
+- `make coverage` is not in CI, and the checkers hold few cover points;
+  there is no list of test-plan cover points.
+- CI_TIMING_PLACEHOLDER
 - The NTT engine's resident-limb organization and the DMA buffer organization
   changed after the design review and have not had a review of their own.
 - gb_ntt.v holds about 630 lines of logic, slightly over the 600-line split
