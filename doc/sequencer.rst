@@ -293,7 +293,9 @@ gb_bconv has two constant banks. gb_seq assigns the bank at issue of each
 SETUP: the bank the other context is not using, alternating when neither
 holds one. A context holds its bank until it issues the last TARGET of that
 conversion. The bank field the context puts in the command is replaced with
-the assigned bank.
+the assigned bank. The bank is chosen in the first cycle of the offer and
+kept while the offer waits, because the other context can free its bank in
+the meantime and the offered command must not change.
 
 Scoreboard
 ----------
