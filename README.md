@@ -121,6 +121,7 @@ state of the design than this revision, the row says so.
 | use case 1, reference model: CRT error of c0' + c1'*s at N = 2^12 and 2^13 | 90 to 200 against a bound of 780 (plain) and 845 (fused) at K = 12 | within the stated bound | `test-model-long` |
 | key switches at N = 2^14, 2^15, 2^16; largest KS job (N = 2^16, l+1 = 48, K = 12, fused) | bit-exact; 2,409,639 cycles from doorbell to record for the largest | bit-exact | `test-top-rings` |
 | corner cases: dnum = 1, short last digit, rescale at level 1, every input at q-1 under primes just below 2^36 | bit-exact | bit-exact | `test-top-corners` |
+| random soak: four queues of KS, relinearization and ROT jobs, loads, pauses, drains, aborts, overlapping outputs and injected AXI errors, under random latency and backpressure | seeds 1 and 2 on both builds, 112 descriptors, every record and output as the model gives; while it was written, about 30 seeds and 1,068 descriptors, whose failures led to the fixes F-1, F-2 and F-4 of the review table | | `test-top-rand` |
 | launch limits, rotation output ranges, record write errors, a full ring during an abort | 5 of 5 as specified; jobs that fill the scratchpad exactly bit-exact | | `test-top-long-rules` |
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
 | use case 2, back-to-back KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory | 78,724 cycles per job, NTT utilization 78.4 %, 10 of 10 bit-exact (utilization target missed) | at most 80,000 cycles, at least 85 % | `test-top-perf` |
