@@ -142,7 +142,7 @@ state of the design than this revision, the row says so.
 | line and branch coverage per unit | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
-| CI (`bash .ci/run`) on a loaded shared machine | 15 and 17 minutes on eight cores (both builds, 184 checks); 32 to 61 minutes on two cores (KS build only, 34 to 36 CPU-minutes) | about 15 minutes on eight cores | `.ci/run` |
+| CI (`bash .ci/run`) on a loaded shared machine | 18 minutes on eight cores (186 checks, 0 failed); 56 minutes on two cores with `taskset` (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
 buffering. Units marked reduced were synthesized with fewer identical lanes
@@ -276,7 +276,11 @@ report these without failing CI.
   table and root checks is accepted.
 - `make coverage` is not in CI, and the checkers hold few cover points;
   there is no list of test-plan cover points.
-- CI_TIMING_PLACEHOLDER
+- CI was timed only on a machine loaded by other builds. The two-core run
+  was made on the code before this revision's last fixes, when the soak
+  still waited out its 400,000-cycle stall limit on a then-listed failure
+  (20 of its 56 minutes went to the soak). It has not been timed on an idle
+  two-core machine.
 - The NTT engine's resident-limb organization and the DMA buffer organization
   changed after the design review and have not had a review of their own.
 - gb_ntt.v holds about 630 lines of logic, slightly over the 600-line split
