@@ -14,25 +14,6 @@ namespace {
 constexpr uint8_t kFill = 0x5A;
 constexpr uint64_t kPage = 0x1000;
 
-uint32_t queue_state(Env& env, int q) {
-  return env.csr_read(GB_REG_Q(q, GB_Q_STATUS)) & GB_QST_STATE_MASK;
-}
-
-uint32_t slot_refs(Env& env, int s) {
-  return env.csr_read(GB_REG_P(s, GB_P_STATE)) & (GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK);
-}
-
-// Step until the predicate holds, checking it every `every` cycles
-template <typename F>
-bool step_until(Env& env, F pred, uint64_t limit, uint64_t every = 1) {
-  uint64_t start = env.cycle;
-  while (!pred()) {
-    if (env.cycle - start > limit) return false;
-    env.step(every);
-  }
-  return true;
-}
-
 // Galois elements 5^(2^r) mod 2N
 std::vector<uint32_t> galois_elements(int logn, int count) {
   const uint64_t two_n = uint64_t(2) << logn;

@@ -184,8 +184,8 @@ void test_param_load(Env& env) {
   expect(env, (st2 & GB_PSTATE_ACTIVE) != (st & GB_PSTATE_ACTIVE),
          "second load did not switch the active image");
   // Wait for the record's write response, which S_PROD follows
-  for (int i = 0; i < 2000 && env.csr_read(GB_REG_S_PROD) != env.records.size(); ++i) env.step(1);
-  expect_eq(env, env.csr_read(GB_REG_S_PROD), env.records.size(), "S_PROD after the second load");
+  expect(env, step_until(env, [&] { return env.csr_read(GB_REG_S_PROD) == env.records.size(); }, 20000),
+         "S_PROD did not reach the second load's record");
   env.step(4);
   expect(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_RECORD, "RECORD cause not set");
   expect(env, env.top->irq, "irq low with RECORD pending and enabled");

@@ -53,25 +53,6 @@ std::pair<uint64_t, uint64_t> key_digits(const gbm::Image& img, int s, int first
   return {base + uint64_t(first) * img.basis() * lb, base + uint64_t(last) * img.basis() * lb};
 }
 
-uint32_t queue_state(Env& env, int q) {
-  return env.csr_read(GB_REG_Q(q, GB_Q_STATUS)) & GB_QST_STATE_MASK;
-}
-
-uint32_t slot_refs(Env& env, int s) {
-  return env.csr_read(GB_REG_P(s, GB_P_STATE)) & (GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK);
-}
-
-// Step until the predicate holds, checking it every `every` cycles
-template <typename F>
-bool step_until(Env& env, F pred, uint64_t limit, uint64_t every = 1) {
-  uint64_t start = env.cycle;
-  while (!pred()) {
-    if (env.cycle - start > limit) return false;
-    env.step(every);
-  }
-  return true;
-}
-
 // Step until the key ports have delivered `beats` beats inside [lo, hi)
 bool wait_key_beats(Env& env, uint64_t lo, uint64_t hi, uint64_t beats, uint64_t limit = 400000) {
   size_t w0 = env.key0.add_read_watch(lo, hi), w1 = env.key1.add_read_watch(lo, hi);

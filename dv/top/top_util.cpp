@@ -6,6 +6,14 @@
 
 namespace gbtb {
 
+uint32_t queue_state(Env& env, int q) {
+  return env.csr_read(GB_REG_Q(q, GB_Q_STATUS)) & GB_QST_STATE_MASK;
+}
+
+uint32_t slot_refs(Env& env, int s) {
+  return env.csr_read(GB_REG_P(s, GB_P_STATE)) & (GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK);
+}
+
 void expect(Env& env, bool cond, const std::string& what) {
   if (!cond) env.fail(what);
 }

@@ -53,6 +53,21 @@ class MemoryTiming {
   AxiSlaveConfig saved_[3];
 };
 
+// Queue state field of Q_STATUS, and the two reference counts of a slot
+uint32_t queue_state(Env& env, int q);
+uint32_t slot_refs(Env& env, int s);
+
+// Step until the predicate holds, checking it every `every` cycles
+template <typename F>
+bool step_until(Env& env, F pred, uint64_t limit, uint64_t every = 1) {
+  uint64_t start = env.cycle;
+  while (!pred()) {
+    if (env.cycle - start > limit) return false;
+    env.step(every);
+  }
+  return true;
+}
+
 void expect(Env& env, bool cond, const std::string& what);
 void expect_eq(Env& env, uint64_t got, uint64_t want, const std::string& what);
 void progress(const char* fmt, uint64_t a = 0, uint64_t b = 0, uint64_t c = 0);
