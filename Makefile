@@ -35,6 +35,7 @@ include $(sort $(wildcard dv/top/*.mk))
 include $(sort $(wildcard dv/model/test.mk))
 include $(sort $(wildcard dv/formal/*/test.mk))
 include $(sort $(wildcard syn/*/syn.mk syn/syn.mk))
+include $(sort $(wildcard dv/gate/*.mk))
 
 # Quick top-level suite on every shipped build, with the 4 MiB scratchpad. The memory
 # model's self-test runs as a test of its own, because the quick suites run side by
