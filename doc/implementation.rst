@@ -332,6 +332,65 @@ too little to survive placement. The check now registers whether mu·q exceeds
 2^72 and whether mu·q + q is at most 2^72, which gives the same result in the
 same cycle.
 
+Gate-level simulation
+---------------------
+
+``make gate-UNIT`` simulates the netlist that ``make synth-UNIT`` wrote
+(``build/syn/results/asap7/gb_UNIT/synth/1_2_yosys.v``, the netlist that the
+timing run reads) with the platform's cell models, the five RVT files and
+``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. It exists for
+``gb_modmul`` and ``gb_cmd``, and ``make gate`` runs both. Run
+``make synth-UNIT`` first with the default ``SYN_SPAD_ROWS`` and no
+``SYN_PARAMS``, because the checks expect the parameters of the unit tests.
+The target fails if the netlist is missing or older than any RTL file of the
+unit, or if a cell model or a simulator is missing.
+
+Two checks run on each netlist:
+
+- The unit's own testbench (``tb_modmul.cpp`` or ``tb_cmd.cpp``) is built
+  unchanged in Verilator against the netlist and runs from random initial
+  state. Neither testbench reads internal signals. The bound checkers
+  (``gb_modmul_chk``, ``gb_cmd_chk`` and ``gb_axil_chk``) cannot bind to a
+  flattened netlist and are left out, so their assertions do not run at gate
+  level.
+- Icarus Verilog starts the netlist with every flop and every input other
+  than ``clk`` and ``rst_n`` unknown and holds ``rst_n`` low for 16 cycles.
+  In each of the next 16 cycles (``gb_modmul``) or 12 cycles (``gb_cmd``) it
+  checks that every control output is 0 or 1. These are ``out_valid`` of
+  ``gb_modmul``, and the AXI4-Lite valids and readies, ``irq``, the request
+  valids, ``cpl_ready`` and ``cycle`` of ``gb_cmd``. From the first cycle
+  after reset the testbench also sends four products to ``gb_modmul`` and
+  reads ID and CONFIG from ``gb_cmd``. Expected products were computed with
+  Python integers, and the register values come from the register table.
+
+Verilator simulates two states, so the first check cannot show an unknown
+value. The second check runs in four states but covers only the reset and the
+first transfers after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - ``gb_modmul``
+     - ``gb_cmd``
+   * - netlist
+     - 23,737 cells, 1,019 flops
+     - 28,727 cells, 4,666 flops
+   * - unit testbench in Verilator
+     - 24 of 24 cases pass
+     - 5,187 checks pass, 404 status records
+   * - Icarus from unknown state
+     - control outputs known, four products correct
+     - control outputs known, ID and CONFIG correct
+   * - build and run time, two threads on a loaded machine
+     - 12 minutes
+     - 8 minutes
+
+No mismatch between the RTL and the netlists was found. With ``rst_n`` held
+high on a copy of the Icarus testbench, the check reports unknown control
+outputs in both units, and with a wrong expected value it reports the
+mismatch.
+
 Not yet run
 -----------
 
@@ -343,4 +402,5 @@ Not yet run
 - Full-size runs of ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_spad`` and
   ``gb_kexp``. ``gb_kexp`` at 24 lanes spends well over 40 minutes in ABC
   technology mapping.
-- The gate-level test of a synthesized netlist in Icarus Verilog.
+- A top-level test on a synthesized netlist, and the gate-level checks of
+  every unit other than ``gb_modmul`` and ``gb_cmd``.

@@ -89,6 +89,7 @@ What the repository holds and what its tests show:
 | `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long`, `make test-seq-perf` | longer unit and model runs |
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
 | `make pnr-UNIT`, `make pnr` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners |
+| `make gate-UNIT`, `make gate` | the unit test on the netlist of `make synth-UNIT` with the ASAP7 cell models in Verilator, and reset from unknown state in Icarus (gb_modmul and gb_cmd) |
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
 (`SPAD_ROWS` = 304), from one flow configuration and one SDC in `syn/`,
@@ -141,6 +142,7 @@ state of the design than this revision, the row says so.
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
 | line and branch coverage per unit | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
+| gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus every control output is known after the 16-cycle reset, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
 | CI (`bash .ci/run`) on a loaded shared machine | 18 minutes on eight cores (186 checks, 0 failed); 56 minutes on two cores with `taskset` (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
@@ -189,8 +191,9 @@ issues). `test-top-perf`, `test-top-uc6`, `test-top-uc45`,
 `test-top-commit-race`, `test-model-long`, `test-auto-long` and
 `test-dma-seeds` ran on the previous revision, before the changes to gb_cmd,
 gb_seq, gb_spad, the datapath lane groups and the NTT blocks. `make synth`,
-the full `make pnr` and the gate-level check of a synthesized netlist have
-not been run.
+the full `make pnr` and a top-level test on a synthesized netlist have not
+been run. The gate-level checks exist for gb_modmul and gb_cmd only and ran on
+this revision (`gate-modmul`, `gate-cmd`).
 
 ## Known issues
 
@@ -228,8 +231,11 @@ report these without failing CI.
   gb_seq was not synthesized again after the ring-depth rule of its buffer
   plan changed (one constant adder and one multiplexer level added) and
   after the bank of a waiting gb_bconv offer was registered.
-- `make synth` for the full-size gb_top, `make pnr` beyond gb_modmul and the
-  gate-level check of a synthesized netlist in Icarus have not been run.
+- `make synth` for the full-size gb_top and `make pnr` beyond gb_modmul have
+  not been run. The release check of the synthesized netlist (one top-level
+  test, and reset from unknown state in Icarus) has been made only on the
+  gb_modmul and gb_cmd netlists, each with its unit test in place of a
+  top-level test and without its bound checkers (`gate-modmul`, `gate-cmd`).
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only; M30
   (gb_keccak_round) makes the simulator stop on a combinational loop, which
   is not a kill. Both waivers are used, for M07 (gb_cmd) and M16 (gb_kmac),
@@ -291,7 +297,7 @@ report these without failing CI.
 | folder | contents |
 | --- | --- |
 | `rtl/` | `include/gb_defs.vh`, `common/` (multiplier, FIFO, RAM wrappers), `units/`, `sva/` (bound checkers), `gb_top.v`, file lists |
-| `dv/` | `model/` (C++ reference model), `py/` (generator and CRT checks), `top/` (top-level harness), `unit/` (unit testbenches), `formal/`, `mutants/`, `scripts/`, `tests/cases/` |
+| `dv/` | `model/` (C++ reference model), `py/` (generator and CRT checks), `top/` (top-level harness), `unit/` (unit testbenches), `gate/` (gate-level reset checks), `formal/`, `mutants/`, `scripts/`, `tests/cases/` |
 | `doc/` | user guide in reStructuredText |
 | `syn/` | synthesis and layout configuration for the OpenROAD flow |
 | `sw/` | C register header |
