@@ -355,8 +355,10 @@ Two checks run on each netlist:
   level.
 - Icarus Verilog starts the netlist with every flop and every input other
   than ``clk`` and ``rst_n`` unknown and holds ``rst_n`` low for 16 cycles.
-  In each of the next 16 cycles (``gb_modmul``) or 12 cycles (``gb_cmd``) it
-  checks that every control output is 0 or 1. These are ``out_valid`` of
+  After every reset edge the AXI4-Lite slave of ``gb_cmd`` must refuse
+  transfers and ``irq`` must be low. In each of the next 16 cycles
+  (``gb_modmul``) or 12 cycles (``gb_cmd``) the testbench checks that every
+  control output is 0 or 1. These are ``out_valid`` of
   ``gb_modmul``, and the AXI4-Lite valids and readies, ``irq``, the request
   valids, ``cpl_ready`` and ``cycle`` of ``gb_cmd``. From the first cycle
   after reset the testbench also sends four products to ``gb_modmul`` and
@@ -381,7 +383,8 @@ first transfers after it.
      - 5,187 checks pass, 404 status records
    * - Icarus from unknown state
      - control outputs known, four products correct
-     - control outputs known, ID and CONFIG correct
+     - slave idle and ``irq`` low in reset, control outputs known, ID and
+       CONFIG correct
    * - build and run time, two threads on a loaded machine
      - 12 minutes
      - 8 minutes

@@ -91,6 +91,7 @@ module tb_gate_cmd;
 
   integer                       unknown;
   integer                       wrong;
+  integer                       in_reset_wrong;
   integer                       reads_sent;
   integer                       reads_done;
   integer                       cycle_index;
@@ -193,6 +194,18 @@ module tb_gate_cmd;
     end
   endtask
 
+  // Check that the slave refuses transfers and irq is low in reset
+  task check_in_reset;
+    begin
+      if (s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0 ||
+          s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0 || irq !== 1'b0) begin
+        $display("  in reset: awready %b wready %b arready %b bvalid %b rvalid %b irq %b",
+                 s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, irq);
+        in_reset_wrong = in_reset_wrong + 1;
+      end
+    end
+  endtask
+
   // Compare a read response with the register's reset value
   task check_read;
     begin
@@ -260,6 +273,7 @@ module tb_gate_cmd;
   initial begin
     unknown = 0;
     wrong = 0;
+    in_reset_wrong = 0;
     reads_sent = 0;
     reads_done = 0;
     cycle_index = 0;
@@ -268,7 +282,11 @@ module tb_gate_cmd;
     rst_n = 1'b0;
     drive_inputs(1'bx);
     $display("gb_cmd netlist: %0d reset cycles from unknown state", ResetCycles);
-    repeat (ResetCycles) @(posedge clk);
+    repeat (ResetCycles) begin
+      @(posedge clk);
+      #(HalfPeriod / 2);
+      check_in_reset;
+    end
 
     // Release reset with idle inputs and ready sinks
     @(negedge clk);
@@ -299,6 +317,11 @@ module tb_gate_cmd;
       end
     end
 
+    if (in_reset_wrong == 0) begin
+      $display("AXI4-Lite slave idle and irq low after every reset edge: ok");
+    end else begin
+      $display("%0d reset cycles with the slave or irq active: FAIL", in_reset_wrong);
+    end
     if (unknown == 0) begin
       $display("every control output known for %0d cycles after reset: ok", CheckCycles);
     end else begin
