@@ -19,6 +19,8 @@ module gb_spad_arb_fv #(
   localparam integer GrantBound = AgeLimit + NumReq - 2;
   localparam integer WaitW = $clog2(GrantBound + 2);
   localparam integer AgeW = $clog2(AgeLimit + 1);
+  localparam integer CountW = $clog2(NumReq + 1);
+  localparam integer Depths = NumReq - 1;
 
   logic [     NumReq*4-1:0] req_group;
   logic [       NumReq-1:0] req_ready;
@@ -28,6 +30,8 @@ module gb_spad_arb_fv #(
   logic [       NumReq-1:0] held_reg;
   logic [NumReq*IndexW-1:0] held_index_reg;
   logic [ NumReq*WaitW-1:0] wait_reg;
+  logic [       Depths-1:0] overdue;
+  logic [Depths*CountW-1:0] behind_count;
 
   gb_spad_arb #(
       .NUM_REQ  (NumReq),
@@ -77,6 +81,22 @@ module gb_spad_arb_fv #(
     end
   end
 
+  // Count the requests waiting past each depth
+  always_comb begin
+    for (int e = 0; e < Depths; e++) begin
+      overdue[e] = 1'b0;
+      behind_count[e*CountW+:CountW] = '0;
+      for (int r = 0; r < NumReq; r++) begin
+        if (wait_reg[r*WaitW+:WaitW] >= AgeLimit + e) begin
+          overdue[e] = 1'b1;
+        end
+        if (wait_reg[r*WaitW+:WaitW] > e) begin
+          behind_count[e*CountW+:CountW] = behind_count[e*CountW+:CountW] + 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < NumReq; r++) begin
       // Group codes come from the slot decoder, proved on its own. Any code
@@ -98,6 +118,17 @@ module gb_spad_arb_fv #(
         // Helper invariants: the age is the wait, saturated
         assert (held_reg[r] == (wait_reg[r*WaitW+:WaitW] != '0));
         assert (dut.age_reg[r*AgeW+:AgeW] == ((wait_reg[r*WaitW+:WaitW] >= AgeLimit) ? AgeLimit : wait_reg[r*WaitW+:WaitW]));
+      end
+    end
+
+    // Bound the requests that are still waiting behind an aged one
+    // While a request is aged, each grant in its group goes to another aged
+    // request, which cannot age again within the limit. So when a request
+    // has waited AgeLimit + e cycles, e + 1 distinct others were granted in
+    // the last e + 1 cycles and none of them has waited more than e cycles.
+    if (started) begin
+      for (int e = 0; e < Depths; e++) begin
+        assert (!overdue[e] || behind_count[e*CountW+:CountW] <= NumReq - 1 - e);
       end
     end
 

@@ -17,7 +17,7 @@ test-spad: spad-build
 
 formal-spad:
 	@mkdir -p $(BUILD)/formal-spad
-	@cd dv/formal/spad && for task in decode prove_5 prove_7 reach_13; do \
+	@cd dv/formal/spad && for task in decode prove_5 prove_7 prove_13 reach_13; do \
 		echo "formal-spad: $$task"; \
 		sby -f -d $(abspath $(BUILD))/formal-spad/$$task gb_spad_grant.sby $$task \
 			> $(abspath $(BUILD))/formal-spad/$$task.log 2>&1; rc=$$?; \
@@ -25,7 +25,3 @@ formal-spad:
 		test $$rc -eq 0 || exit 1; \
 	done
 
-.PHONY: formal-spad-bmc
-formal-spad-bmc:
-	@mkdir -p $(BUILD)/formal-spad
-	cd dv/formal/spad && sby -f -d $(abspath $(BUILD))/formal-spad/bmc_13 gb_spad_grant.sby bmc_13
