@@ -206,7 +206,7 @@ Measured results
      - 27 cycles (the bound)
      - ``make test-spad``
    * - grant bound and group exclusivity
-     - proved at 5 and 7 requesters, bound reached at 13
+     - proved at 13 requesters (and at 5 and 7), bound reached at 13
      - ``make formal-spad``
    * - SHAKE output with commands waiting for every lane, ``N = 2^13``
      - 167.91 bytes per cycle (target 168)
@@ -215,10 +215,10 @@ Measured results
 Formal proof
 ~~~~~~~~~~~~
 
-``make formal-spad`` runs four SymbiYosys tasks on the arbiter and the slot
-decoders, which takes about four minutes on an idle machine. The PDR tasks
-have a limit of 30 minutes of wall time, because on a loaded shared machine
-``prove_7`` has taken 6 min 31 s. Requests are free inputs, and the
+``make formal-spad`` runs five SymbiYosys tasks on the arbiter and the slot
+decoders, which took 2 min 1 s of wall time on the loaded shared machine.
+Each task has a limit of wall time (10 minutes, 20 for ``prove_13``), and a
+task that reaches it fails the target. Requests are free inputs, and the
 rule that a request holds its group until it is granted is an assumption.
 The arbiter proofs take the group of each request as a free index below the
 group count and give it to the arbiter as its group code, because the
@@ -237,28 +237,45 @@ equal groups gives the same grants.
    * - ``prove_5``
      - 5 requesters, 2 groups, age limit 6, bound 9
      - grant within the bound and one grant per group and cycle (complete,
-       PDR)
+       k-induction at depth 1, 1 s)
    * - ``prove_7``
      - 7 requesters, 2 groups, age limit 8, bound 13
-     - as ``prove_5`` (complete, PDR)
+     - as ``prove_5`` (complete, k-induction at depth 1, 3 s)
+   * - ``prove_13``
+     - 13 requesters, 12 groups, age limit 16, bound 27
+     - as ``prove_5`` (complete, k-induction at depth 1, 79 s of wall time
+       and 46 s of CPU time)
    * - ``reach_13``
      - 13 requesters, 12 groups, age limit 16
      - a wait of exactly 27 cycles is reached (cover, depth 32)
 
-The reduced sizes keep the relation of the full design, an age limit at
-least one more than the number of other requesters. At full size neither PDR
-(20 minutes) nor k-induction (10 minutes) finished. Bounded model checking
-slows sharply from depth 28, the first depth at which the counting argument
-behind the bound matters. The task ``bmc_13`` is a bounded proof at 13
-requesters, age limit 16 and one group to depth 36. Groups are independent,
-so one group carries every case of contention. It runs on its own with
-``make formal-spad-bmc`` and not as part of ``make formal-spad``. On the
-pairwise arbiter it has not finished: ``abc bmc3`` checked depth 27 within
-seconds and then ran for over an hour (about 30 minutes of CPU time) on depth
-28 without a result. At 13 requesters the bound is therefore checked only by
-the scratchpad checker in simulation, and ``reach_13`` shows that it is
-reached. The same properties run as concurrent assertions in
-the scratchpad checker during every simulation of the full-size unit.
+At full size the bound is not inductive on its own, and without help neither
+PDR (20 minutes) nor k-induction (10 minutes) finished, while bounded model
+checking stalled at depth 28. The harness therefore asserts two
+strengthening invariants, and the induction proves them together with the
+bound. Neither is assumed. Every proof task uses smtbmc with yices.
+
+* The age counter of every request equals the cycles it has waited,
+  saturated at the age limit.
+* For every ``e`` from 0 to ``NUM_REQ - 2``, if any request has waited at
+  least ``AGE_LIMIT + e`` cycles, then at most ``NUM_REQ - 1 - e`` requests
+  have waited more than ``e`` cycles.
+
+The second invariant is the counting argument of the grant bound in a form
+that holds from one cycle to the next. While a request is aged, every grant
+in its group goes to another aged request, and a requester that has just
+been granted cannot be aged again within the limit. The requesters granted
+in its group in the last ``e + 1`` cycles are therefore distinct, and none of them has
+waited more than ``e`` cycles. At ``e = NUM_REQ - 2`` the invariant leaves
+the waiting request as the only aged one, so it is granted. The argument
+needs an age limit of at least ``NUM_REQ - 1``, which holds at every size
+above.
+
+``prove_13`` was also run on two faulty copies, an arbiter without aging and
+a harness with a bound one cycle shorter. Neither closed. The scratchpad
+checker runs the bound, group exclusivity and both invariants
+(``age_tracks_wait`` and ``waiting_behind_aged``) as concurrent assertions
+during every simulation of the full-size unit.
 
 Synthesis
 ~~~~~~~~~

@@ -10,9 +10,11 @@ decode: mode bmc
 decode: depth 1
 decode: timeout 600
 prove_5: mode prove
+prove_5: depth 1
+prove_5: timeout 600
 prove_7: mode prove
-prove_5: timeout 1800
-prove_7: timeout 1800
+prove_7: depth 1
+prove_7: timeout 600
 prove_13: mode prove
 prove_13: depth 1
 prove_13: timeout 1200
@@ -22,8 +24,8 @@ reach_13: timeout 600
 
 [engines]
 decode: smtbmc yices
-prove_5: abc pdr
-prove_7: abc pdr
+prove_5: smtbmc yices
+prove_7: smtbmc yices
 prove_13: smtbmc yices
 reach_13: smtbmc yices
 

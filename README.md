@@ -176,7 +176,7 @@ The proofs that were run:
 | --- | --- | --- |
 | gb_param_ctrl: no mixed generation, no reference-count underflow, no lost commit, a cancelled load never commits | unbounded pass (abc pdr), 2 queues, 2 slots | `formal-param` |
 | gb_cmd: per-queue record order, nothing lost or duplicated, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
-| gb_spad: every grant within the bound, one grant per group | unbounded pass at 5 and 7 requesters and a cover of the 27-cycle wait at the full 13; the bounded proof at 13 requesters does not finish on the pairwise arbiter (see Known issues) | `formal-spad`, `formal-spad-bmc` |
+| gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
 Besides CI, these longer targets were run on this revision, some before its
 last fixes in gb_cmd and gb_seq: `test-top-rings`, `test-top-corners`,
@@ -239,14 +239,6 @@ report these without failing CI.
   arbiter. M31 and M32, drawn for the rotation path of gb_seq, run against
   gb_seq's unit test, not against the top-level rotation tests, because a
   top-level build for each mutant does not fit CI's time.
-- The gb_spad grant-bound proof is unbounded only at 5 and 7 requesters. At
-  the full 13 requesters `make formal-spad-bmc` does not finish on the
-  pairwise arbiter that closes timing: depth 27 takes seconds, and depth 28
-  ran for over an hour with abc bmc3, and for more than 30 minutes with
-  smtbmc on yices and on bitwuzla, without a result. The earlier arbiter,
-  which missed timing by 113 ps, passed it to depth 36. At 13 requesters the
-  bound is checked by the checker in simulation, and `reach_13` covers the
-  27-cycle wait.
 - The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) was
   reproduced only with an earlier revision of the random soak, which is not
   kept. No directed test of it exists; the checker watches the handshake in
