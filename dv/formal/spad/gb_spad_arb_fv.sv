@@ -123,7 +123,7 @@ module gb_spad_arb_fv #(
 
     // Bound the requests that are still waiting behind an aged one
     // While a request is aged, each grant in its group goes to another aged
-    // request, which cannot age again within the limit. So when a request
+    // request, which cannot age again within the limit. So once a request
     // has waited AgeLimit + e cycles, e + 1 distinct others were granted in
     // the last e + 1 cycles and none of them has waited more than e cycles.
     if (started) begin
