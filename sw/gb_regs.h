@@ -222,7 +222,9 @@ typedef struct {
 #define GB_DET_PORT_SHIFT 2
 #define GB_DET_PORT_MASK 0xCu
 
-/* Detail word of PARAM_ILLEGAL, lowest failing check */
+/* Detail word of PARAM_ILLEGAL, lowest failing check in bits 7:0 */
+#define GB_DET_CODE_SHIFT 0
+#define GB_DET_CODE_MASK 0xFFu
 #define GB_ILL_MAGIC 0x01u
 #define GB_ILL_LOGN 0x02u
 #define GB_ILL_COUNTS 0x03u

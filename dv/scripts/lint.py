@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Lint every unit and every shipped build with Verilator -Wall and slang."""
+"""Lint every unit and every shipped build with Verilator -Wall and slang, and compile the register header."""
 import concurrent.futures
 import glob
 import os
@@ -13,8 +13,18 @@ LIBS = ["rtl/common", "rtl/units"]
 
 
 def run(cmd):
-    proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    except OSError as err:
+        return 127, f"cannot run {cmd[0]}: {err}"
     return proc.returncode, proc.stdout
+
+
+# The header check holds static assertions on the interface specification's values
+def header_checks():
+    compiler = os.environ.get("CC", "gcc")
+    return [("header sw/gb_regs.h", [compiler, "-std=c11", "-Wall", "-Wextra", "-pedantic", "-Werror",
+                                     "-fsyntax-only", "-Isw", "dv/sw/gb_regs_check.c"])]
 
 
 def unit_checks(path):
@@ -49,7 +59,7 @@ def main(args):
         shipped = builds(args)
     except ValueError as err:
         return fail(f"FAIL {err}")
-    checks = []
+    checks = header_checks()
     for name, flist, ksr in shipped:
         checks += build_checks(name, flist, ksr)
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl/common/*.v")) + glob.glob(os.path.join(ROOT, "rtl/units/*.v"))):
