@@ -76,10 +76,10 @@ follows the records of the jobs launched before it.
 
 Records from gb_seq and the four own record registers are served round robin
 into a single record stage. The stage writes its record through the status
-client while ``S_PROD - S_CONS`` is below the ring size, sets PHASE from bit
-``S_SIZE`` of ``S_PROD`` at that moment, and advances ``S_PROD`` when the
-write response arrives. ``cpl_ready`` is low while the stage is occupied, so
-a full ring holds completions back in gb_seq.
+client while ``S_PROD - S_CONS`` is below the ring size, sets PHASE to the
+inverse of bit ``S_SIZE`` of ``S_PROD`` at that moment, and advances
+``S_PROD`` when the write response arrives. ``cpl_ready`` is low while the
+stage is occupied, so a full ring holds completions back in gb_seq.
 
 Queue control
 ~~~~~~~~~~~~~

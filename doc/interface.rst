@@ -30,11 +30,11 @@ One top module, ``gb_top``, serves both builds. They differ in the value of
      - values
      - meaning
    * - ``KSR``
-     - 0 (KS build, ``rtl/gb_ks.f``), 1 (KSR build, ``rtl/gb_ksr.f``)
+     - 0 (default, KS build, ``rtl/gb_ks.f``), 1 (KSR build, ``rtl/gb_ksr.f``)
      - 1 adds ``gb_auto`` and the ROT opcode. A KS build rejects ROT with
        UNSUPPORTED.
    * - ``SPAD_ROWS``
-     - 4,864 (64 MiB), 304 (4 MiB layout configuration)
+     - 4,864 (default, 64 MiB), 304 (4 MiB layout configuration)
      - scratchpad rows per bank. It sets the TOO_LARGE limit.
    * - ``ONE_LIMB_RINGS``
      - 0 (default), 1
@@ -112,7 +112,7 @@ the AXI4-Lite slave ``awready``, ``wready``, ``arready``, ``bvalid`` and
 ``bready`` and ``rready`` are low.
 
 A reset returns every register to its reset value (see the register tables),
-pauses every queue with its registers at zero, empties every parameter slot
+pauses every queue, empties every parameter slot
 (no active image, generation 0) and ends every job without a status record.
 The block forgets its open AXI transactions. You must therefore reset or
 isolate the far end of all three AXI masters together with the block, so that
@@ -743,7 +743,9 @@ primes (0 to L) and then the P primes (L+1 to L+K).
      - highest level the key serves
    * - 63:32
      - GALOIS
-     - Galois element k of a rotation key, odd. KS ignores it.
+     - Galois element k of a rotation key. It must be odd and below 2N in
+       every used entry, so a key that serves only KS jobs can give 1. KS
+       ignores it.
    * - 127:64
      - BBASE
      - base address of the key b-half, 4 KiB aligned
@@ -902,7 +904,9 @@ Job status
      - DESC_INDEX
      - index of the descriptor in its queue
 
-Other bits are zero. A DESC_ERROR record has OPCODE, SLOT and HOST_TAG zero.
+Other bits are zero. DETAIL is zero for every status whose row in the table
+of status codes does not define it. A DESC_ERROR record has OPCODE, SLOT and
+HOST_TAG zero.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -915,7 +919,9 @@ Other bits are zero. A DESC_ERROR record has OPCODE, SLOT and HOST_TAG zero.
      - the job or load finished
    * - 0x01
      - ABORTED
-     - the queue was aborted; the destination is undefined
+     - the queue was aborted. The destination is undefined, except that
+       ROTS_DONE of a ROT job counts the outputs written whole before the
+       abort, as for MEM_ERROR.
    * - 0x02
      - MEM_ERROR
      - a read of input, c0, c1 or a key got SLVERR or DECERR. KS: nothing is
