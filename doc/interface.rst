@@ -112,8 +112,8 @@ the AXI4-Lite slave ``awready``, ``wready``, ``arready``, ``bvalid`` and
 ``bready`` and ``rready`` are low.
 
 A reset returns every register to its reset value (see the register tables),
-pauses every queue, empties every parameter slot
-(no active image, generation 0) and ends every job without a status record.
+pauses every queue, empties every parameter slot (no active image,
+generation 0) and ends every job without a status record.
 The block forgets its open AXI transactions. You must therefore reset or
 isolate the far end of all three AXI masters together with the block, so that
 every read burst whose data has not been delivered and every write burst that
