@@ -52,7 +52,10 @@ $(TOP_QUICK): test-top-%:
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt spad kexp rot
 
-.PHONY: all ci lint test elab mutants coverage formal clean
+# Surviving mutants that eqy proves equivalent to the original RTL
+MUTANT_PROOFS := M07
+
+.PHONY: all ci lint test elab mutants mutants-eqy coverage formal clean
 all: lint test elab
 
 ci: lint test elab mutants
@@ -68,6 +71,9 @@ elab:
 
 mutants:
 	@$(PYTHON) dv/scripts/mutants.py run $(MUTANT_UNITS)
+
+mutants-eqy:
+	@$(PYTHON) dv/scripts/mutants.py prove $(MUTANT_PROOFS)
 
 # Line, branch and cover-point coverage of the unit tests and the quick top-level suite
 coverage:

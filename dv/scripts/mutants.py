@@ -140,12 +140,12 @@ def draw(unit, seed):
 STOP = re.compile(r"\bFAIL\b|\bERROR\b|MISMATCH|mismatch at|Assertion failed|watchdog|timeout:|never completed")
 
 
-def make(copy, target, timeout, stop=None):
+def make(copy, target, timeout, stop=None, make_args=()):
     """Run make in copy; return (status, text) with status ok, error, stopped or time-out."""
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", os.path.join(BUILD, "ccache"))
     env.setdefault("CCACHE_BASEDIR", ROOT)
-    proc = subprocess.Popen(["stdbuf", "-oL", "-eL", "make", "--no-print-directory", target, "BUILD=build"],
+    proc = subprocess.Popen(["stdbuf", "-oL", "-eL", "make", "--no-print-directory", target, "BUILD=build", *make_args],
                             cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             errors="replace", start_new_session=True, env=env)
     timer = threading.Timer(timeout, os.killpg, (proc.pid, signal.SIGKILL))
@@ -167,7 +167,23 @@ def make(copy, target, timeout, stop=None):
     return ("ok" if rc == 0 else "error"), text
 
 
-def run_one(row, work, timeout):
+def mutate(row, copy):
+    """Apply the row's fault to its file under copy; return False when the line is gone."""
+    path = os.path.join(copy, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        # Follow a line that moved when code above it changed
+        matches = [i for i, text in enumerate(lines) if strip_comment(text).strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    open(path, "w").write("\n".join(lines))
+    return True
+
+
+def make_copy(row, work):
     copy = os.path.join(work, row["id"])
     if os.path.exists(copy):
         shutil.rmtree(copy)
@@ -178,23 +194,22 @@ def run_one(row, work, timeout):
             shutil.copytree(source, os.path.join(copy, item))
         elif os.path.exists(source):
             shutil.copy(source, copy)
-    path = os.path.join(copy, row["file"])
-    lines = open(path).read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        # Follow a line that moved when code above it changed
-        matches = [i for i, text in enumerate(lines) if strip_comment(text).strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "line gone", ""
-        index = matches[0]
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    open(path, "w").write("\n".join(lines))
+    return copy
 
-    # Build first, so that a build error is never taken for a kill
-    status, text = make(copy, f"{row['test']}-build", 1800)
-    if status != "ok":
-        return row, "does not build" if status == "error" else "build time-out (no kill)", text
-    status, text = make(copy, f"test-{row['test']}", timeout, STOP)
+
+def run_one(row, work, timeout, test=None, make_args=()):
+    """Run one mutant against its own test, or against another make target when test is given."""
+    copy = make_copy(row, work)
+    if not mutate(row, copy):
+        return row, "line gone", ""
+
+    # Build first, so that a build error is never taken for a kill; another target builds itself
+    if test is None:
+        test = row["test"]
+        status, text = make(copy, f"{test}-build", 1800)
+        if status != "ok":
+            return row, "does not build" if status == "error" else "build time-out (no kill)", text
+    status, text = make(copy, f"test-{test}", timeout, STOP, make_args)
     if status == "stopped":
         shutil.rmtree(copy, ignore_errors=True)
         return row, "killed", "first failing check: " + text
@@ -299,6 +314,82 @@ def run(units, jobs):
     return 1 if other else 0
 
 
+# eqy configurations of the mutants that are proved equivalent rather than killed
+EQY_DIR = os.path.join(ROOT, "dv", "mutants", "eqy")
+
+
+def prove(ids, timeout):
+    """Prove each mutant equivalent to the original with eqy; an undecided or failed proof fails."""
+    if shutil.which("eqy") is None:
+        return fail("eqy is not installed")
+    rows = {r["id"]: r for r in read_table()}
+    proved = failed = 0
+    for mutant in ids:
+        config = os.path.join(EQY_DIR, mutant + ".eqy")
+        row = rows.get(mutant)
+        if row is None or not os.path.exists(config):
+            print(f"{mutant} not proved: no table row or no {os.path.relpath(config, ROOT)}", flush=True)
+            failed += 1
+            continue
+
+        # Write the mutated file and the configuration that reads it
+        work = os.path.join(BUILD, "mutants-eqy", mutant)
+        if os.path.exists(work):
+            shutil.rmtree(work)
+        os.makedirs(os.path.join(work, "gate", os.path.dirname(row["file"])))
+        shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(work, "gate", row["file"]))
+        if not mutate(row, os.path.join(work, "gate")):
+            print(f"{mutant} not proved: its line is gone from {row['file']}", flush=True)
+            failed += 1
+            continue
+        text = open(config).read().replace("@ROOT@", ROOT).replace("@GATE@", os.path.join(work, "gate"))
+        with open(os.path.join(work, mutant + ".eqy"), "w") as handle:
+            handle.write(text)
+
+        # Run eqy and take its closing verdict
+        print(f"[{time.strftime('%H:%M:%S')}] {mutant} {row['file']}:{row['line']} eqy started", flush=True)
+        log = os.path.join(work, "eqy.log")
+        try:
+            with open(log, "w") as handle:
+                rc = subprocess.call(["eqy", "-f", "-j", "2", "-d", os.path.join(work, "eqy"), mutant + ".eqy"],
+                                     cwd=work, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            rc = None
+        lines = open(log, errors="replace").read().splitlines()
+        closing = [l for l in lines if "DONE (" in l]
+        unproved = [l.split("] ", 1)[-1] for l in lines if "Failed to prove" in l or "Could not prove" in l]
+        if rc == 0 and closing and "DONE (PASS" in closing[-1]:
+            print(f"[{time.strftime('%H:%M:%S')}] {mutant} proved equivalent", flush=True)
+            proved += 1
+        else:
+            verdict = "timed out" if rc is None else (closing[-1].split("] ", 1)[-1] if closing else "no verdict")
+            print(f"[{time.strftime('%H:%M:%S')}] {mutant} NOT PROVED: {verdict} "
+                  f"(log {os.path.relpath(log, ROOT)})", flush=True)
+            for line in unproved[:5]:
+                print("    " + line)
+            failed += 1
+    print(f"{proved} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def run_single(mutant, test, make_args, timeout):
+    """Run one mutant against a chosen make target, outside CI."""
+    rows = {r["id"]: r for r in read_table()}
+    if mutant not in rows:
+        return fail(f"{mutant} is not in the mutant table")
+    row = rows[mutant]
+    target = test or row["test"]
+    print(f"[{time.strftime('%H:%M:%S')}] {mutant} {row['file']}:{row['line']} against test-{target} "
+          f"{' '.join(make_args)}", flush=True)
+    _, verdict, detail = run_one(row, os.path.join(BUILD, "mutants"), timeout, test, make_args)
+    print(f"[{time.strftime('%H:%M:%S')}] {mutant} {verdict}", flush=True)
+    if detail:
+        print("\n".join("    " + l for l in detail.strip().splitlines()[-10:]))
+    killed = verdict == "killed"
+    print(f"{int(killed)} passed, {int(not killed)} failed")
+    return 0 if killed else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -308,9 +399,21 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_WORKERS", "1")))
+    one_parser = sub.add_parser("run-one")
+    one_parser.add_argument("mutant")
+    one_parser.add_argument("--test", help="make target without test-, instead of the row's own test")
+    one_parser.add_argument("--make-arg", action="append", default=[], help="extra VAR=VALUE for make")
+    one_parser.add_argument("--timeout", type=int, default=7200)
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("mutants", nargs="+")
+    prove_parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args.unit, args.seed)
+    if args.command == "run-one":
+        return run_single(args.mutant, args.test, args.make_arg, args.timeout)
+    if args.command == "prove":
+        return prove(args.mutants, args.timeout)
     return run(args.units, args.jobs)
 
 

@@ -77,6 +77,7 @@ What the repository holds and what its tests show:
 | `make test` | every unit test, the model's self-checks, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) and a short random soak on both builds (`test-top-rand`) |
 | `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check |
+| `make mutants-eqy` | eqy equivalence proofs of the surviving mutants that are waived as equivalent (not in CI) |
 | `make coverage` | line and branch coverage per unit of the unit tests and the quick top-level suite, against 90 % (not in CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
 | `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
@@ -232,8 +233,8 @@ report these without failing CI.
   gate-level check of a synthesized netlist in Icarus have not been run.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only; M30
   (gb_keccak_round) makes the simulator stop on a combinational loop, which
-  is not a kill. Both waivers are used, for M07 (gb_cmd) and M16 (gb_kmac),
-  also by argument; an eqy run on M07 did not close its induction. M18's line
+  is not a kill. Both waivers are used. M07 (gb_cmd) is proved equivalent by
+  `make mutants-eqy`, and M16 (gb_kmac) is equivalent by argument only. M18's line
   left gb_mdown with its hand-written output queue, and M28's line left
   gb_spad's arbiter, so their rows were dropped; M33 was written for the new
   arbiter. M31 and M32, drawn for the rotation path of gb_seq, run against
