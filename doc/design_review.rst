@@ -229,13 +229,121 @@ are named with the make target that runs them.
 Changes made after the review
 -----------------------------
 
-Two units were reorganized after the review to meet their targets, and
-neither change has had a review of its own. gb_ntt keeps an N = 2^13 limb
-resident in two block buffers through all 13 stages instead of draining and
-refilling it between the column and row phases, and starts forward blocks as
-soon as their first lane seeds exist. gb_dma keeps its line buffers in
-register-file macros with one line register per engine instead of
-flip-flop slices.
+Two units were reorganized after the review to meet their targets. gb_ntt
+keeps an N = 2^13 limb resident in two block buffers through all 13 stages
+instead of draining and refilling it between the column and row phases, and
+starts forward blocks as soon as their first lane seeds exist. gb_dma keeps
+its line buffers in register-file macros with one line register per engine
+instead of flip-flop slices. Both changes had the review below.
+
+Review of the resident limbs and the DMA line buffers
+-----------------------------------------------------
+
+The review read the NTT engine chapter (Organization, Four-step transforms,
+Resident limbs, Twiddles, Commands and timing, Lost butterfly cycles,
+Verification) and the DMA chapter in full, against the requirements, the
+interface specification (Clock and reset, AXI masters, Job status) and the
+microarchitecture guide (Unit commands, Scratchpad requesters, Limb buffers,
+DMA side ports). The RTL was not read. The cases below were worked through
+window by window or beat by beat, and none of them showed a design fault.
+
+* The forward and inverse window plans of a resident limb, bank by bank. In
+  the second cross window each buffer reads line l + 8 and takes the
+  write-back of line l, whose parity differs, so the two accesses fall in
+  different banks. The idle window is needed in both directions: without it
+  the next stage would read lines whose write-back lands in the same window.
+* Back-to-back resident limbs of different primes and opposite directions.
+  The next limb binds at window 27 on its own two buffers while the last
+  write-back of the previous limb lands in the old ones, and an inverse
+  partner is released only after that write-back.
+* A resident limb behind an N = 2^12 block that holds one slot, and a
+  resident limb that waits for two free buffers while single blocks and the
+  phase barrier of an N = 2^14 command hold the others. Every held buffer
+  drains without depending on the waiting limb, so these cost cycles but
+  cannot deadlock.
+* The twiddle exponents of the cross windows (``psi^4096``) and of the first
+  row stage (``psi^2048`` and ``psi^6144`` for rows 0 and 1), and of the two
+  column stages at N = 2^14, against the bit-reversed power table. A forward
+  limb reads only lane seed 0 up to local stage 4, so binding after the
+  first 16 seeds is safe.
+* A read engine whose line buffer is full. Each stream has one ID, so beats
+  arrive in address order and the oldest line is complete long before 128
+  beats are buffered. RREADY therefore waits only for scratchpad grants, and
+  descriptor and image beats behind it are delayed but not dropped.
+* A SLVERR or DECERR burst with earlier lines still waiting for grants. The
+  slave returns every beat of the burst, a limb ends on a burst and line
+  boundary (16 lines and 18 bursts at N = 2^12, 256 lines and 288 bursts at
+  N = 2^16), so the response is charged to exactly one command.
+* A reset with full line buffers. Pointers and queues are reset, RAM words
+  are read only after they are written, and a same-address read and write
+  of a register-file macro returns the old data, as the wrapper specifies.
+
+The budgets were recomputed as follows. A limb takes ``(N/2) * n / 128``
+butterfly cycles, 192 at N = 2^12, 416 at N = 2^13 and 4,096 at N = 2^16. A
+resident limb holds both slots for 27 windows, 432 cycles, which gives
+96.3 %. While it runs, the two other buffers need 32 line writes and 32 line
+reads, about 80 cycles with prompt grants. With 32 bursts of 16 beats
+outstanding and 500 cycles of latency, a port can move at most
+``512 / (500 + 16) = 0.992`` beats per cycle in each direction, above the
+0.95 target. A full-rate read engine needs one scratchpad write grant every
+18 cycles, so the three read engines together need one every six cycles on
+their shared write port, which the grant bound of 27 cycles does not
+guarantee. A use-case-2 job reads 168 limbs of 32 lines in about 78,700
+cycles, one line every 15 cycles on average, so this is not a fault for the
+stated use cases.
+
+The findings are gaps in the tests and one figure of the NTT chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R3-1
+     - The reset case of ``make test-ntt`` offers one N = 2^13 limb and
+       resets 700 cycles later. A lone limb completes in about 694 cycles,
+       and a run with a print at that point showed all 416 butterfly cycles
+       done and no command in flight, so the case reset an idle engine. No
+       reset during the cross windows, the idle window or the row stages of
+       a resident limb had been run.
+     - minor
+     - New cases reset at seven points of a resident limb (both cross
+       windows, the idle window, the row stages, both cross windows of an
+       inverse limb, the drain), each followed by a command in the first
+       cycle after reset and two more limbs in the freed buffers.
+     - the resident reset cases of ``make test-ntt``
+   * - R3-2
+     - No case of ``make test-ntt`` keeps all four block buffers full, so a
+       resident limb waiting for two free buffers between single blocks and
+       an N = 2^14 barrier had not been run.
+     - minor
+     - A new case drains at 5 % write grants over a mix of N = 2^12, 2^13
+       and 2^14 limbs.
+     - the full buffers case of ``make test-ntt``
+   * - R3-3
+     - ``make test-dma`` ran read errors only at 60 % scratchpad grants and
+       full line buffers only without errors, and reset only at 60 % grants.
+       A read error and a reset with the line buffers full and RREADY held
+       low had not been run.
+     - minor
+     - New cases ``errors_full`` (errors on all three ports and on a
+       descriptor and an image burst at 3 % grants) and ``reset_full``
+       (reset with every read line buffer full, then an access of every
+       kind in the first cycle after reset).
+     - ``make test-dma``
+   * - R3-4
+     - The NTT chapter gives 431 cycles per limb beside 96.3 % for
+       back-to-back limbs at N = 2^13, while its window plan gives 432. The
+       testbench prints ``416 * window / busy`` rounded down, and 416 /
+       0.963 is 431.98.
+     - minor
+     - The chapter should give 432, or the testbench should round the
+       figure. Left to the chapter's owner.
+     - ``make test-ntt`` (431 printed with 96.3 %)
 
 Faults found after the review
 -----------------------------

@@ -144,6 +144,7 @@ struct SlavePort {
   uint64_t r_beats = 0, r_first = 0, r_last = 0;
   uint64_t w_beats = 0, w_first = 0, w_last = 0;
   uint64_t max_reads = 0, max_writes = 0;
+  uint64_t r_held = 0;
   std::vector<std::string> errors;
 
   void clear() {
@@ -153,7 +154,7 @@ struct SlavePort {
     responses.clear();
     b_on = false;
   }
-  void clear_stats() { r_beats = w_beats = 0; max_reads = max_writes = 0; }
+  void clear_stats() { r_beats = w_beats = 0; max_reads = max_writes = 0; r_held = 0; }
 
   // Oldest burst of each ID that is due
   static bool eligible(const std::vector<Burst>& list, size_t i, uint64_t now) {
@@ -590,6 +591,10 @@ void Bench::sample_and_clock() {
       {d->m_key1_arvalid && d->m_key1_arready, d->m_key1_arid, d->m_key1_araddr, d->m_key1_arlen,
        d->m_key1_rvalid && d->m_key1_rready},
   };
+  // Count read beats held back by a full line buffer
+  if (d->m_ct_rvalid && !d->m_ct_rready) ports_[kPortCt].r_held++;
+  if (d->m_key0_rvalid && !d->m_key0_rready) ports_[kPortKey0].r_held++;
+  if (d->m_key1_rvalid && !d->m_key1_rready) ports_[kPortKey1].r_held++;
   bool aw_fire = d->m_ct_awvalid && d->m_ct_awready;
   uint32_t aw_id = d->m_ct_awid;
   uint64_t aw_addr = d->m_ct_awaddr;
@@ -956,6 +961,90 @@ bool case_reset_long(Bench& tb, Allocator& a) {
   return ok;
 }
 
+// Read errors while every read line buffer is full, with descriptor and image beats waiting
+// behind the full ciphertext buffer
+bool case_errors_full(Bench& tb, Allocator& a) {
+  tb.timing.spad_wr_grant = 0.03;
+  tb.timing.lat_max = 60;
+  tb.cmd_rate = 1.0;
+  tb.client_rate = 1.0;
+  for (int p = 0; p < 3; p++) tb.port(p).clear_stats();
+  uint64_t ct0 = a.next_read_addr(kPortCt, 13);
+  uint64_t ct1 = a.next_read_addr(kPortCt, 12);
+  uint64_t k0 = a.next_read_addr(kPortKey0, 13);
+  uint64_t k0b = a.next_read_addr(kPortKey0, 12);
+  uint64_t k1 = a.next_read_addr(kPortKey1, 12);
+  uint64_t k1b = a.next_read_addr(kPortKey1, 12);
+  uint64_t desc0 = a.next_desc(), desc1 = a.next_desc();
+  uint64_t img0 = a.next_image();
+  tb.error_bursts[ct0 + 20 * kBurstBytes] = kSlvErr;
+  tb.error_bursts[ct0 + 35 * kBurstBytes] = kDecErr;
+  tb.error_bursts[k0 + 8 * kBurstBytes] = kDecErr;
+  tb.error_bursts[k1 + 17 * kBurstBytes] = kSlvErr;
+  tb.error_bursts[desc0] = kSlvErr;
+  tb.error_bursts[img0 + 3 * kBurstBytes] = kSlvErr;
+  tb.queue_read(kPortCt, 13, a.next_read_slot(kPortCt, 13), ct0);
+  tb.queue_read(kPortKey0, 13, a.next_read_slot(kPortKey0, 13), k0);
+  tb.queue_read(kPortKey1, 12, a.next_read_slot(kPortKey1, 12), k1);
+  tb.queue_read(kPortCt, 12, a.next_read_slot(kPortCt, 12), ct1);
+  tb.queue_read(kPortKey0, 12, a.next_read_slot(kPortKey0, 12), k0b);
+  tb.queue_read(kPortKey1, 12, a.next_read_slot(kPortKey1, 12), k1b);
+  tb.queue_desc(desc0);
+  tb.queue_desc(desc1);
+  tb.queue_img(img0);
+  int limb_errors = tb.error_completions, client_errors = tb.client_errors;
+  bool ok = finish(tb, 400000);
+  limb_errors = tb.error_completions - limb_errors;
+  client_errors = tb.client_errors - client_errors;
+  std::printf("    %d limb commands and %d client beats reported an error; beats held %lu, %lu, %lu cycles\n",
+              limb_errors, client_errors, (unsigned long)tb.port(kPortCt).r_held,
+              (unsigned long)tb.port(kPortKey0).r_held, (unsigned long)tb.port(kPortKey1).r_held);
+  tb.check(limb_errors == 3, "limb commands with an error", limb_errors, 3);
+  tb.check(client_errors == 1 + 16, "client beats with an error", client_errors, 17);
+  for (int p = 0; p < 3; p++)
+    tb.check(tb.port(p).r_held >= 100, "read beats held back by a full line buffer", long(tb.port(p).r_held), p);
+  tb.error_bursts.clear();
+  return ok;
+}
+
+// A reset while every read line buffer is full and lines wait for their grants, then an access
+// of every kind in the first cycle after reset
+bool case_reset_full(Bench& tb, Allocator& a) {
+  tb.timing.spad_wr_grant = 0.02;
+  tb.timing.lat_max = 60;
+  tb.cmd_rate = 1.0;
+  tb.client_rate = 1.0;
+  for (int p = 0; p < 3; p++) tb.port(p).clear_stats();
+  for (int i = 0; i < 2; i++)
+    for (int p = 0; p < 3; p++) tb.queue_read(p, 13, a.next_read_slot(p, 13), a.next_read_addr(p, 13));
+  tb.queue_write(13, a.next_write_slot(13), a.next_write_addr(13));
+  tb.queue_desc(a.next_desc());
+  tb.queue_img(a.next_image());
+  uint64_t limit = tb.cycle + 20000;
+  auto held = [&tb]() {
+    return tb.port(kPortCt).r_held >= 50 && tb.port(kPortKey0).r_held >= 50 && tb.port(kPortKey1).r_held >= 50;
+  };
+  while (!held() && tb.cycle < limit) tb.step();
+  tb.check(held(), "every read line buffer full before the reset");
+  tb.check(tb.in_flight.size() > 0, "traffic in flight at the reset", long(tb.in_flight.size()));
+  std::printf("    reset with %zu commands in flight and full line buffers\n", tb.in_flight.size());
+  tb.discard_traffic();
+  tb.reset(1);
+  tb.timing = Timing();
+  int before = tb.done_count;
+  tb.queue_read(kPortKey1, 12, a.next_read_slot(kPortKey1, 12), a.next_read_addr(kPortKey1, 12));
+  tb.queue_desc(a.next_desc());
+  tb.queue_stat(a.next_stat());
+  tb.queue_img(a.next_image());
+  for (int i = 0; i < 200; i++) tb.step();
+  tb.queue_read(kPortCt, 13, a.next_read_slot(kPortCt, 13), a.next_read_addr(kPortCt, 13));
+  tb.queue_read(kPortKey0, 13, a.next_read_slot(kPortKey0, 13), a.next_read_addr(kPortKey0, 13));
+  tb.queue_write(12, a.next_write_slot(12), a.next_write_addr(12));
+  bool ok = finish(tb, 100000);
+  tb.check(tb.done_count - before == 4, "commands completed after the reset", tb.done_count - before, 4);
+  return ok;
+}
+
 // Full-rate streaming at a fixed latency of 500 cycles
 void rate_timing(Bench& tb) {
   tb.timing = Timing();
@@ -1014,6 +1103,7 @@ int main(int argc, char** argv) {
       {"single", case_single},     {"sizes", case_sizes},           {"mixed", case_mixed},
       {"stalls", case_stalls},     {"errors", case_errors},         {"order", case_order},         {"reset", case_reset},
       {"reset_long", case_reset_long}, {"read_rate", case_read_rate}, {"write_rate", case_write_rate},
+      {"errors_full", case_errors_full}, {"reset_full", case_reset_full},
   };
   Bench tb(2026);
   Allocator alloc;

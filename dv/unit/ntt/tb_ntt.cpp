@@ -495,6 +495,74 @@ int main(int argc, char **argv) {
             "reset");
   }
 
+  // Reset at chosen points of a resident N=2^13 limb, then a command in the first cycle after
+  // reset and back-to-back limbs in the same buffers
+  {
+    b.rd_grant_pct = 85;
+    b.wr_grant_pct = 85;
+    struct Point {
+      bool inverse;
+      long busy;
+      long extra;
+      const char *where;
+    };
+    const Point points[] = {
+        {false, 1, 0, "first cross window"},
+        {false, 24, 0, "second cross window"},
+        {false, 32, 6, "idle window"},
+        {false, 200, 0, "row stages"},
+        {true, 390, 0, "first cross window of an inverse limb"},
+        {true, 410, 0, "last cross window of an inverse limb"},
+        {false, 416, 30, "drain"},
+    };
+    int index = 0;
+    for (const Point &pt : points) {
+      std::string where = pt.where;
+      b.finished.clear();
+      b.to_issue.push_back(
+          s.make(13, pt.inverse, s.primes[index % s.primes.size()], 0, (index & 1) != 0, "victim"));
+      long busy_start = b.busy_cycles;
+      long limit = b.cycle + 20000;
+      while (b.busy_cycles - busy_start < pt.busy && b.cycle < limit) b.step();
+      for (long i = 0; i < pt.extra; i++) b.step();
+      bool reached = b.busy_cycles - busy_start >= pt.busy && b.finished.empty();
+      b.to_issue.clear();
+      b.reset(3);
+      bool idle = !b.dut->spad_rd_req_valid && !b.dut->spad_wr_req_valid && !b.dut->busy;
+      s.record(reached && idle, "reset in the " + where + ", engine quiet after it");
+
+      // Reuse the freed buffers at once, in place and out of place, in both directions
+      std::vector<Command> after;
+      after.push_back(s.make(13, !pt.inverse, s.primes[(index + 1) % s.primes.size()], 0, true,
+                             "command right after a reset in the " + where));
+      after.push_back(s.make(13, pt.inverse, s.primes[(index + 2) % s.primes.size()], 0, false,
+                             "second limb after a reset in the " + where));
+      after.push_back(s.make(12, !pt.inverse, s.primes[(index + 3) % s.primes.size()], 0, false,
+                             "N=2^12 limb after a reset in the " + where));
+      s.batch(after, 200000, "resident reset");
+      index++;
+    }
+  }
+
+  // Slow drains keep all four block buffers full, so that resident limbs wait for two free
+  // buffers between single blocks and four-step limbs
+  {
+    b.rd_grant_pct = 100;
+    b.wr_grant_pct = 5;
+    const int sizes[] = {12, 13, 12, 12, 13, 14, 13, 12, 13, 13, 12, 14};
+    std::vector<Command> cmds;
+    int k = 0;
+    for (int logn : sizes) {
+      bool inverse = (b.rng() & 1) != 0;
+      cmds.push_back(s.make(logn, inverse, s.primes[b.rng() % s.primes.size()], 0, (k % 3) == 1,
+                            "slow drain " + std::to_string(k) + " " + describe(logn, inverse, "")));
+      k++;
+    }
+    s.batch(cmds, 400000, "full buffers");
+    b.rd_grant_pct = 70;
+    b.wr_grant_pct = 70;
+  }
+
   if (b.protocol_errors) s.record(false, "completion order and tags");
   b.dut->final();
   std::printf("%d passed, %d failed\n", s.passed, s.failed);
