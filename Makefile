@@ -36,9 +36,9 @@ include $(sort $(wildcard dv/model/test.mk))
 include $(sort $(wildcard dv/formal/*/test.mk))
 include $(sort $(wildcard syn/*/syn.mk syn/syn.mk))
 
-# Quick top-level suite on every shipped build, with the 4 MiB scratchpad. The memory
-# model's self-test runs as a test of its own, because the quick suites run side by
-# side and would otherwise build and run one binary at once
+# Quick top-level suite on every shipped build, with the 4 MiB scratchpad, or the tests
+# named in TOP_TESTS. The memory model's self-test runs as a test of its own, because the
+# quick suites run side by side and would otherwise build and run one binary at once
 TOP_QUICK := $(addprefix test-top-,$(BUILDS))
 UNIT_TESTS := $(filter-out top,$(UNIT_TESTS)) top-mem $(addprefix top-,$(BUILDS))
 
@@ -47,7 +47,8 @@ $(TOP_QUICK): test-top-%:
 	@test -f rtl/gb_$*.f || { echo "build $*: file list rtl/gb_$*.f is missing"; exit 1; }
 	$(call top_build,$*,$*,$(KSR_$*),304,0)
 	$(BUILD)/top/$*/Vtb_top +verilator+rand+reset+2 +seed=$(TOP_SEED) \
-		+known=$(shell $(PYTHON) dv/scripts/flow.py top-known) +suite=quick
+		+known=$(shell $(PYTHON) dv/scripts/flow.py top-known) +suite=quick \
+		$(if $(TOP_TESTS),+tests=$(TOP_TESTS))
 
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt spad kexp rot
