@@ -244,8 +244,10 @@ Resident limbs, Twiddles, Commands and timing, Lost butterfly cycles,
 Verification) and the DMA chapter in full, against the requirements, the
 interface specification (Clock and reset, AXI masters, Job status) and the
 microarchitecture guide (Unit commands, Scratchpad requesters, Limb buffers,
-DMA side ports). The RTL was not read. The cases below were worked through
-window by window or beat by beat, and none of them showed a design fault.
+DMA side ports). Of the RTL, only the RAM wrapper ``gb_ram_1r1w`` was read,
+to confirm that a same-address read and write returns the old data. The
+cases below were worked through window by window or beat by beat, and none
+of them showed a design fault.
 
 * The forward and inverse window plans of a resident limb, bank by bank. In
   the second cross window each buffer reads line l + 8 and takes the

@@ -151,14 +151,18 @@ def make(copy, target, timeout, stop=None, make_args=()):
     timer = threading.Timer(timeout, os.killpg, (proc.pid, signal.SIGKILL))
     timer.start()
     lines = []
+    log = open(os.path.join(copy, f"{target}.log"), "w")
     for line in proc.stdout:
         lines.append(line)
+        log.write(line)
         if stop and stop.search(line):
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
+            log.close()
             timer.cancel()
             return "stopped", line.strip()
     rc = proc.wait()
+    log.close()
     timed_out = not timer.is_alive()
     timer.cancel()
     text = "".join(lines[-40:])
@@ -319,18 +323,24 @@ EQY_DIR = os.path.join(ROOT, "dv", "mutants", "eqy")
 
 
 def prove(ids, timeout):
-    """Prove each mutant equivalent to the original with eqy; an undecided or failed proof fails."""
-    if shutil.which("eqy") is None:
-        return fail("eqy is not installed")
+    """Prove each mutant equivalent to the original; an undecided or failed proof fails."""
+    for tool in ("eqy", "sby"):
+        if shutil.which(tool) is None:
+            return fail(f"{tool} is not installed")
     rows = {r["id"]: r for r in read_table()}
     proved = failed = 0
     for mutant in ids:
-        config = os.path.join(EQY_DIR, mutant + ".eqy")
+        # An eqy configuration, or an sby miter where eqy's partitioning does not finish
+        configs = [os.path.join(EQY_DIR, mutant + ext) for ext in (".eqy", ".sby")]
+        configs = [c for c in configs if os.path.exists(c)]
         row = rows.get(mutant)
-        if row is None or not os.path.exists(config):
-            print(f"{mutant} not proved: no table row or no {os.path.relpath(config, ROOT)}", flush=True)
+        if row is None or not configs:
+            print(f"{mutant} not proved: no table row or no configuration in "
+                  f"{os.path.relpath(EQY_DIR, ROOT)}", flush=True)
             failed += 1
             continue
+        config = configs[0]
+        tool = "eqy" if config.endswith(".eqy") else "sby"
 
         # Write the mutated file and the configuration that reads it
         work = os.path.join(BUILD, "mutants-eqy", mutant)
@@ -343,18 +353,23 @@ def prove(ids, timeout):
             failed += 1
             continue
         text = open(config).read().replace("@ROOT@", ROOT).replace("@GATE@", os.path.join(work, "gate"))
-        with open(os.path.join(work, mutant + ".eqy"), "w") as handle:
+        name = os.path.basename(config)
+        with open(os.path.join(work, name), "w") as handle:
             handle.write(text)
 
-        # Run eqy and take its closing verdict
-        print(f"[{time.strftime('%H:%M:%S')}] {mutant} {row['file']}:{row['line']} eqy started", flush=True)
-        log = os.path.join(work, "eqy.log")
-        try:
-            with open(log, "w") as handle:
-                rc = subprocess.call(["eqy", "-f", "-j", "2", "-d", os.path.join(work, "eqy"), mutant + ".eqy"],
-                                     cwd=work, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            rc = None
+        # Run the prover and take its closing verdict
+        print(f"[{time.strftime('%H:%M:%S')}] {mutant} {row['file']}:{row['line']} {tool} started", flush=True)
+        log = os.path.join(work, tool + ".log")
+        command = [tool, "-f", "-j", "2"] if tool == "eqy" else [tool, "-f"]
+        with open(log, "w") as handle:
+            proc = subprocess.Popen(command + ["-d", os.path.join(work, tool), name], cwd=work, stdout=handle,
+                                    stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                rc = proc.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                rc = None
         lines = open(log, errors="replace").read().splitlines()
         closing = [l for l in lines if "DONE (" in l]
         unproved = [l.split("] ", 1)[-1] for l in lines if "Failed to prove" in l or "Could not prove" in l]

@@ -231,15 +231,22 @@ report these without failing CI.
   after the bank of a waiting gb_bconv offer was registered.
 - `make synth` for the full-size gb_top, `make pnr` beyond gb_modmul and the
   gate-level check of a synthesized netlist in Icarus have not been run.
-- Mutants: M27 (gb_spad) survives and is equivalent by argument only; M30
-  (gb_keccak_round) makes the simulator stop on a combinational loop, which
-  is not a kill. Both waivers are used. M07 (gb_cmd) is proved equivalent by
-  `make mutants-eqy`, and M16 (gb_kmac) is equivalent by argument only. M18's line
-  left gb_mdown with its hand-written output queue, and M28's line left
-  gb_spad's arbiter, so their rows were dropped; M33 was written for the new
-  arbiter. M31 and M32, drawn for the rotation path of gb_seq, run against
-  gb_seq's unit test, not against the top-level rotation tests, because a
-  top-level build for each mutant does not fit CI's time.
+- Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
+  did not finish partitioning gb_spad, even at two rows and one coefficient
+  per bank, and the sby miter in `dv/mutants/eqy/M27.sby` (run with
+  `python3 dv/scripts/mutants.py prove M27`) was undecided after 20 minutes.
+  M30 (gb_keccak_round) makes the simulator stop on a combinational loop,
+  which is not a kill. Both waivers are used. M07 (gb_cmd) is proved
+  equivalent by `make mutants-eqy`, and M16 (gb_kmac) is equivalent by
+  argument only. M18's line left gb_mdown with its hand-written output queue,
+  and M28's line left gb_spad's arbiter, so their rows were dropped; M33 was
+  written for the new arbiter. M31 and M32, drawn for the rotation path of
+  gb_seq, run in CI against gb_seq's unit test, because a top-level build for
+  each mutant does not fit CI's time. Outside CI, `mutants.py run-one` ran
+  each once against the seven rotation tests of `test-top-ksr`
+  (`TOP_TESTS`), which killed neither. The same mutant builds then ran
+  `top_long_rot_ranges` of `test-top-long-rules`, which killed both (an
+  overlapping output range accepted with status OK).
 - The gb_spad grant-bound proof is unbounded only at 5 and 7 requesters. At
   the full 13 requesters `make formal-spad-bmc` does not finish on the
   pairwise arbiter that closes timing: depth 27 takes seconds, and depth 28
