@@ -317,7 +317,7 @@ The findings are gaps in the tests and one figure of the NTT chapter.
        windows, the idle window, the row stages, both cross windows of an
        inverse limb, the drain), each followed by a command in the first
        cycle after reset and two more limbs in the freed buffers.
-     - the resident reset cases of ``make test-ntt``
+     - the resident reset cases of ``make test-ntt``, which pass
    * - R3-2
      - No case of ``make test-ntt`` keeps all four block buffers full, so a
        resident limb waiting for two free buffers between single blocks and
@@ -325,7 +325,8 @@ The findings are gaps in the tests and one figure of the NTT chapter.
      - minor
      - A new case drains at 5 % write grants over a mix of N = 2^12, 2^13
        and 2^14 limbs.
-     - the full buffers case of ``make test-ntt``
+     - the full buffers case of ``make test-ntt``, which passes with
+       2,524 cycles in which a fill waited for a free buffer
    * - R3-3
      - ``make test-dma`` ran read errors only at 60 % scratchpad grants and
        full line buffers only without errors, and reset only at 60 % grants.
@@ -336,15 +337,16 @@ The findings are gaps in the tests and one figure of the NTT chapter.
        descriptor and an image burst at 3 % grants) and ``reset_full``
        (reset with every read line buffer full, then an access of every
        kind in the first cycle after reset).
-     - ``make test-dma``
+     - ``make test-dma``, where both pass with read beats held back by a
+       full line buffer for 1,992 to 2,786 cycles per port
    * - R3-4
      - The NTT chapter gives 431 cycles per limb beside 96.3 % for
        back-to-back limbs at N = 2^13, while its window plan gives 432. The
        testbench prints ``416 * window / busy`` rounded down, and 416 /
        0.963 is 431.98.
      - minor
-     - The chapter should give 432, or the testbench should round the
-       figure. Left to the chapter's owner.
+     - Give 432 in the chapter, or round the printed figure. Neither is
+       changed yet.
      - ``make test-ntt`` (431 printed with 96.3 %)
 
 Faults found after the review
