@@ -77,6 +77,7 @@ What the repository holds and what its tests show:
 | `make test` | every unit test, the model's self-checks, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) and a short random soak on both builds (`test-top-rand`) |
 | `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check |
+| `make mutants-eqy` | eqy equivalence proofs of the surviving mutants that are waived as equivalent (not in CI) |
 | `make coverage` | line and branch coverage per unit of the unit tests and the quick top-level suite, against 90 % (not in CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
 | `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
@@ -236,15 +237,22 @@ report these without failing CI.
   test, and reset from unknown state in Icarus) has been made only on the
   gb_modmul and gb_cmd netlists, each with its unit test in place of a
   top-level test and without its bound checkers (`gate-modmul`, `gate-cmd`).
-- Mutants: M27 (gb_spad) survives and is equivalent by argument only; M30
-  (gb_keccak_round) makes the simulator stop on a combinational loop, which
-  is not a kill. Both waivers are used, for M07 (gb_cmd) and M16 (gb_kmac),
-  also by argument; an eqy run on M07 did not close its induction. M18's line
-  left gb_mdown with its hand-written output queue, and M28's line left
-  gb_spad's arbiter, so their rows were dropped; M33 was written for the new
-  arbiter. M31 and M32, drawn for the rotation path of gb_seq, run against
-  gb_seq's unit test, not against the top-level rotation tests, because a
-  top-level build for each mutant does not fit CI's time.
+- Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
+  did not finish partitioning gb_spad, even at two rows and one coefficient
+  per bank, and the sby miter in `dv/mutants/eqy/M27.sby` (run with
+  `python3 dv/scripts/mutants.py prove M27`) was undecided after 20 minutes.
+  M30 (gb_keccak_round) makes the simulator stop on a combinational loop,
+  which is not a kill. Both waivers are used. M07 (gb_cmd) is proved
+  equivalent by `make mutants-eqy`, and M16 (gb_kmac) is equivalent by
+  argument only. M18's line left gb_mdown with its hand-written output queue,
+  and M28's line left gb_spad's arbiter, so their rows were dropped; M33 was
+  written for the new arbiter. M31 and M32, drawn for the rotation path of
+  gb_seq, run in CI against gb_seq's unit test, because a top-level build for
+  each mutant does not fit CI's time. Outside CI, `mutants.py run-one` ran
+  each once against the seven rotation tests of `test-top-ksr`
+  (`TOP_TESTS`), which killed neither. The same mutant builds then ran
+  `top_long_rot_ranges` of `test-top-long-rules`, which killed both (an
+  overlapping output range accepted with status OK).
 - The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) was
   reproduced only with an earlier revision of the random soak, which is not
   kept. No directed test of it exists; the checker watches the handshake in
