@@ -13,3 +13,8 @@ rtl/sva/gb_ntt_chk.sv
 rtl/sva/gb_param_chk.sv
 rtl/sva/gb_seq_chk.sv
 rtl/sva/gb_spad_chk.sv
+rtl/sva/gb_cov_cmd.sv
+rtl/sva/gb_cov_launch.sv
+rtl/sva/gb_cov_param.sv
+rtl/sva/gb_cov_seq.sv
+rtl/sva/gb_cov_spad.sv

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Measure line, branch and cover-point coverage of the unit tests and the quick top-level suite."""
+"""Measure line and branch coverage of make test, and the test plan's cover points over make test and the long targets."""
 import collections
 import concurrent.futures
 import fnmatch
@@ -18,6 +18,8 @@ WORK = os.path.join(BUILD, "coverage")
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.tsv")
 TARGET = 90.0
 HOOK = ["dv/coverage/gb_cov_dump.sv", os.path.join(ROOT, "dv/coverage/gb_cov_dump.cpp")]
+PLAN_GLOB = "rtl/sva/gb_cov_*.sv"
+PLAN_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*$")
 
 
 def unit_of(path):
@@ -46,9 +48,25 @@ def read_exclusions():
     return excluded
 
 
-def run_test(test):
+def plan_points():
+    """Return [(file, label)] of the test plan's cover points, in source order."""
+    points = []
+    for path in sorted(glob.glob(os.path.join(ROOT, PLAN_GLOB))):
+        for line in open(path):
+            match = PLAN_LABEL.match(line)
+            if match:
+                points.append((os.path.relpath(path, ROOT), match.group(1)))
+    return points
+
+
+def run_test(test, folder=None, reuse=False):
     """Build and run one test with coverage; return (test, rc, seconds, data files)."""
-    data = os.path.join(WORK, "data", test)
+    data = os.path.join(WORK, "data", folder or test)
+    old = sorted(glob.glob(os.path.join(data, "cov-*.dat")))
+    if reuse and old:
+        print(f"[{time.strftime('%H:%M:%S')}] test-{test} not run, {len(old)} data files kept from an earlier run",
+              flush=True)
+        return test, 0, 0.0, old
     shutil.rmtree(data, ignore_errors=True)
     os.makedirs(data)
     target = f"test-{test}"
@@ -78,29 +96,59 @@ def parse(path):
             yield fields, int(match.group(2))
 
 
+def merge(files, merged):
+    """Merge coverage data files into merged; return False if there is nothing to merge or the tool fails."""
+    return bool(files) and subprocess.call(["verilator_coverage", "-write", merged, *files]) == 0
+
+
+def plan_counts(path):
+    """Return {(file, label): hits summed over instances} of the test plan's points in one data file."""
+    counts = collections.defaultdict(int)
+    for fields, count in parse(path):
+        if fnmatch.fnmatch(fields.get("f", ""), PLAN_GLOB) and fields.get("t") == "user":
+            counts[(fields["f"], fields.get("o") or fields.get("h", "").split(".")[-1])] += count
+    return counts
+
+
 def main(tests):
     tests = [t for t in tests if t not in ("model", "top-mem")]
+    long_targets = os.environ.get("COV_LONG", "").split()
+    reuse = os.environ.get("COV_REUSE", "0") not in ("", "0")
     try:
         excluded = read_exclusions()
     except (OSError, ValueError) as err:
         return fail(f"cannot read the coverage exclusions: {err}")
+    plan = plan_points()
+    if not plan:
+        return fail(f"no cover points found in {PLAN_GLOB}")
+    bad = [t for t in long_targets if not t.startswith("top-")]
+    if bad:
+        return fail(f"COV_LONG takes top-level targets without test- (top-uc45, top-corners): {' '.join(bad)}")
     os.makedirs(WORK, exist_ok=True)
     workers = max(1, int(os.environ.get("TEST_WORKERS", "1")))
     missing = []
     files = []
+    long_files = {}
+    print(f"[{time.strftime('%H:%M:%S')}] {len(tests)} tests of make test, long targets: "
+          f"{' '.join(long_targets) or 'none'}", flush=True)
+    runs = [(t, None) for t in sorted(tests, key=lambda t: not t.startswith("top"))]
+    runs += [(t, "long-" + t) for t in long_targets]
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for test, rc, took, data in pool.map(run_test, sorted(tests, key=lambda t: not t.startswith("top"))):
+        for (test, folder), (_, rc, took, data) in zip(runs, pool.map(lambda r: run_test(*r, reuse=reuse), runs)):
             state = "passed" if rc == 0 else f"FAILED (exit code {rc}), its coverage still counts"
             print(f"[{time.strftime('%H:%M:%S')}] test-{test} {state} in {took:.0f} s, {len(data)} data files",
                   flush=True)
             if not data:
                 missing.append(test)
-            files += data
+            if folder:
+                long_files[test] = data
+            else:
+                files += data
 
-    # Merge every run, then count each point once over all instances
+    # Merge make test's runs, then count each point once over all instances
     merged = os.path.join(WORK, "merged.dat")
-    if not files or subprocess.call(["verilator_coverage", "-write", merged, *files]) != 0:
-        return fail("no coverage data to merge")
+    if not merge(files, merged):
+        return fail("no coverage data of make test to merge")
     subprocess.call(["verilator_coverage", "-annotate", os.path.join(WORK, "annotated"), merged],
                     stdout=subprocess.DEVNULL)
     lines = collections.defaultdict(int)
@@ -121,7 +169,7 @@ def main(tests):
         elif kind == "branch" and int(fields["l"]) not in excluded[path]:
             key = (unit, "branch", path, fields["l"], fields.get("n"), fields.get("o"))
             points[key] = max(points[key], count)
-        elif kind in ("user", "covergroup"):
+        elif kind in ("user", "covergroup") and not fnmatch.fnmatch(path, PLAN_GLOB):
             name = fields.get("bin") or fields.get("h", "").split(".")[-1]
             key = (unit, "cover", path, fields["l"], fields.get("n"), name)
             points[key] = max(points[key], count)
@@ -154,7 +202,37 @@ def main(tests):
         failed += len(verdicts) - sum(verdicts)
         print(" ".join(row))
     for point in unhit:
-        print(f"cover point never hit: {point}")
+        print(f"checker cover point never hit: {point}")
+
+    # Test plan cover points over make test and each long target
+    sources = [("make test", plan_counts(merged))]
+    for target, data in long_files.items():
+        part = os.path.join(WORK, f"long-{target}.dat")
+        if merge(data, part):
+            sources.append((target, plan_counts(part)))
+    merged_long = [name for name, _ in sources[1:]]
+    print(f"test plan cover points, hits over make test and the long targets merged: "
+          f"{' '.join(merged_long) or 'none'}")
+    print(f"{'point':34} {'total':>9} " + " ".join(f"{name:>16}" for name, _ in sources))
+    not_hit = []
+    no_data = []
+    for path, label in plan:
+        counts = [found.get((path, label)) for _, found in sources]
+        if all(c is None for c in counts):
+            no_data.append(label)
+            print(f"{label:34} {'no data':>9}")
+            continue
+        total = sum(c or 0 for c in counts)
+        print(f"{label:34} {total:9} " + " ".join(f"{'-' if c is None else c:>16}" for c in counts))
+        if total == 0:
+            not_hit.append(label)
+    for label in not_hit:
+        print(f"test plan cover point not hit: {label}")
+    for label in no_data:
+        print(f"test plan cover point missing from every data file: {label}")
+    print(f"{len(plan) - len(not_hit) - len(no_data)} of {len(plan)} test plan cover points hit")
+    passed += len(plan) - len(not_hit) - len(no_data)
+    failed += len(not_hit) + len(no_data)
     for test in missing:
         print(f"test-{test} wrote no coverage data (its testbench does not call final())")
     failed += len(missing)
