@@ -20,6 +20,8 @@ TARGET = 90.0
 HOOK = ["dv/coverage/gb_cov_dump.sv", os.path.join(ROOT, "dv/coverage/gb_cov_dump.cpp")]
 PLAN_GLOB = "rtl/sva/gb_cov_*.sv"
 PLAN_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*$")
+# Plan points kept in a unit's own checker, because only that unit's testbench reaches them
+PLAN_EXTRA = [("rtl/sva/gb_spad_chk.sv", "grant_at_bound")]
 
 
 def unit_of(path):
@@ -56,7 +58,12 @@ def plan_points():
             match = PLAN_LABEL.match(line)
             if match:
                 points.append((os.path.relpath(path, ROOT), match.group(1)))
-    return points
+    return points + PLAN_EXTRA
+
+
+def in_plan(path, label=None):
+    """Tell whether a cover point, or any point of a file, belongs to the test plan."""
+    return fnmatch.fnmatch(path, PLAN_GLOB) or any(path == f and label in (None, n) for f, n in PLAN_EXTRA)
 
 
 def run_test(test, folder=None, reuse=False):
@@ -105,8 +112,9 @@ def plan_counts(path):
     """Return {(file, label): hits summed over instances} of the test plan's points in one data file."""
     counts = collections.defaultdict(int)
     for fields, count in parse(path):
-        if fnmatch.fnmatch(fields.get("f", ""), PLAN_GLOB) and fields.get("t") == "user":
-            counts[(fields["f"], fields.get("o") or fields.get("h", "").split(".")[-1])] += count
+        label = fields.get("o") or fields.get("h", "").split(".")[-1]
+        if fields.get("t") == "user" and in_plan(fields.get("f", ""), label):
+            counts[(fields["f"], label)] += count
     return counts
 
 
@@ -169,7 +177,7 @@ def main(tests):
         elif kind == "branch" and int(fields["l"]) not in excluded[path]:
             key = (unit, "branch", path, fields["l"], fields.get("n"), fields.get("o"))
             points[key] = max(points[key], count)
-        elif kind in ("user", "covergroup") and not fnmatch.fnmatch(path, PLAN_GLOB):
+        elif kind in ("user", "covergroup") and not in_plan(path, fields.get("o") or fields.get("h", "").split(".")[-1]):
             name = fields.get("bin") or fields.get("h", "").split(".")[-1]
             key = (unit, "cover", path, fields["l"], fields.get("n"), name)
             points[key] = max(points[key], count)

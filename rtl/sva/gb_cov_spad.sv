@@ -11,12 +11,8 @@ module gb_cov_spad #(
     input logic [NUM_REQ-1:0] req_ready
 );
 
-  // An aged request waits for at most every other requester once
-  localparam integer GrantBound = AGE_LIMIT + NUM_REQ - 2;
-
-  logic [5:0] wait_reg       [0:NUM_REQ-1];
+  logic [5:0] wait_reg   [0:NUM_REQ-1];
   logic       grant_aged;
-  logic       grant_at_bound;
 
   // Count the cycles each request has waited
   always_ff @(posedge clk) begin
@@ -30,19 +26,15 @@ module gb_cov_spad #(
   end
 
   always_comb begin
-    grant_aged     = 1'b0;
-    grant_at_bound = 1'b0;
+    grant_aged = 1'b0;
     for (int r = 0; r < NUM_REQ; r++) begin
       if (req_valid[r] && req_ready[r] && (wait_reg[r] >= 6'(AGE_LIMIT))) grant_aged = 1'b1;
-      if (req_valid[r] && req_ready[r] && (wait_reg[r] == 6'(GrantBound))) grant_at_bound = 1'b1;
     end
   end
 
-  // Grants after the age limit and at the bound
+  // Grant after the age limit
   c_grant_aged :
   cover property (@(posedge clk) disable iff (!rst_n) grant_aged);
-  c_grant_wait_bound :
-  cover property (@(posedge clk) disable iff (!rst_n) grant_at_bound);
 
 endmodule
 
