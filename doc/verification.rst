@@ -1,0 +1,308 @@
+Verification
+============
+
+Goby-FHE is verified against one transaction-level reference model, written
+from the interface specification in C++ (``dv/model``). Every expected value
+in a test comes from that model or from an independent implementation:
+Python integers for the CRT checks of the arithmetic, ``hashlib.shake_128``
+for key expansion and ``zlib.crc32`` for the parameter-image CRC. No expected
+value is taken from the design.
+
+Testbenches
+-----------
+
+The hardest units have a testbench of their own, and the whole block is run
+through a top-level harness. Every simulation is a Verilator build with the
+bound checkers of ``rtl/sva`` enabled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - what it contains
+     - make target
+   * - reference model
+     - self-checks of the model, and a Python-integer check of the CRT error
+       of ``c0' + c1'*s`` against the stated bound
+     - ``test-model``, ``test-model-long``
+   * - unit testbenches
+     - C++ testbenches of gb_modmul, gb_ntt, gb_bconv, gb_kmac, gb_mdown,
+       gb_spad, gb_kexp, gb_dma, gb_cmd, gb_param, gb_seq and gb_auto, each
+       with random grant delays or memory latency on its ports
+     - ``test-UNIT``
+   * - top-level harness
+     - a C++ harness around gb_top that drives the AXI4-Lite port and three
+       AXI memory models with random latency, backpressure and injected
+       SLVERR and DECERR responses, and compares every record and output with
+       the model. The quick suite runs on both builds.
+     - ``test-top-ks``, ``test-top-ksr`` and the long ``test-top-*`` targets
+   * - random soak
+     - four queues of KS, relinearization and ROT jobs with parameter loads,
+       pauses, drains, aborts, overlapping outputs and AXI errors, each record
+       and output checked against the model
+     - ``test-top-rand``, ``test-top-rand-long``
+   * - bound checkers
+     - concurrent assertions on the command, scratchpad and AXI ports, the
+       FIFOs and the sequencer's invariants, active in every simulation above
+     - every simulation
+   * - proofs
+     - SymbiYosys proofs of gb_param (no mixed generation, no reference-count
+       underflow, no lost commit), gb_cmd (record order, nothing lost or
+       duplicated) and gb_spad (every grant within the bound)
+     - ``formal``
+   * - mutants
+     - one-line RTL faults drawn across the units, each run on a copy against
+       its unit test
+     - ``mutants``
+
+``make test`` runs the unit testbenches, the model's self-checks, the quick
+top-level suite on both builds and two seeds of the random soak. The long
+targets run outside CI.
+
+Coverage
+--------
+
+``make coverage`` builds every test of ``make test`` again with Verilator's
+line and user coverage, runs it, and merges the data. It reports line and
+branch coverage per unit against 90 %, and the hits of every cover point of
+the test plan below. A checker's own lines do not count towards its unit.
+Lines can be excluded in ``dv/coverage/exclusions.tsv``, each with a reason.
+
+The test plan's cover points are ``cover property`` statements in the
+checkers ``rtl/sva/gb_cov_*.sv``, which are listed in ``rtl/gb_sva.f`` and
+bound into every top-level build, so they are counted in top-level runs
+only. The one exception is the 27-cycle grant wait of the scratchpad, which
+the top-level tests do not reach and the scratchpad testbench forces in a
+directed case. It is the ``grant_at_bound`` point of gb_spad's own checker,
+counted over the scratchpad test. To add the long targets' runs, name them
+in ``COV_LONG``:
+
+.. code-block:: sh
+
+   make coverage COV_LONG="top-uc45 top-long-rules top-commit-race top-corners"
+
+Each named target is built with coverage and run, and its data is merged for
+the cover points only, so that the line and branch figures stay those of
+``make test``. With ``COV_REUSE=1`` a test or target whose data files are
+already in ``build/coverage/data`` is not run again. You can override
+``UNIT_TESTS`` to collect the cover points of the top-level tests alone.
+
+The run fails when a line or branch figure is below 90 %, when a test plan
+point is not hit, or when a test or long target that was asked for wrote no
+data. It prints the hits of each point for ``make test`` and for each long
+target, then the points that were not hit.
+
+Job phases
+~~~~~~~~~~
+
+Several points classify an event by the phase of the job it belongs to. The
+phase is followed per job context from the unit command ports of gb_seq. It
+starts at launch and only moves forward.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - entered when the job's context issues
+   * - launch
+     - nothing yet (header and key directory reads, checks, region wait)
+   * - ModUp
+     - its first command to gb_ntt, gb_bconv or gb_dma
+   * - key inner product
+     - its first gb_kmac command
+   * - ModDown
+     - its first gb_mdown command
+   * - write-back
+     - its first gb_dma write
+
+A read error is classified by the phase in which gb_dma reports the failed
+limb. A rotation job that reaches write-back stays in that phase for its
+later rotations.
+
+Test plan
+---------
+
+Each row is one cover point. Points whose name ends in a number or a code
+are one of a family (``c_status_ok`` to ``c_status_overlap``, one per status
+code). The requirement column names the requirement in its own wording where
+it has one. The last column names the make targets whose runs hit the point
+in the run recorded under Results.
+
+.. csv-table::
+   :header: point, hit when, requirement, checker (unit), hit by
+   :widths: 22, 38, 22, 14, 14
+
+   "``c_status_ok``", "a record with status OK is written", "use case 1, output is bit-exact to the C++ model", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_status_aborted``", "a record with status ABORTED is written", "use case 4, the aborted job reports ABORTED", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
+   "``c_status_mem_error``", "a record with status MEM_ERROR is written", "use case 5, the job fails with status", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_status_write_error``", "a record with status WRITE_ERROR is written", "use case 5, the job fails with status", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_status_bad_opcode``", "a record with status BAD_OPCODE is written", "gb_cmd, job descriptors and status ring", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_status_bad_slot``", "a record with status BAD_SLOT is written", "gb_cmd, job descriptors and status ring", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
+   "``c_status_bad_keyset``", "a record with status BAD_KEYSET is written", "gb_cmd, job descriptors and status ring", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_status_bad_level``", "a record with status BAD_LEVEL is written", "gb_cmd, job descriptors and status ring", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
+   "``c_status_bad_rots``", "a record with status BAD_ROTS is written", "KSR, hoisted rotations", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
+   "``c_status_unsupported``", "a record with status UNSUPPORTED is written", "Builds, KS and KSR", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_status_too_large``", "a record with status TOO_LARGE is written", "gb_cmd, job descriptors and status ring", "gb_cov_cmd (gb_cmd)", "``test-top-long-rules``"
+   "``c_status_desc_error``", "a record with status DESC_ERROR is written", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_status_param_crc``", "a record with status PARAM_CRC is written", "use case 3, illegal sets are rejected with status (CRC mismatch)", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_status_param_illegal``", "a record with status PARAM_ILLEGAL is written", "use case 3, illegal sets are rejected with status", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_status_param_read``", "a record with status PARAM_READ is written", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "not hit"
+   "``c_status_bad_partition``", "a record with status BAD_PARTITION is written", "use case 1, dnum chosen per job", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
+   "``c_status_overlap``", "a record with status OVERLAP is written", "KSR, hoisted rotations", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
+   "``c_opcode_ks``", "a record of a KS job is written", "Builds, KS", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_opcode_rot``", "a record of a ROT job is written", "Builds, KSR", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
+   "``c_opcode_param_load``", "a record of a PARAM_LOAD is written", "use case 3, parameter replacement", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_opcode_other``", "a record of an undefined opcode is written", "gb_cmd, job descriptors", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_desc_slverr``", "a descriptor fetch returns SLVERR", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_desc_decerr``", "a descriptor fetch returns DECERR", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "not hit"
+   "``c_record_write_error``", "a status record write returns an error", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "``test-top-long-rules``"
+   "``c_ring_full``", "a record waits because the status ring is full", "gb_cmd, status ring", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
+   "``c_ring_full_abort``", "a record waits on a full ring while a queue aborts", "use case 4 and gb_cmd, status ring", "gb_cov_cmd (gb_cmd)", "``test-top-long-rules``"
+   "``c_pause_busy``", "a running queue with a job in flight is paused", "gb_cmd, per-tenant pause", "gb_cov_cmd (gb_cmd)", "not hit"
+   "``c_drain_stop``", "a draining queue stops with no job in flight", "gb_cmd, per-tenant drain", "gb_cov_cmd (gb_cmd)", "``test``"
+   "``c_ring_12``", "a KS or ROT job at N = 2^12 ends with OK", "ring degree 2^12 to 2^16", "gb_cov_seq (gb_seq)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_ring_13``", "a KS or ROT job at N = 2^13 ends with OK", "ring degree 2^12 to 2^16", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_ring_14``", "a KS or ROT job at N = 2^14 ends with OK", "ring degree 2^12 to 2^16", "gb_cov_seq (gb_seq)", "``test-top-long-rules``"
+   "``c_ring_15``", "a KS or ROT job at N = 2^15 ends with OK", "ring degree 2^12 to 2^16", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_ring_16``", "a KS or ROT job at N = 2^16 ends with OK", "ring degree 2^12 to 2^16", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_bconv_13_sources``", "a fused ModDown conversion of K = 12 special limbs and q_l is set up", "ModDown, INTT of the special limbs plus q_l when fused", "gb_cov_seq (gb_seq)", "``test``, ``test-top-corners``"
+   "``c_rot_r1``", "a ROT job with R = 1 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
+   "``c_rot_r2``", "a ROT job with R = 2 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
+   "``c_rot_r3``", "a ROT job with R = 3 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_rot_r4``", "a ROT job with R = 4 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
+   "``c_rot_r5``", "a ROT job with R = 5 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rot_r6``", "a ROT job with R = 6 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rot_r7``", "a ROT job with R = 7 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rot_r8``", "a ROT job with R = 8 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
+   "``c_rot_one_pair``", "a ROT job with R > 1 ends with OK on one accumulator pair", "gb_kmac, two accumulator streams", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
+   "``c_rot_two_pairs``", "a ROT job with R > 1 ends with OK on two accumulator pairs", "use case 6, eight rotations share one ModUp", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
+   "``c_rot_hoisted``", "a ROT job with R > 1 ends with OK after one shared ModUp", "use case 6, eight rotations share one ModUp", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
+   "``c_rot_recompute``", "a ROT job with R > 1 ends with OK after repeating its ModUp", "gb_auto, ModUp hoisted across rotations", "gb_cov_seq (gb_seq)", "``test-top-long-rules``"
+   "``c_abort_launch``", "an abort hits a job in its launch phase, outside a region wait", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_abort_region_wait``", "an abort hits a job that has waited over a cycle for its region", "use case 4, scratchpad regions are freed", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_abort_modup``", "an abort hits a job in its ModUp phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
+   "``c_abort_kmac``", "an abort hits a job in its key inner product phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_abort_moddown``", "an abort hits a job in its ModDown phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_abort_write``", "an abort hits a job in its write-back phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_rderr_ct_slverr_modup``", "a ciphertext port read returns SLVERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_rderr_ct_slverr_kmac``", "a ciphertext port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_rderr_ct_slverr_moddown``", "a ciphertext port read returns SLVERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_ct_decerr_modup``", "a ciphertext port read returns DECERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_rderr_ct_decerr_kmac``", "a ciphertext port read returns DECERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_ct_decerr_moddown``", "a ciphertext port read returns DECERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_key0_slverr_modup``", "a key 0 port read returns SLVERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_rderr_key0_slverr_kmac``", "a key 0 port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_rderr_key0_slverr_moddown``", "a key 0 port read returns SLVERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_key0_decerr_modup``", "a key 0 port read returns DECERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_key0_decerr_kmac``", "a key 0 port read returns DECERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_key0_decerr_moddown``", "a key 0 port read returns DECERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_key1_slverr_modup``", "a key 1 port read returns SLVERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_key1_slverr_kmac``", "a key 1 port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_rderr_key1_slverr_moddown``", "a key 1 port read returns SLVERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_key1_decerr_modup``", "a key 1 port read returns DECERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_key1_decerr_kmac``", "a key 1 port read returns DECERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_key1_decerr_moddown``", "a key 1 port read returns DECERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_wrerr_slverr``", "a write-back returns SLVERR", "use case 5, the job fails with status", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_wrerr_decerr``", "a write-back returns DECERR", "use case 5, the job fails with status", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_slot_change``", "a job launches beside a running job of another slot", "use case 3, a slot change between back-to-back jobs", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_dnum_1``", "a job with a key set of dnum = 1 passes the launch checks", "use case 1, dnum in {1,2,3,4,6} and corner case dnum=1", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_dnum_2``", "a job with a key set of dnum = 2 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_dnum_3``", "a job with a key set of dnum = 3 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
+   "``c_dnum_4``", "a job with a key set of dnum = 4 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_dnum_6``", "a job with a key set of dnum = 6 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_short_digit``", "a job whose last digit is shorter than alpha passes the launch checks", "corner case, a short last digit", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
+   "``c_k_1``", "a job with K = 1 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-commit-race``"
+   "``c_k_2``", "a job with K = 2 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_k_3``", "a job with K = 3 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_4``", "a job with K = 4 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
+   "``c_k_5``", "a job with K = 5 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_6``", "a job with K = 6 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_7``", "a job with K = 7 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_8``", "a job with K = 8 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_9``", "a job with K = 9 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-long-rules``"
+   "``c_k_10``", "a job with K = 10 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-long-rules``"
+   "``c_k_11``", "a job with K = 11 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_12``", "a job with K = 12 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
+   "``c_rescale_on``", "a job with RESCALE passes the launch checks", "output optionally rescaled by q_l", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_rescale_off``", "a job without RESCALE passes the launch checks", "output optionally rescaled by q_l", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_rescale_level_1``", "a job at l = 1 with RESCALE passes the launch checks", "corner case, rescale at level 1", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
+   "``c_abort_parked_load``", "an abort hits its queue's parked parameter load", "use case 4 and gb_param, double-buffered slots", "gb_cov_param (gb_param)", "``test``"
+   "``c_abort_loading_load``", "an abort hits its queue's parameter load while the image is read", "use case 4 and gb_param, double-buffered slots", "gb_cov_param (gb_param)", "``test``"
+   "``c_load_parked``", "a parameter load is parked behind references", "use case 3, replaced while other tenants' jobs run", "gb_cov_param (gb_param)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
+   "``c_commit_race``", "a launch takes a reference in the cycle its slot commits", "corner case, a commit racing a launch on the same slot", "gb_cov_param (gb_param)", "``test-top-commit-race``"
+   "``c_grant_aged``", "a scratchpad request is granted after the age limit of 16 cycles", "gb_spad, priority with aging", "gb_cov_spad (gb_spad)", "not hit"
+   "``grant_at_bound``", "a scratchpad request is granted after waiting exactly the 27-cycle bound", "gb_spad, every grant within a bound", "gb_spad_chk (gb_spad)", "``test``"
+
+Results
+-------
+
+The run recorded here was made on this revision with
+
+.. code-block:: sh
+
+   make coverage COV_REUSE=1 UNIT_TESTS="top-ks top-ksr spad" \
+        COV_LONG="top-commit-race top-long-rules top-corners"
+
+after each of those tests and targets had been built with coverage and run
+once. All six passed. Of ``make test`` only ``test-top-ks``,
+``test-top-ksr`` and ``test-spad`` were run, so the column ``test`` of the
+table above means those three. The random soak (``test-top-rand``), the
+other unit tests and the long targets ``test-top-uc45``, ``test-top-rings``,
+``test-top-uc1-13``, ``test-top-long``, ``test-top-rot-long``,
+``test-top-perf``, ``test-top-uc3`` and ``test-top-uc6`` were not run with
+coverage, so the line and branch figures of this run are not the unit
+figures of ``make test`` and are not reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+     - make target
+   * - test plan cover points hit
+     - 69 of 100
+     - ``coverage``
+   * - points hit by ``test-top-ks``, ``test-top-ksr`` and ``test-spad``
+     - 60
+     - ``coverage``
+   * - points hit only by a long target
+     - 9 (``c_status_too_large``, ``c_record_write_error``,
+       ``c_ring_full_abort``, ``c_k_1``, ``c_k_9``, ``c_k_10``,
+       ``c_commit_race``, ``c_ring_14``, ``c_rot_recompute``)
+     - ``coverage``
+
+The 31 points below were not hit by any of these runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - points
+     - reason
+   * - ``c_ring_15``, ``c_ring_16``
+     - only ``test-top-rings`` runs these ring degrees, and it was not run
+       with coverage
+   * - ``c_dnum_4``, ``c_dnum_6``, ``c_k_3``, ``c_k_5`` to ``c_k_8``,
+       ``c_k_11``
+     - the runs use no key set of this dnum and no image with this K. The
+       use-case-1 sweep (``test-top-long``, ``test-top-uc1-13``) and
+       ``test-top-perf`` (K = 8) were not run with coverage.
+   * - ``c_rot_r5``, ``c_rot_r6``, ``c_rot_r7``
+     - no directed rotation test uses R = 5, 6 or 7. The random soak draws
+       R at random but was not run with coverage.
+   * - ``c_pause_busy``
+     - no test in these runs pauses a queue with a job in flight
+   * - ``c_abort_launch``, ``c_abort_moddown``
+     - no abort in these runs lands before the first command of a job or
+       in its ModDown phase
+   * - ``c_status_param_read``, ``c_desc_decerr``
+     - no test in these runs returns an error on a parameter image read, or
+       DECERR on a descriptor fetch
+   * - 12 of the 18 ``c_rderr_*`` points: every read error in the ModDown
+       phase, DECERR on the key ports, SLVERR on key port 1 in ModUp, DECERR
+       on the ciphertext port in the key inner product phase
+     - the use-case-5 tests place their errors on the first limbs of c0 and
+       c1 and on the keys of digits 1 and 2, which fail before ModDown.
+       ``test-top-uc45``, which adds DECERR on every read port, was not run
+       with coverage.
+   * - ``c_grant_aged``
+     - no scratchpad request at the top level waited 16 cycles

@@ -77,7 +77,7 @@ What the repository holds and what its tests show:
 | `make test` | every unit test, the model's self-checks, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) and a short random soak on both builds (`test-top-rand`) |
 | `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check |
-| `make coverage` | line and branch coverage per unit of the unit tests and the quick top-level suite, against 90 % (not in CI) |
+| `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets named in `COV_LONG` (not in CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
 | `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
 | `make test-top-uc1-13` | use case 1 at N = 2^13 on the full scratchpad (`UC_SHARD`, `UC_SHARDS` split it) |
@@ -104,7 +104,8 @@ need only Python's standard library.
 
 The documentation is in `doc/`: the interface specification
 (`doc/interface.rst`, everything seen at the ports and registers), the
-arithmetic, the microarchitecture and one chapter per unit. The software
+arithmetic, the microarchitecture, one chapter per unit, and the
+Verification chapter with the test plan. The software
 register header is `sw/gb_regs.h`.
 
 ## Measured results
@@ -140,6 +141,7 @@ state of the design than this revision, the row says so.
 | automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
 | line and branch coverage per unit | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
+| test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners` | 69 of 100 hit, 60 of them by the three tests of `make test` | every point | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
 | CI (`bash .ci/run`) on a loaded shared machine | 18 minutes on eight cores (186 checks, 0 failed); 56 minutes on two cores with `taskset` (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
@@ -274,8 +276,17 @@ report these without failing CI.
   not been measured at the top level.
 - Legality checks do not test primality, so a composite q that passes the
   table and root checks is accepted.
-- `make coverage` is not in CI, and the checkers hold few cover points;
-  there is no list of test-plan cover points.
+- `make coverage` is not in CI. Its last run covered only `test-top-ks`,
+  `test-top-ksr` and `test-spad` of `make test`, with `test-top-commit-race`,
+  `test-top-long-rules` and `test-top-corners`, so the line and branch
+  figures above were not measured again. These 31 test plan points were not
+  hit: `c_status_param_read`, `c_desc_decerr`, `c_pause_busy`, `c_dnum_4`,
+  `c_dnum_6`, `c_k_3`, `c_k_5`, `c_k_6`, `c_k_7`, `c_k_8`, `c_k_11`,
+  `c_ring_15`, `c_ring_16`, `c_rot_r5`, `c_rot_r6`, `c_rot_r7`,
+  `c_abort_launch`, `c_abort_moddown`, `c_grant_aged`, and 12 of the
+  `c_rderr_*` read-error points (every ModDown-phase error, DECERR on the key
+  ports and in the ciphertext port's key inner product phase, SLVERR on key
+  port 1 in ModUp). The Verification chapter gives the reason for each.
 - CI was timed only on a machine loaded by other builds. The two-core run
   was made on the code before this revision's last fixes, when the soak
   still waited out its 400,000-cycle stall limit on a then-listed failure
