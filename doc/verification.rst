@@ -154,11 +154,11 @@ in the run recorded under Results.
    "``c_opcode_param_load``", "a record of a PARAM_LOAD is written", "use case 3, parameter replacement", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
    "``c_opcode_other``", "a record of an undefined opcode is written", "gb_cmd, job descriptors", "gb_cov_cmd (gb_cmd)", "``test``"
    "``c_desc_slverr``", "a descriptor fetch returns SLVERR", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "``test``"
-   "``c_desc_decerr``", "a descriptor fetch returns DECERR", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "not hit"
+   "``c_desc_decerr``", "a descriptor fetch returns DECERR", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "``test``"
    "``c_record_write_error``", "a status record write returns an error", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "``test-top-long-rules``"
    "``c_ring_full``", "a record waits because the status ring is full", "gb_cmd, status ring", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
    "``c_ring_full_abort``", "a record waits on a full ring while a queue aborts", "use case 4 and gb_cmd, status ring", "gb_cov_cmd (gb_cmd)", "``test-top-long-rules``"
-   "``c_pause_busy``", "a running queue with a job in flight is paused", "gb_cmd, per-tenant pause", "gb_cov_cmd (gb_cmd)", "not hit"
+   "``c_pause_busy``", "a running queue with a job in flight is paused", "gb_cmd, per-tenant pause", "gb_cov_cmd (gb_cmd)", "``test``"
    "``c_drain_stop``", "a draining queue stops with no job in flight", "gb_cmd, per-tenant drain", "gb_cov_cmd (gb_cmd)", "``test``"
    "``c_ring_12``", "a KS or ROT job at N = 2^12 ends with OK", "ring degree 2^12 to 2^16", "gb_cov_seq (gb_seq)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
    "``c_ring_13``", "a KS or ROT job at N = 2^13 ends with OK", "ring degree 2^12 to 2^16", "gb_cov_seq (gb_seq)", "``test``"
@@ -170,19 +170,19 @@ in the run recorded under Results.
    "``c_rot_r2``", "a ROT job with R = 2 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_rot_r3``", "a ROT job with R = 3 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``"
    "``c_rot_r4``", "a ROT job with R = 4 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
-   "``c_rot_r5``", "a ROT job with R = 5 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rot_r5``", "a ROT job with R = 5 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``"
    "``c_rot_r6``", "a ROT job with R = 6 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "not hit"
    "``c_rot_r7``", "a ROT job with R = 7 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "not hit"
    "``c_rot_r8``", "a ROT job with R = 8 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_rot_one_pair``", "a ROT job with R > 1 ends with OK on one accumulator pair", "gb_kmac, two accumulator streams", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_rot_two_pairs``", "a ROT job with R > 1 ends with OK on two accumulator pairs", "use case 6, eight rotations share one ModUp", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_rot_hoisted``", "a ROT job with R > 1 ends with OK after one shared ModUp", "use case 6, eight rotations share one ModUp", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
-   "``c_rot_recompute``", "a ROT job with R > 1 ends with OK after repeating its ModUp", "gb_auto, ModUp hoisted across rotations", "gb_cov_seq (gb_seq)", "``test-top-long-rules``"
+   "``c_rot_recompute``", "a ROT job with R > 1 ends with OK after repeating its ModUp", "gb_auto, ModUp hoisted across rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_abort_launch``", "an abort hits a job in its launch phase, outside a region wait", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "not hit"
    "``c_abort_region_wait``", "an abort hits a job that has waited over a cycle for its region", "use case 4, scratchpad regions are freed", "gb_cov_seq (gb_seq)", "``test``"
    "``c_abort_modup``", "an abort hits a job in its ModUp phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_abort_kmac``", "an abort hits a job in its key inner product phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``"
-   "``c_abort_moddown``", "an abort hits a job in its ModDown phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_abort_moddown``", "an abort hits a job in its ModDown phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``"
    "``c_abort_write``", "an abort hits a job in its write-back phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``"
    "``c_rderr_ct_slverr_modup``", "a ciphertext port read returns SLVERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
    "``c_rderr_ct_slverr_kmac``", "a ciphertext port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
@@ -208,14 +208,14 @@ in the run recorded under Results.
    "``c_dnum_1``", "a job with a key set of dnum = 1 passes the launch checks", "use case 1, dnum in {1,2,3,4,6} and corner case dnum=1", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-long-rules``, ``test-top-corners``"
    "``c_dnum_2``", "a job with a key set of dnum = 2 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
    "``c_dnum_3``", "a job with a key set of dnum = 3 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
-   "``c_dnum_4``", "a job with a key set of dnum = 4 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "not hit"
-   "``c_dnum_6``", "a job with a key set of dnum = 6 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_dnum_4``", "a job with a key set of dnum = 4 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "``test``"
+   "``c_dnum_6``", "a job with a key set of dnum = 6 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "``test``"
    "``c_short_digit``", "a job whose last digit is shorter than alpha passes the launch checks", "corner case, a short last digit", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
-   "``c_k_1``", "a job with K = 1 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-commit-race``"
+   "``c_k_1``", "a job with K = 1 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-commit-race``"
    "``c_k_2``", "a job with K = 2 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-long-rules``, ``test-top-corners``"
-   "``c_k_3``", "a job with K = 3 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_3``", "a job with K = 3 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``"
    "``c_k_4``", "a job with K = 4 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
-   "``c_k_5``", "a job with K = 5 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_5``", "a job with K = 5 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``"
    "``c_k_6``", "a job with K = 6 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
    "``c_k_7``", "a job with K = 7 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
    "``c_k_8``", "a job with K = 8 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
@@ -240,18 +240,19 @@ The run recorded here was made on this revision with
 
 .. code-block:: sh
 
-   make coverage COV_REUSE=1 UNIT_TESTS="top-ks top-ksr spad" \
+   make coverage COV_REUSE=1 UNIT_TESTS="top-ks top-ksr top-rand spad" \
         COV_LONG="top-commit-race top-long-rules top-corners"
 
 after each of those tests and targets had been built with coverage and run
-once. All six passed. Of ``make test`` only ``test-top-ks``,
-``test-top-ksr`` and ``test-spad`` were run, so the column ``test`` of the
-table above means those three. The random soak (``test-top-rand``), the
-other unit tests and the long targets ``test-top-uc45``, ``test-top-rings``,
+once. All seven passed. Of ``make test`` only ``test-top-ks``,
+``test-top-ksr``, ``test-top-rand`` and ``test-spad`` were run, so the
+column ``test`` of the table above means those four. The other unit tests
+and the long targets ``test-top-uc45``, ``test-top-rings``,
 ``test-top-uc1-13``, ``test-top-long``, ``test-top-rot-long``,
-``test-top-perf``, ``test-top-uc3`` and ``test-top-uc6`` were not run with
-coverage, so the line and branch figures of this run are not the unit
-figures of ``make test`` and are not reported.
+``test-top-perf``, ``test-top-uc3``, ``test-top-uc6`` and
+``test-top-rand-long`` were not run with coverage. The line and branch
+figures of this run are therefore not the unit figures of ``make test`` and
+are not reported.
 
 .. list-table::
    :header-rows: 1
@@ -260,18 +261,18 @@ figures of ``make test`` and are not reported.
      - result
      - make target
    * - test plan cover points hit
-     - 69 of 100
+     - 77 of 100
      - ``coverage``
-   * - points hit by ``test-top-ks``, ``test-top-ksr`` and ``test-spad``
-     - 60
+   * - points hit by the four tests of ``make test``
+     - 70
      - ``coverage``
    * - points hit only by a long target
-     - 9 (``c_status_too_large``, ``c_record_write_error``,
-       ``c_ring_full_abort``, ``c_k_1``, ``c_k_9``, ``c_k_10``,
-       ``c_commit_race``, ``c_ring_14``, ``c_rot_recompute``)
+     - 7 (``c_status_too_large``, ``c_record_write_error``,
+       ``c_ring_full_abort``, ``c_k_9``, ``c_k_10``, ``c_commit_race``,
+       ``c_ring_14``)
      - ``coverage``
 
-The 31 points below were not hit by any of these runs.
+The 23 points below were not hit by any of these runs.
 
 .. list-table::
    :header-rows: 1
@@ -281,22 +282,16 @@ The 31 points below were not hit by any of these runs.
    * - ``c_ring_15``, ``c_ring_16``
      - only ``test-top-rings`` runs these ring degrees, and it was not run
        with coverage
-   * - ``c_dnum_4``, ``c_dnum_6``, ``c_k_3``, ``c_k_5`` to ``c_k_8``,
-       ``c_k_11``
-     - the runs use no key set of this dnum and no image with this K. The
-       use-case-1 sweep (``test-top-long``, ``test-top-uc1-13``) and
-       ``test-top-perf`` (K = 8) were not run with coverage.
-   * - ``c_rot_r5``, ``c_rot_r6``, ``c_rot_r7``
-     - no directed rotation test uses R = 5, 6 or 7. The random soak draws
-       R at random but was not run with coverage.
-   * - ``c_pause_busy``
-     - no test in these runs pauses a queue with a job in flight
-   * - ``c_abort_launch``, ``c_abort_moddown``
-     - no abort in these runs lands before the first command of a job or
-       in its ModDown phase
-   * - ``c_status_param_read``, ``c_desc_decerr``
-     - no test in these runs returns an error on a parameter image read, or
-       DECERR on a descriptor fetch
+   * - ``c_k_6``, ``c_k_7``, ``c_k_8``, ``c_k_11``
+     - the runs use no image with this K. ``test-top-perf`` (K = 8) and
+       ``test-top-rings`` were not run with coverage.
+   * - ``c_rot_r6``, ``c_rot_r7``
+     - no directed rotation test uses R = 6 or 7, and the two soak seeds
+       did not draw them
+   * - ``c_abort_launch``
+     - no abort in these runs lands before the first command of a job
+   * - ``c_status_param_read``
+     - no test in these runs returns an error on a parameter image read
    * - 12 of the 18 ``c_rderr_*`` points: every read error in the ModDown
        phase, DECERR on the key ports, SLVERR on key port 1 in ModUp, DECERR
        on the ciphertext port in the key inner product phase

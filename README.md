@@ -141,7 +141,7 @@ state of the design than this revision, the row says so.
 | automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
 | line and branch coverage per unit | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
-| test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners` | 69 of 100 hit, 60 of them by the three tests of `make test` | every point | `coverage` |
+| test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners` | 77 of 100 hit, 70 of them by the four tests of `make test` | every point | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
 | CI (`bash .ci/run`) on a loaded shared machine | 18 minutes on eight cores (186 checks, 0 failed); 56 minutes on two cores with `taskset` (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
@@ -277,16 +277,15 @@ report these without failing CI.
 - Legality checks do not test primality, so a composite q that passes the
   table and root checks is accepted.
 - `make coverage` is not in CI. Its last run covered only `test-top-ks`,
-  `test-top-ksr` and `test-spad` of `make test`, with `test-top-commit-race`,
-  `test-top-long-rules` and `test-top-corners`, so the line and branch
-  figures above were not measured again. These 31 test plan points were not
-  hit: `c_status_param_read`, `c_desc_decerr`, `c_pause_busy`, `c_dnum_4`,
-  `c_dnum_6`, `c_k_3`, `c_k_5`, `c_k_6`, `c_k_7`, `c_k_8`, `c_k_11`,
-  `c_ring_15`, `c_ring_16`, `c_rot_r5`, `c_rot_r6`, `c_rot_r7`,
-  `c_abort_launch`, `c_abort_moddown`, `c_grant_aged`, and 12 of the
-  `c_rderr_*` read-error points (every ModDown-phase error, DECERR on the key
-  ports and in the ciphertext port's key inner product phase, SLVERR on key
-  port 1 in ModUp). The Verification chapter gives the reason for each.
+  `test-top-ksr`, `test-top-rand` and `test-spad` of `make test`, with
+  `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, so
+  the line and branch figures above were not measured again. These 23 test
+  plan points were not hit: `c_status_param_read`, `c_k_6`, `c_k_7`, `c_k_8`,
+  `c_k_11`, `c_ring_15`, `c_ring_16`, `c_rot_r6`, `c_rot_r7`,
+  `c_abort_launch`, `c_grant_aged`, and 12 of the `c_rderr_*` read-error
+  points (every ModDown-phase error, DECERR on the key ports and in the
+  ciphertext port's key inner product phase, SLVERR on key port 1 in ModUp).
+  The Verification chapter gives the reason for each.
 - CI was timed only on a machine loaded by other builds. The two-core run
   was made on the code before this revision's last fixes, when the soak
   still waited out its 400,000-cycle stall limit on a then-listed failure
