@@ -774,19 +774,49 @@ void rot_n16(Env& env, int rots) {
   progress("building eight rotation key sets (N = 2^%llu, %llu Q and %llu P primes)", logn, nq, np);
   gbm::Image img = rot_image(env, logn, nq, np, dnum, l, galois_elements(logn, rots), 141);
   load_ok(env, 0, 0, img, 0x130);
+  const uint64_t lb = gbm::limb_bytes(logn);
 
-  // Eight hoisted rotations in one job
+  // Transforms of one shared ModUp and eight ModDowns
+  const uint64_t transform_cycles = (uint64_t(1) << logn) / 2 * logn / 128;
+  const uint64_t modup = uint64_t(dnum) * (l + 1 + np);
+  const uint64_t moddown = 2 * (uint64_t(np + 1) + uint64_t(l));
+  const uint64_t hoisted_transforms = modup + rots * moddown;
+
+  // Eight hoisted rotations in one job, timed from the doorbell to the record in memory
   gbm::Desc hoisted = rot_desc(env, img, 0, 0, rots, l, true, 0x131, rng);
+  std::vector<PassWatch> passes = watch_passes(env, img, hoisted);
+  size_t input_watch = env.ct.add_read_watch(hoisted.input, hoisted.input + (l + 1) * lb);
   progress("running the model on the hoisted job");
-  SeenRecord h = run_one(env, 0, hoisted, "eight hoisted rotations");
+  size_t n = env.records.size();
+  env.enqueue(0, hoisted);
+  PortSnapshot ports = port_counts(env);
+  Counters before = read_counters(env);
+  const uint64_t hoisted_bell = env.cycle;
+  env.doorbell(0);
+  env.wait_records(n + 1);
+  const SeenRecord h = env.records.back();
+  const uint64_t hoisted_cycles = h.cycle - hoisted_bell;
+  Counters after = read_counters(env);
   expect_eq(env, h.rec.status, gbm::ST_OK, "status of the hoisted job");
-  const uint64_t hoisted_cycles = h.end - h.start;
+  print_passes(env, passes, hoisted_bell);
+
+  // One ModUp: the input is read once and the NTT runs one ModUp's transforms
+  const uint64_t input_beats = env.ct.read_watches[input_watch].beats;
+  const double busy_transforms = double(after.ntt_busy - before.ntt_busy) / transform_cycles;
+  progress("input read beats %llu, one read of the input is %llu", input_beats, (l + 1) * lb / 64);
+  std::printf("  NTT_BUSY over the hoisted job: %.2f transforms; one ModUp and eight ModDowns are "
+              "%llu, a ModUp per rotation %llu\n",
+              busy_transforms, (unsigned long long)hoisted_transforms,
+              (unsigned long long)(rots * (modup + moddown)));
+  expect_eq(env, input_beats, (l + 1) * lb / 64, "input read beats of the hoisted job");
+  if (std::abs(busy_transforms - double(hoisted_transforms)) > 0.5)
+    env.fail("the hoisted job ran " + std::to_string(busy_transforms) + " transforms, not one "
+             "ModUp and eight ModDowns (" + std::to_string(hoisted_transforms) + ")");
 
   // The same rotations as eight KS jobs on the rotated c1 and c0, two queues
   const gbm::Poly c1 = env.model_mem.load_poly(hoisted.input, logn, l + 1);
   const gbm::Poly c0 = env.model_mem.load_poly(hoisted.c0, logn, l + 1);
-  const uint64_t lb = gbm::limb_bytes(logn);
-  size_t n = env.records.size();
+  n = env.records.size();
   for (int r = 0; r < rots; r++) {
     gbm::Desc d;
     d.opcode = gbm::OP_KS;
@@ -809,6 +839,7 @@ void rot_n16(Env& env, int rots) {
     env.enqueue(r % 2, d);
     progress("key switch %llu queued", r);
   }
+  const uint64_t separate_bell = env.cycle;
   env.doorbell(0);
   env.doorbell(1);
   env.wait_records(n + rots);
@@ -818,12 +849,19 @@ void rot_n16(Env& env, int rots) {
     last = std::max(last, env.records[i].end);
     expect_eq(env, env.records[i].rec.status, gbm::ST_OK, "status of a separate key switch");
   }
-  const uint64_t separate_cycles = last - first;
-  double share = double(hoisted_cycles) / double(separate_cycles);
-  std::printf("  eight hoisted rotations: %llu cycles; eight separate key switches: %llu cycles "
-              "(%llu per switch); share %.1f %% (target at most %.0f %%)\n",
-              (unsigned long long)hoisted_cycles, (unsigned long long)separate_cycles,
-              (unsigned long long)(separate_cycles / rots), 100 * share, 100 * kUc6CycleShare);
+  const uint64_t separate_cycles = env.records.back().cycle - separate_bell;
+  check_backpressure(env, ports);
+
+  // Both runs are timed from the first doorbell write to the last record in memory
+  const double share = double(hoisted_cycles) / double(separate_cycles);
+  const double share_stamps = double(h.end - h.start) / double(last - first);
+  std::printf("  eight hoisted rotations: %llu cycles (%llu launch to END); eight separate key "
+              "switches: %llu cycles (%llu first launch to last END, %llu per switch)\n",
+              (unsigned long long)hoisted_cycles, (unsigned long long)(h.end - h.start),
+              (unsigned long long)separate_cycles, (unsigned long long)(last - first),
+              (unsigned long long)(separate_cycles / rots));
+  std::printf("  share %.1f %% (%.1f %% by the records' stamps), target at most %.0f %%\n",
+              100 * share, 100 * share_stamps, 100 * kUc6CycleShare);
   std::fflush(stdout);
   if (share > kUc6CycleShare) {
     char buf[160];
