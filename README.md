@@ -130,7 +130,7 @@ state of the design than this revision, the row says so.
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, abort mid-rotation, read and write errors, SLVERR and DECERR on a key b burst of the sixth of eight rotations on each key port, and an abort while the key reads run ahead (on this design they run one pass ahead, not the two that these tests aim for) | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
-| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 395,072 against 586,764 cycles, 67.3 % on seed 1 (target missed), bit-exact; the input read once and 608 transforms, one ModUp and eight ModDowns | at most 55 % | `test-top-uc6` |
+| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 395,072 against 586,764 cycles (67.3 %) and 393,240 against 586,847 (67.0 %) on seeds 1 and 2 (target missed), bit-exact; the input read once and 608 transforms, one ModUp and eight ModDowns | at most 55 % | `test-top-uc6` |
 | use case 6 with functional unit models (not the RTL datapath) | 315,377 cycles, 58.0 % of eight back-to-back key switches | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (431 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
@@ -185,7 +185,7 @@ last fixes in gb_cmd and gb_seq: `test-top-rings`, `test-top-corners`,
 `test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `formal-spad`,
 `syn-ntt-ctrl` and every `synth-UNIT` run in the table. `test-top-uc1-13`
 and the use-case-1 sweep of `test-top-long` were stopped part-way (see Known
-issues). `test-top-perf` (seeds 1 and 2) and `test-top-uc6` (seed 1) ran on
+issues). `test-top-perf` and `test-top-uc6`, each on seeds 1 and 2, ran on
 this revision. `test-top-uc45`, `test-top-commit-race`, `test-model-long`,
 `test-auto-long` and `test-dma-seeds` ran on the previous revision, before the changes to gb_cmd,
 gb_seq, gb_spad, the datapath lane groups and the NTT blocks. `make synth`,
@@ -200,12 +200,13 @@ check. Failing tests and unkilled mutants are also listed in
 report these without failing CI.
 
 - Use case 6 misses its target after two attempts: eight hoisted rotations
-  take 67.3 % of eight separate key switches against 55 % (`test-top-uc6`,
-  from 110.1 % with the rotations in sequence), and 58.0 % with functional
-  unit models (`test-seq-perf`). The remaining serialization is that a rotation's key
-  b fetch and key a expansion start only when its accumulator pair frees up,
-  although only gb_kmac needs the pair. A rotation job that cannot keep its
-  digits runs its rotations one after another on one pair.
+  take 67.3 % and 67.0 % (seeds 1 and 2) of eight separate key switches
+  against 55 % (`test-top-uc6`, from 110.1 % with the rotations in
+  sequence), and 58.0 % with functional unit models (`test-seq-perf`). The
+  remaining serialization is that a rotation's key b fetch and key a
+  expansion start only when its accumulator pair frees up, although only
+  gb_kmac needs the pair. A rotation job that cannot keep its digits runs its
+  rotations one after another on one pair.
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
   cycles) was started on this revision and stopped after 3.7 million cycles
   of it, and the rotations on the one-limb-ring build in
