@@ -209,8 +209,11 @@ report these without failing CI.
   rotations one after another on one pair.
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
   cycles) was started on this revision and stopped after 3.7 million cycles
-  of it, and the rotations on the one-limb-ring build in
-  `test-top-rot-long` have not been run. `top_rot_n16_r1` passed.
+  of it. `top_rot_n16_r1` passed, and so did the rotations on the
+  one-limb-ring build in `test-top-rot-long` (`top_rot`, `top_rot_key_error`,
+  `top_rot_mixed`, `top_rot_key_error_ahead`). With one-limb rings the passes
+  of a rotation job run one after another, and `top_rot` uses 1,004,598 of
+  its 1,200,000-cycle budget there.
 - Timing: every unit meets 2,778 ps at the slow corner, but the datapath
   units only at reduced lane counts (gb_bconv 8 of 256, gb_kmac and gb_mdown
   4 of 64, gb_kexp 8 of 24, gb_spad one coefficient per bank). Their lanes
