@@ -11,5 +11,6 @@ rtl/sva/gb_mdown_chk.sv
 rtl/sva/gb_modmul_chk.sv
 rtl/sva/gb_ntt_chk.sv
 rtl/sva/gb_param_chk.sv
+rtl/sva/gb_perf_chk.sv
 rtl/sva/gb_seq_chk.sv
 rtl/sva/gb_spad_chk.sv
