@@ -248,7 +248,8 @@ module gb_perf_chk (
               (bconv_cmd_data[`GB_BCC_OP] == `GB_BCOP_TARGET)) begin
             target_issued[c] <= target_issued[c] + 1;
           end
-          if (mdown_fire && (mdown_fire_ctx == 1'(c)) && mdown_cmd_data[`GB_MDC_OP]) begin
+          if (mdown_fire && (mdown_fire_ctx == 1'(c)) &&
+              (mdown_cmd_data[`GB_MDC_OP] == `GB_MDOP_PRE)) begin
             pre_issued[c] <= pre_issued[c] + 1;
           end
         end
@@ -310,7 +311,7 @@ module gb_perf_chk (
     fire_kind[1] = (bconv_cmd_data[`GB_BCC_OP] == `GB_BCOP_SETUP) ? KindSetup :
                    (bconv_cmd_data[`GB_BCC_OP] == `GB_BCOP_YSTEP) ? KindYstep : KindTarget;
     fire_kind[2] = KindKmac;
-    fire_kind[3] = mdown_cmd_data[`GB_MDC_OP] ? KindPre : KindCombine;
+    fire_kind[3] = (mdown_cmd_data[`GB_MDC_OP] == `GB_MDOP_PRE) ? KindPre : KindCombine;
     fire_kind[4] = KindKexp;
     fire_kind[5] = dma_kind(fire_tag[5]);
   end
