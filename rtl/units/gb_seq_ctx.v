@@ -1090,6 +1090,8 @@ module gb_seq_ctx #(
       .comb_done (comb_done_tail),
       .wr_done   (wr_done),
       .write_ok  (write_ok),
+      .done_valid(dma_done_valid),
+      .done_tag  (dma_done_tag),
       .cmd_valid (dma_cmd_valid),
       .cmd_data  (dma_cmd_data),
       .cmd_issue (dma_issue)

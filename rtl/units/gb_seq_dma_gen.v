@@ -42,6 +42,11 @@ module gb_seq_dma_gen #(
     input  wire [               9:0] comb_done,
     input  wire [               6:0] wr_done,
     input  wire                      write_ok,
+    input  wire                      done_valid,
+    // Only the kind and the key port flag of a completion are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `GB_TAG_W-1:0] done_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                      cmd_valid,
     output wire [     `GB_DMC_W-1:0] cmd_data,
     input  wire                      cmd_issue
@@ -51,6 +56,18 @@ module gb_seq_dma_gen #(
   localparam [3:0] KIND_KB = 4'd1;
   localparam [3:0] KIND_C = 4'd2;
   localparam [3:0] KIND_WR = 4'd3;
+
+  // Read ports for the open-read limit
+  localparam [1:0] OPEN_NONE = 2'd0;
+  localparam [1:0] OPEN_CT = 2'd1;
+  localparam [1:0] OPEN_KEY0 = 2'd2;
+  localparam [1:0] OPEN_KEY1 = 2'd3;
+
+  // Keep at most two reads of this context open on each read port. A gb_dma read engine
+  // takes four limbs, and a read it cannot take waits in the single command register of
+  // gb_dma, where it holds back the reads of the other ports, so two contexts must not
+  // exceed four. Two open limbs still keep a port busy at 500 cycles of latency.
+  localparam [2:0] OPEN_MAX = 3'd2;
 
   // Map a limb offset of the region to a line slot
   function [`GB_SLOT_W-1:0] slot_of;
@@ -92,6 +109,10 @@ module gb_seq_dma_gen #(
   reg have_reg;
   reg held_reg;
   reg [1:0] part_reg;
+  reg [1:0] open_port_reg;
+  reg [2:0] ct_open_reg;
+  reg [2:0] key0_open_reg;
+  reg [2:0] key1_open_reg;
   reg [`GB_DMC_W-1:0] cmd_reg;
 
   wire [`GB_BASIS_W-1:0] walk_pos;
@@ -113,9 +134,12 @@ module gb_seq_dma_gen #(
   wire wr_acc1 = (wr_reg >= {1'b0, out_limbs});
   wire [`GB_BASIS_W-1:0] wr_limb = wr_acc1 ? (wr_reg[5:0] - out_limbs) : wr_reg[5:0];
 
-  wire want_in = !in_done_reg;
-  wire want_kb = !walk_done && kb_prep_reg[1] && ((kmac_done + {6'd0, ring_depth}) > kb_reg);
-  wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg);
+  wire ct_room = (ct_open_reg < OPEN_MAX);
+  wire kb_room = kb_reg[0] ? (key1_open_reg < OPEN_MAX) : (key0_open_reg < OPEN_MAX);
+  wire want_in = !in_done_reg && ct_room;
+  wire want_kb = !walk_done && kb_prep_reg[1] && ((kmac_done + {6'd0, ring_depth}) > kb_reg) &&
+                 kb_room;
+  wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg) && ct_room;
   // Write each output limb once its own COMBINE has completed
   // Keep at most two writes outstanding, which is enough to fill the write channel, so that
   // the write-back never takes the DMA command queue from the key b fetch of a pass ahead.
@@ -219,12 +243,36 @@ module gb_seq_dma_gen #(
     end
   end
 
+  // Count the open reads of each port from issue to completion
+  wire [3:0] done_kind = done_tag[10:7];
+  wire done_ct = done_valid && ((done_kind == KIND_IN) || (done_kind == KIND_C));
+  wire done_key0 = done_valid && (done_kind == KIND_KB) && !done_tag[3];
+  wire done_key1 = done_valid && (done_kind == KIND_KB) && done_tag[3];
+  wire issue_ct = cmd_issue && (open_port_reg == OPEN_CT);
+  wire issue_key0 = cmd_issue && (open_port_reg == OPEN_KEY0);
+  wire issue_key1 = cmd_issue && (open_port_reg == OPEN_KEY1);
+  wire [1:0] build_port = kb_step ? (kb_reg[0] ? OPEN_KEY1 : OPEN_KEY0) :
+                          wr_step ? OPEN_NONE : OPEN_CT;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ct_open_reg   <= 3'd0;
+      key0_open_reg <= 3'd0;
+      key1_open_reg <= 3'd0;
+    end else begin
+      ct_open_reg   <= ct_open_reg + {2'd0, issue_ct} - {2'd0, done_ct};
+      key0_open_reg <= key0_open_reg + {2'd0, issue_key0} - {2'd0, done_key0};
+      key1_open_reg <= key1_open_reg + {2'd0, issue_key1} - {2'd0, done_key1};
+    end
+  end
+
   // Pick the next transfer and build it
   always @(posedge clk) begin
     if (!rst_n || start) begin
       have_reg      <= 1'b0;
       held_reg      <= 1'b0;
       part_reg      <= PART_BACK;
+      open_port_reg <= OPEN_NONE;
     end else begin
       held_reg <= cmd_valid && !cmd_issue;
       if (cmd_issue) begin
@@ -233,6 +281,7 @@ module gb_seq_dma_gen #(
       if (build) begin
         have_reg              <= 1'b1;
         part_reg              <= kb_step ? PART_FRONT : wr_step ? PART_TAIL : PART_BACK;
+        open_port_reg         <= build_port;
         cmd_reg               <= {`GB_DMC_W{1'b0}};
         cmd_reg[`GB_DMC_LOGN] <= logn;
         cmd_reg[`GB_DMC_OP]   <= `GB_DMOP_READ;
