@@ -69,6 +69,7 @@ struct Pending {
   std::vector<uint32_t> data;
   uint64_t due = 0;
   uint64_t cost = 0;
+  uint64_t issued_at = 0;
   std::vector<int> reads;
   std::vector<int> writes;
 };
@@ -143,6 +144,10 @@ struct Harness {
   std::vector<uint64_t> record_busy;
   uint64_t ntt_idle_since = 0;
   std::map<uint32_t, uint64_t> idle_by_kind;
+  struct Latency {
+    uint64_t count = 0, sum = 0, min = ~uint64_t(0), max = 0;
+  };
+  std::map<std::string, Latency> latency;
   std::array<uint64_t, U_COUNT> issued{};
   std::vector<uint64_t> record_cycles;
   int acq_pending_slot = 0;
@@ -597,6 +602,20 @@ struct Harness {
       default: top->dma_done_valid = v; top->dma_done_tag = tag; break;
     }
   }
+  // Command kind for the latency table of the performance mode
+  static std::string kind_name(int u, const uint32_t* d, uint32_t tag) {
+    static const char* const ntt[3] = {"ModUp INTT", "target NTT", "ModDown INTT"};
+    static const char* const bconv[3] = {"SETUP", "YSTEP", "TARGET"};
+    static const char* const dma[4] = {"input", "key b", "c", "write-back"};
+    std::string name = std::string("gb_") + kUnitName[u];
+    switch (u) {
+      case U_NTT: return name + " " + ntt[std::min((tag >> 7) & 15, 2u)];
+      case U_BCONV: return name + " " + bconv[std::min(uint32_t(get_bits(d, 0, 2)), 2u)];
+      case U_MDOWN: return name + ((tag >> 9) & 1 ? " PRE" : " COMBINE");
+      case U_DMA: return name + " " + dma[std::min((tag >> 7) & 15, 3u)];
+      default: return name;
+    }
+  }
   static int tag_lsb(int u) { return u == U_BCONV ? 2 : (u == U_MDOWN ? 1 : (u == U_DMA ? 3 : 0)); }
 
   // Finish due commands, at most one per unit and cycle
@@ -629,6 +648,14 @@ struct Harness {
       uint8_t resp = execute(u, p.data.data());
       mark(u, p.reads, p.writes, -1);
       uint32_t tag = uint32_t(get_bits(p.data.data(), tag_lsb(u), 12));
+      if (perf) {
+        Latency& l = latency[kind_name(u, p.data.data(), tag)];
+        uint64_t t = cycle - p.issued_at;
+        l.count++;
+        l.sum += t;
+        l.min = std::min(l.min, t);
+        l.max = std::max(l.max, t);
+      }
       set_done(u, true, tag);
       if (trace) {
         std::printf("    %llu done %s tag %03x\n", static_cast<unsigned long long>(cycle),
@@ -667,6 +694,7 @@ struct Harness {
       check_issue(u, p.reads, p.writes);
       mark(u, p.reads, p.writes, 1);
       p.due = cycle + uint64_t(rnd(unit[u].min_delay, unit[u].max_delay));
+      p.issued_at = cycle;
       if (perf && u == U_NTT && unit[u].queue.empty() && cycle > ntt_idle_since) {
         uint32_t kind = uint32_t(get_bits(p.data.data(), 7, 4));
         idle_by_kind[kind] += cycle - ntt_idle_since;
@@ -731,6 +759,7 @@ struct Harness {
     acq_pending = false;
     port_free.fill(0);
     idle_by_kind.clear();
+    latency.clear();
     issued.fill(0);
     ntt_idle_since = cycle + 16;
     ntt_busy = 0;
@@ -1008,6 +1037,15 @@ struct Harness {
                 static_cast<unsigned long long>(idle_cycles),
                 first_fetch ? static_cast<long long>(first_fetch - first_launch) : -1LL,
                 first_transform ? static_cast<long long>(first_transform - first_launch) : -1LL);
+    if (perf) {
+      std::printf("  command latency, issue to completion:\n");
+      for (const auto& [name, l] : latency) {
+        std::printf("    %-22s %6llu  mean %6llu  min %6llu  max %6llu\n", name.c_str(),
+                    static_cast<unsigned long long>(l.count),
+                    static_cast<unsigned long long>(l.sum / l.count),
+                    static_cast<unsigned long long>(l.min), static_cast<unsigned long long>(l.max));
+      }
+    }
     std::printf("  commands:");
     for (int u = 0; u < U_COUNT; u++) {
       std::printf(" %s %llu", kUnitName[u], static_cast<unsigned long long>(issued[u]));
