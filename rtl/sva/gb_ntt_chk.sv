@@ -226,7 +226,7 @@ module gb_ntt_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !drain_read || ((bank_read | bank_write) & (8'b11 << (2 * drain_read_buf))) == 8'd0);
 
-  // Count the lane seeds written for each context
+  // Count the lane seeds written for each context, two per write
   logic [7:0] seeds_written_reg[Contexts];
 
   always_ff @(posedge clk) begin
@@ -236,7 +236,7 @@ module gb_ntt_chk (
       end
     end else begin
       if (seed_write) begin
-        seeds_written_reg[seed_write_ctx] <= seeds_written_reg[seed_write_ctx] + 8'd1;
+        seeds_written_reg[seed_write_ctx] <= seeds_written_reg[seed_write_ctx] + 8'd2;
       end
       if (seed_prep) begin
         seeds_written_reg[seed_prep_ctx] <= 8'd0;

@@ -49,7 +49,10 @@ module gb_twid (
   localparam integer PowLevels = 4;
   localparam integer Shifts = 8;
   localparam integer TagW = 7;
-  localparam [LaneBits-1:0] EarlyLast = 7'd15;
+  localparam integer PairBits = LaneBits - 1;
+  localparam integer SeedLeaves = 8;
+  localparam integer SeedLevels = 3;
+  localparam [PairBits-1:0] EarlyLast = 6'd7;
 
   // Chain states
   localparam [1:0] ChainIdle = 2'd0;
@@ -74,11 +77,19 @@ module gb_twid (
   // Lane seed fill
   reg                        fill_busy_reg;
   reg     [             1:0] fill_ctx_reg;
-  reg     [      LaneBits:0] fill_issue_reg;
-  reg     [    LaneBits-1:0] fill_write_reg;
+  reg     [      PairBits:0] fill_issue_reg;
+  reg     [    PairBits-1:0] fill_write_reg;
   reg                        done_valid_reg;
   reg     [             1:0] done_ctx_reg;
   reg                        early_valid_reg;
+
+  // Leaves of the two lane seed trees
+  reg [SeedLeaves*CoefW-1:0] seed_base_reg;
+  wire [LognW-1:0] seed_low = logn_reg[chain_ctx_reg] - LaneBits[LognW-1:0];
+  // Only the seven powers from theta up are leaves
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [Powers*CoefW-1:0] seed_powers = power_reg[chain_ctx_reg] >> ({27'd0, seed_low} * CoefW);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lane stage
   reg                        lane_valid_reg;
@@ -93,11 +104,12 @@ module gb_twid (
   wire    [       LognW-1:0] chain_last;
   wire                       fill_start;
   wire                       fill_issue;
-  wire    [      Powers-1:0] fill_exp;
-  wire    [    LaneBits-1:0] fill_lane;
-  wire    [    LaneBits-1:0] fill_reversed;
+  wire    [    PairBits-1:0] fill_pair;
+  wire    [    PairBits-1:0] fill_reversed;
+  wire    [  SeedLeaves-1:0] fill_exp_even;
+  wire    [  SeedLeaves-1:0] fill_exp_odd;
   wire                       seed_valid;
-  wire    [       CoefW-1:0] seed_pow;
+  wire    [     2*CoefW-1:0] seed_pow;
   // The stream tree keeps request order and needs no tag
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [        TagW-1:0] stream_tag;
@@ -107,9 +119,11 @@ module gb_twid (
   wire    [       Lanes-1:0] lane_out_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lane seed tree tags are unused, each tree keeps its own order
+  // Lane seed tree tags are unused, each tree keeps its own order, and the odd tree's
+  // valid equals the even tree's
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [        TagW-1:0] seed_tag;
+  wire    [      2*TagW-1:0] seed_tag;
+  wire                       seed_odd_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg     [ Lanes*CoefW-1:0] lane_ctx_seeds;
@@ -194,24 +208,33 @@ module gb_twid (
       .out_r(chain_product)
   );
 
-  // Issue one lane seed per cycle, lane g taking theta^bitrev(g)
-  assign fill_issue = fill_busy_reg && !fill_issue_reg[LaneBits];
-  assign fill_lane  = fill_issue_reg[LaneBits-1:0];
+  // Issue two lane seeds per cycle, lanes 2p and 2p+1, lane g taking theta^bitrev7(g)
+  // The reversed exponent of lane 2p+1 is that of lane 2p plus 64, so the odd tree takes the
+  // same leaves with the top exponent bit set.
+  assign fill_issue = fill_busy_reg && !fill_issue_reg[PairBits];
+  assign fill_pair  = fill_issue_reg[PairBits-1:0];
   generate
-    for (g = 0; g < LaneBits; g = g + 1) begin : g_reverse
-      assign fill_reversed[g] = fill_lane[LaneBits-1-g];
+    for (g = 0; g < PairBits; g = g + 1) begin : g_reverse
+      assign fill_reversed[g] = fill_pair[PairBits-1-g];
     end
   endgenerate
 
-  // Place the exponent at theta = psi^(2^(logn-7))
-  assign fill_exp = {{(Powers - LaneBits) {1'b0}}, fill_reversed} << (logn_reg[fill_ctx_reg] - 7);
+  assign fill_exp_even = {2'b00, fill_reversed};
+  assign fill_exp_odd  = {2'b01, fill_reversed};
+
+  // Latch the leaves theta^(2^j), j below 7, which are psi^(2^(logn-7+j))
+  always @(posedge clk) begin
+    if (fill_start) begin
+      seed_base_reg <= {{(CoefW - 1) {1'b0}}, 1'b1, seed_powers[0+:LaneBits*CoefW]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_busy_reg  <= 1'b0;
       fill_ctx_reg   <= 2'd0;
-      fill_issue_reg <= {(LaneBits + 1) {1'b0}};
-      fill_write_reg <= {LaneBits{1'b0}};
+      fill_issue_reg <= {(PairBits + 1) {1'b0}};
+      fill_write_reg <= {PairBits{1'b0}};
       done_valid_reg <= 1'b0;
       done_ctx_reg   <= 2'd0;
       early_valid_reg <= 1'b0;
@@ -221,8 +244,8 @@ module gb_twid (
       if (fill_start) begin
         fill_busy_reg  <= 1'b1;
         fill_ctx_reg   <= chain_ctx_reg;
-        fill_issue_reg <= {(LaneBits + 1) {1'b0}};
-        fill_write_reg <= {LaneBits{1'b0}};
+        fill_issue_reg <= {(PairBits + 1) {1'b0}};
+        fill_write_reg <= {PairBits{1'b0}};
       end else begin
         if (fill_issue) begin
           fill_issue_reg <= fill_issue_reg + 1'b1;
@@ -239,38 +262,56 @@ module gb_twid (
     end
   end
 
-  // Write each lane seed as it leaves the tree
+  // Write each pair of lane seeds as it leaves the trees
   always @(posedge clk) begin
     for (seed = 0; seed < Contexts * Lanes; seed = seed + 1) begin
-      if (seed_valid && ({fill_ctx_reg, fill_write_reg} == seed[LaneBits+1:0])) begin
-        lane_seed_reg[seed*CoefW+:CoefW] <= seed_pow;
+      if (seed_valid && ({fill_ctx_reg, fill_write_reg} == seed[LaneBits+1:1])) begin
+        lane_seed_reg[seed*CoefW+:CoefW] <= seed_pow[seed[0]*CoefW+:CoefW];
       end
     end
   end
 
   gb_twid_pow #(
-      .LEAVES(Powers),
-      .LEVELS(PowLevels),
+      .LEAVES(SeedLeaves),
+      .LEVELS(SeedLevels),
       .TAG_W (TagW)
-  ) u_seed_pow (
+  ) u_seed_even_pow (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(fill_issue),
-      .in_exp(fill_exp),
-      .in_base(power_reg[fill_ctx_reg]),
+      .in_exp(fill_exp_even),
+      .in_base(seed_base_reg),
       .in_q(q_reg[fill_ctx_reg]),
       .in_mu(mu_reg[fill_ctx_reg]),
       .in_tag({5'd0, fill_ctx_reg}),
       .out_valid(seed_valid),
-      .out_pow(seed_pow),
-      .out_tag(seed_tag)
+      .out_pow(seed_pow[0+:CoefW]),
+      .out_tag(seed_tag[0+:TagW])
+  );
+
+  gb_twid_pow #(
+      .LEAVES(SeedLeaves),
+      .LEVELS(SeedLevels),
+      .TAG_W (TagW)
+  ) u_seed_odd_pow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fill_issue),
+      .in_exp(fill_exp_odd),
+      .in_base(seed_base_reg),
+      .in_q(q_reg[fill_ctx_reg]),
+      .in_mu(mu_reg[fill_ctx_reg]),
+      .in_tag({5'd0, fill_ctx_reg}),
+      .out_valid(seed_odd_valid),
+      .out_pow(seed_pow[CoefW+:CoefW]),
+      .out_tag(seed_tag[TagW+:TagW])
   );
 
   assign prep_done_valid = done_valid_reg;
   assign prep_done_ctx   = done_ctx_reg;
 
   // Forward blocks may start once the first seeds are written, because stage k reads only
-  // the first 2^(k-4) seeds and the rest arrive one per cycle long before they are read
+  // the first 2^(k-4) seeds and the rest arrive two per cycle long before they are read
   assign prep_early_valid = early_valid_reg;
   assign prep_early_ctx   = fill_ctx_reg;
 
