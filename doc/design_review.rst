@@ -163,9 +163,8 @@ are named with the make target that runs them.
        budget either way.
      - test-kmac measures 5 cycles per line through separate read and
        write requesters. top_uc2_perf (``make test-top-perf``) runs use
-       case 2 at 78,724 cycles per job and misses the utilization target at
-       78.4 %, because of gb_ntt and gb_seq's transform issue rather than
-       gb_kmac
+       case 2 at 71,436 cycles per job and 93.7 % utilization, and no cycle
+       of an empty NTT engine waits for gb_kmac alone
    * - R2-1
      - A key set with dnum = 3 and l_max = 23 has digits of limbs 0 to 7, 8
        to 15 and 16 to 23. A job at l = 20 naming it passes l <= l_max, but

@@ -130,8 +130,10 @@ A twiddle is ``psi^E`` for an exponent E below N. gb_twid keeps, per seed
 context, the powers ``psi^(2^k)`` for k from 0 to n-1 and 128 lane seeds
 ``theta^bitrev7(g)`` with ``theta = psi^(2^(n-7))``. It derives both from the
 command's root while earlier limbs run (a squaring chain of n-1 products and
-one product tree of 15 multipliers). At N = 8,192 the chain takes about 110
-cycles and the 128 lane seeds follow one per cycle.
+two product trees of 7 multipliers). At N = 8,192 the chain takes about 110
+cycles and the 128 lane seeds follow two per cycle. A lane seed's exponent
+has seven bits, so both trees take the seven powers from theta up as leaves,
+and lanes 2p and 2p+1 differ only in the top exponent bit.
 
 A butterfly's
 twiddle is the product of a lane seed (selected by the butterfly's group
@@ -146,7 +148,7 @@ cycles after the first request.
 
 A forward block may bind once the chain is done and the first 16 lane seeds
 are written. Stage k reads only the seeds below ``2^(k-4)`` (one seed up to
-stage 4), and the remaining seeds arrive one per cycle, far ahead of the
+stage 4), and the remaining seeds arrive two per cycle, far ahead of the
 window that first reads them. An inverse block starts at stage 11, which
 reads every seed, so it waits for all 128. The checker asserts that no lane
 reads a seed that is not yet written (``a_lane_seed_written``).
@@ -190,8 +192,8 @@ which the butterflies take operands of a valid block.
      -
      - 96.3 %
    * - latency from command to done, idle engine, forward limb
-     - 612
-     - 694
+     - 590
+     - 677
 
 The figures come from ``make test-ntt``. The stream alternates forward and
 inverse limbs of different primes, and the scratchpad model grants each
@@ -201,7 +203,7 @@ limbs 8 and 24 (counting from 0) of a stream of 32. The burst stream offers
 48 limbs at N = 2^13, a third of them inverse, in bursts of one to three,
 each burst once at most one limb is left in flight and after a random gap
 of up to 256 cycles; its utilization is taken between the completions of
-limbs 4 and 43. A lone forward limb at N = 2^12 first waits about 160
+limbs 4 and 43. A lone forward limb at N = 2^12 first waits about 140
 cycles for its twiddle seeds and then runs one stage in each of its slot's windows,
 384 cycles for 12 stages, because the other slot stays empty. A lone limb at
 N = 2^13 uses both slots. A stream hides the seeds, which are derived in
@@ -247,81 +249,252 @@ cycles spent at each count of commands in flight.
    * - commands finishing
      - everything else, the last blocks of the queued commands
 
-The table below comes from ``make test-top-perf`` (top_uc2_perf, ten jobs
-of use case 2 on the full scratchpad build) and covers the whole run, from
-reset to the last record. Each job runs 160 transforms at N = 2^13: 24 INTT
-of the input, 3 x 24 ModUp NTT, 2 x 9 ModDown INTT and 2 x 23 ModDown NTT.
-The checker counts 1,600 commands and 665,600 busy cycles, exactly 160 x
-416 per job, so no transform is skipped and no busy cycle is missed. The
-test measures its utilization between the records of jobs 2 and 10, and
-that window holds fewer busy cycles than eight jobs (about 62,550 per job
-before the redesign): the younger job 3 runs part of its transforms before
-job 2's record opens the window, while job 10 has no younger job beside it
-at the end.
+The tables below come from ``make test-top-perf`` (top_uc2_perf, seed 1).
+The test runs sixteen jobs of use case 2 on the full scratchpad build and
+measures from the record of job 4 to that of job 12, while the later jobs
+still run. The checkers count the whole run, from reset to the sixteenth
+record, so their tables also hold the start, where the first job's ModUp
+has no older job beside it, and the end, where the last job has no younger
+one. Each job runs 160 transforms at N = 2^13: 24 INTT of the input,
+3 x 24 ModUp NTT, 2 x 9 ModDown INTT and 2 x 23 ModDown NTT. The checker
+counts 2,560 commands and 1,064,960 busy cycles, exactly 160 x 416 per
+job, so no transform is skipped and no busy cycle is missed.
 
 .. list-table::
    :header-rows: 1
 
-   * - cycles, whole run
-     - four buffers, two-phase limbs
-     - resident limbs, early seeds
+   * - cycles, whole run of sixteen jobs
+     - before
+     - open reads limited, two seeds per cycle
    * - total
-     - 879,666
-     - 847,391
+     - 1,232,479
+     - 1,177,321
    * - busy
-     - 665,600 (75.7 %)
-     - 665,600 (78.5 %)
+     - 1,064,960 (86.4 %)
+     - 1,064,960 (90.5 %)
    * - no command queued
-     - 45,695
-     - 99,385
+     - 97,781
+     - 53,216
    * - twiddle seeds
-     - 113,262
-     - 30,766
+     - 18,717
+     - 12,019
    * - first-window powers
-     - 30,356
-     - 6,453
+     - 2,294
+     - 1,088
    * - its window
-     - 6,839
-     - 11,707
+     - 11,877
+     - 10,688
    * - fill in progress (fill grants 0)
-     - 11,437
-     - 9,914
+     - 7,783
+     - 7,250
    * - free buffer
-     - 0
-     - 330
+     - 190
+     - 280
    * - barrier (drain grants 0)
-     - 6,087
+     - 0
      - 0
    * - lone block
-     - 0
-     - 15,045
+     - 25,438
+     - 25,898
    * - commands finishing
-     - 390
-     - 8,191
+     - 3,439
+     - 1,922
    * - a command waits for a free context
-     - 244,069
-     - 152,387
+     - 151,441
+     - 144,566
    * - mean latency, acceptance to completion
-     - 1,482
-     - 1,166
-   * - cycles per job, jobs 3 to 10
-     - 82,630
-     - 78,724
-   * - utilization between the records of jobs 2 and 10
-     - 75.7 %
-     - 78.4 %
+     - 1,052
+     - 1,028
+   * - cycles per job, records 4 to 12
+     - 74,353
+     - 71,436
+   * - utilization from record 4 to record 12 (NTT_BUSY)
+     - 89.3 %
+     - 93.7 %
+   * - 66,560 over the cycles per job
+     - 89.5 %
+     - 93.2 %
 
-Before the redesign the engine held a command in its context while the
-seeds of up to three earlier commands were derived one after another, and
-gb_seq's next command waited for a context in 28 % of all cycles. Seed
-waits were the largest loss. After it, the largest loss is time with no
-command at all, when neither job has a transform whose sources are
-complete. The remaining seed waits fall on limbs that arrive at an idle
-engine, mostly inverse ones, which need all 128 lane seeds before their
-first window. A fifth seed slot that derived the seeds of a command still
-waiting for a context was also tried. It changed no cycle of this run,
-because such a command always has three older limbs ahead of it, so it
-was removed.
+With TOP_SEED = 2 the window gives 71,124 cycles per job and 93.8 %
+(NTT_BUSY). Seed 3 has not been run. The lone-block, window and finishing
+losses are mostly the idle window of each resident limb (16 cycles of 432),
+which no stream can fill.
+
+Waits behind an empty engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cycle with no command queued is lost in gb_seq, not in the engine. The
+bound checker gb_perf_chk, bound to gb_top, charges each such cycle to what
+the next transform of each job waits for, once for the older job and once
+for the younger one, and prints the counts when the simulation ends. The
+NTT generator of a context holds its next transform until the transform's
+sources are complete, so the checker reads the wait from the condition of
+that command and, where the source comes from another unit, follows it back
+through that unit's generator: whether the gb_bconv command is issued,
+waits for its YSTEPs or for target ring space, and whether the key inner
+product that would free the ring waits for key b, key a, its x limb or the
+previous digit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - next transform waits for
+     - before, older job
+     - before, younger job
+     - after, older job
+     - after, younger job
+   * - no job in the context
+     - 3,972
+     - 39,730
+     - 3,915
+     - 39,666
+   * - no transform left in the job
+     - 75,695
+     - 1
+     - 42,920
+     - 0
+   * - input limb fetch
+     - 731
+     - 6,806
+     - 719
+     - 5,261
+   * - gb_bconv output limb, TARGET issued
+     - 7,717
+     - 7,444
+     - 4,450
+     - 5,712
+   * - gb_bconv output limb, YSTEPs not complete
+     - 2,494
+     - 2,038
+     - 193
+     - 2,268
+   * - target ring full, key inner product waits for key b
+     - 3,850
+     - 40,825
+     - 0
+     - 0
+   * - target ring full, other
+     - 349
+     - 196
+     - 0
+     - 0
+   * - q_l INTT waits for gb_mdown's PRE
+     - 2,623
+     - 0
+     - 83
+     - 0
+   * - command being built or offered
+     - 350
+     - 741
+     - 936
+     - 309
+
+Before the change, 29,190 cycles found the older job with no transform left
+(its ModDown done, COMBINE and write-back running) and the younger job's
+target ring full, its key inner product waiting for key b. That was the
+largest loss of the stream. After both changes no cycle waits for key b.
+Of the 53,216 cycles without a command, 38,785 fall at the start and the
+end of the stream, where one context holds no job, and most of the rest are
+the younger job's conversion outputs while the older job has no transform
+left.
+
+The checker also times every unit command from issue to completion. The
+functional models of ``make test-seq-perf`` take each command at the rate
+of the architecture after the commands queued ahead of it, and gb_dma's
+model takes 32 commands and completes them out of order. The model column
+was measured before the two changes below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command, mean cycles from issue to completion
+     - functional model, ten jobs
+     - RTL before
+     - RTL after
+   * - gb_ntt ModUp INTT
+     - 780
+     - 877
+     - 867
+   * - gb_ntt target NTT
+     - 831
+     - 1,053
+     - 1,019
+   * - gb_ntt ModDown INTT
+     - 833
+     - 1,279
+     - 1,296
+   * - gb_bconv SETUP
+     - 240
+     - 384
+     - 341
+   * - gb_bconv YSTEP
+     - 62
+     - 267
+     - 273
+   * - gb_bconv TARGET
+     - 375
+     - 548
+     - 538
+   * - gb_kmac
+     - 196
+     - 249
+     - 244
+   * - gb_mdown PRE
+     - 129
+     - 155
+     - 155
+   * - gb_mdown COMBINE
+     - 129
+     - 196
+     - 195
+   * - gb_kexp
+     - 5,851
+     - 5,876
+     - 5,876
+   * - gb_dma input
+     - 8,512
+     - 3,109
+     - 2,473
+   * - gb_dma key b
+     - 1,230
+     - 1,493 (largest 3,222)
+     - 1,100 (largest 2,574)
+   * - gb_dma c
+     - 6,860
+     - 2,980
+     - 2,101
+   * - gb_dma write-back
+     - 1,150
+     - 1,507
+     - 1,435
+
+Every RTL datapath unit is slower than its model by up to a few hundred
+cycles, which the other job's work covers. The key b fetch is the one whose
+wait reached an empty engine. gb_dma takes one command at a time into a
+single register, and each of its read engines takes four limbs. A read that its engine cannot take waits in that
+register and holds back every later command, whatever its port. The model
+has no such coupling. While one job fetched its 24 input limbs and the
+other its c limbs, the ciphertext engine was full, and the younger job's
+key b reads waited behind a ciphertext read. Its key inner products
+stopped, the target ring filled, and gb_bconv and gb_ntt ran out of its
+work just when the older job had none left.
+
+gb_seq now keeps at most two reads of each job open on each read port (the
+Sequencer guide, Scoreboard), so that two jobs never offer gb_dma a read
+its engine cannot take. Two open limbs keep a port busy at the memory
+latency of the test. The second change derives the lane seeds two per
+cycle (see Twiddles), which shortens the wait of an inverse limb that
+reaches an idle engine by about 70 cycles. Such a limb is offered only
+once its sources are complete, and it is accepted at once, because the
+engine holds no command. Deriving the seeds of a command while it waits for
+a free context, in a fifth seed slot, was tried earlier and changed no
+cycle of this test, because such a command always has three older limbs
+ahead of it.
+
+The two changes were measured together, but their effects fall on
+different rows: the key b waits (40,825 cycles of the younger job before,
+none after) belong to the first, and the seed waits (18,717 to 12,019
+cycles) to the second.
 
 Barrett multiplier
 ------------------
@@ -362,11 +535,11 @@ ASAP7, with the one configuration and set of constraints of the
 Implementation guide, and timed with OpenSTA at the slow corner against the
 2,778 ps clock after pre-placement buffering. The engine as a whole is too
 large for one flat run. Its 128 butterflies come to about 3.2 million cells
-and the 174 Barrett multipliers of gb_twid to about 4.1 million. A reduced
+and the 173 Barrett multipliers of gb_twid to about 4.1 million. A reduced
 lane count does not help, because a line is always 256 coefficients: the
 banks and lane permutations of gb_xpose and the scratchpad ports span the
 whole line whatever the number of butterflies, and the squaring chain and
-three product trees of gb_twid (46 multipliers) do not depend on the lanes
+four product trees of gb_twid (45 multipliers) do not depend on the lanes
 at all.
 
 The engine is therefore synthesized hierarchically, at full size and from
@@ -375,7 +548,7 @@ their own. Each netlist, with its ports buffered as placement will buffer
 them, is reduced to a slow-corner timing model (setup and hold at every
 input, clock to output at every output, from OpenSTA's
 ``write_timing_model``) and a LEF outline. gb_twid is then synthesized with
-its 174 multipliers as models, and gb_ntt with its 128 butterflies, gb_xpose
+its multipliers as models, and gb_ntt with its 128 butterflies, gb_xpose
 and gb_twid as models. The paths inside a block are timed in the block's
 own run, and the paths between blocks are timed in the parent run at the
 full lane count and fanout.
@@ -454,6 +627,11 @@ gb_xpose before its write registers. Both paths are timed in the gb_ntt run.
      - 0
      - 555.1
      - 0.33 GB
+
+The gb_twid and gb_ntt rows were measured while the lane seeds still came
+from one 16-leaf tree, with 174 multipliers in gb_twid. The two 8-leaf trees
+that replaced it have one multiplier fewer, and neither block has been
+synthesized again since.
 
 Cells, area and flip-flops of a parent count each model as one cell of its
 block's area and none of its flip-flops. The peak memory is the largest

@@ -356,10 +356,11 @@ when the counts reach thresholds computed with the command.
    * - key a expansion
      - the ring has a free limb
    * - key b fetch
-     - the ring has a free limb and two cycles have passed since the previous
-       key b fetch was built, because the limb's byte offset (basis mapping,
-       row and the 4.5N multiply) is formed over two registered steps ahead
-       of the add to the key set base
+     - the ring has a free limb, fewer than two key b reads of the job are
+       open on the limb's key port, and two cycles have passed since the
+       previous key b fetch was built, because the limb's byte offset (basis
+       mapping, row and the 4.5N multiply) is formed over two registered steps
+       ahead of the add to the key set base
    * - ModDown INTT of the special limbs
      - the last digit's special limbs are through the key inner product, and
        for acc1 the acc0 conversion has completed
@@ -371,8 +372,11 @@ when the counts reach thresholds computed with the command.
    * - COMBINE
      - every key inner product has completed, its conversion limb is
        transformed and its c limb is full
+   * - input fetch
+     - fewer than two input and c reads of the job are open
    * - c fetch
-     - the c ring has a free limb
+     - the c ring has a free limb and fewer than two input and c reads of the
+       job are open
    * - write-back
      - every input and c read of the job (of the rotation, for a ROT job)
        has completed OKAY, the COMBINE of that output limb has completed,
@@ -386,6 +390,13 @@ when the counts reach thresholds computed with the command.
    * - automorphism of a c limb
      - the c ring limb is full and the COMBINE or PRE that read the
        automorphism c ring limb before has completed
+
+The limit of two open reads per port and job matters because gb_dma takes
+one command at a time into a single register, and each of its read engines
+takes four limbs. A read that its engine cannot take waits in that register
+and holds back the reads of the other ports, so that a job's input or c
+fetches could stop the other job's key b fetches and, through the key inner
+product and the target ring, its transforms.
 
 No command relies on the order in which a unit executes its own commands.
 Every consumer waits for its producer's completion, and a key inner product
