@@ -315,8 +315,8 @@ job, so no transform is skipped and no busy cycle is missed.
      - 89.5 %
      - 93.2 %
 
-With TOP_SEED = 2 the window gives 71,124 cycles per job and 93.8 %
-(NTT_BUSY). Seed 3 has not been run. The lone-block, window and finishing
+With TOP_SEED = 2 and 3 the window gives 71,124 and 71,278 cycles per job
+and 93.8 % and 93.9 % (NTT_BUSY). The lone-block, window and finishing
 losses are mostly the idle window of each resident limb (16 cycles of 432),
 which no stream can fill.
 

@@ -124,7 +124,7 @@ state of the design than this revision, the row says so.
 | random soak: four queues of KS, relinearization and ROT jobs, loads, pauses, drains, aborts, overlapping outputs and injected AXI errors, under random latency and backpressure | seeds 1 and 2 on both builds, 112 descriptors, every record and output as the model gives; while it was written, about 30 seeds and 1,068 descriptors, whose failures led to the fixes F-1, F-2 and F-4 of the review table | | `test-top-rand` |
 | launch limits, rotation output ranges, record write errors, a full ring during an abort | 5 of 5 as specified; jobs that fill the scratchpad exactly bit-exact | | `test-top-long-rules` |
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
-| use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 12 of 16 | 71,436 / 71,124 cycles per job, NTT utilization 93.7 % / 93.8 % with TOP_SEED 1 / 2, 16 of 16 bit-exact, seed 3 not run | at most 80,000 cycles, at least 85 % | `test-top-perf` |
+| use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 12 of 16 | 71,436 / 71,124 / 71,278 cycles per job, NTT utilization 93.7 % / 93.8 % / 93.9 % with TOP_SEED 1 / 2 / 3, 16 of 16 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` |
 | use case 2 with functional unit models (not the RTL datapath) | 68,024 cycles per job, NTT busy 99.7 % | | `test-seq-perf` |
 | use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation, no commit lost, illegal images rejected; at most 17 extra idle cycles per slot change | at most 1,500 | `test-top-uc3` |
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact | | `test-top-ks`, `test-top-uc45` |
@@ -185,7 +185,7 @@ last fixes in gb_cmd and gb_seq: `test-top-rings`, `test-top-corners`,
 `test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `formal-spad`,
 `syn-ntt-ctrl` and every `synth-UNIT` run in the table. `test-top-uc1-13`
 and the use-case-1 sweep of `test-top-long` were stopped part-way (see Known
-issues). `test-top-perf` ran on this revision with TOP_SEED 1 and 2. `test-top-uc6`,
+issues). `test-top-perf` ran on this revision with TOP_SEED 1, 2 and 3. `test-top-uc6`,
 `test-top-uc45`, `test-top-commit-race`, `test-model-long`, `test-auto-long` and
 `test-dma-seeds` ran on the previous revision, before the changes to gb_cmd,
 gb_seq, gb_spad, the datapath lane groups and the NTT blocks. `make synth`,
