@@ -634,21 +634,21 @@ Measured figures
        constant load and the first input limb
      - ``make test-seq``
    * - use case 2 job alone (N = 2^13, l+1 = 24, K = 8, dnum = 3, fused)
-     - 97,511 cycles
+     - 97,563 cycles
      - ``make test-seq-perf``
    * - use case 2 back to back, steady state
      - 68,024 cycles per job, NTT busy 99.7 %
      - ``make test-seq-perf``
    * - largest KS job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), alone
-     - 2,036,152 cycles, rings (1, 16), bit-exact
+     - 2,031,059 cycles, rings (1, 16), bit-exact
      - ``make test-seq-perf``
    * - use case 6 job alone (use case 2 parameters, R = 8, fused, digits
        kept, two accumulator pairs)
-     - 315,377 cycles, 58.0 % of eight back-to-back key switches
+     - 315,429 cycles, 58.0 % of eight back-to-back key switches
        (8 x 68,024), against a target of 55 %
      - ``make test-seq-perf``
    * - largest ROT job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), R = 1
-     - 2,685,807 cycles, bit-exact
+     - 2,652,007 cycles, bit-exact
      - ``make test-seq-perf``
    * - line and branch coverage of the unit tests and the quick top-level
        suite

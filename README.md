@@ -131,7 +131,7 @@ state of the design than this revision, the row says so.
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, abort mid-rotation, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
 | use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory | 393,824 against 586,346 cycles, 67.2 % (target missed), bit-exact | at most 55 % | `test-top-uc6` |
-| use case 6 with functional unit models (not the RTL datapath) | 315,377 cycles, 58.0 % of eight back-to-back key switches | at most 55 % | `test-seq-perf` |
+| use case 6 with functional unit models (not the RTL datapath) | 315,429 cycles, 58.0 % of eight back-to-back key switches | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (431 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
 | DMA write rate at 500 cycles of latency | 0.978 beats per cycle | | `test-dma` |
