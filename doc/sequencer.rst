@@ -356,10 +356,11 @@ when the counts reach thresholds computed with the command.
    * - key a expansion
      - the ring has a free limb
    * - key b fetch
-     - the ring has a free limb and two cycles have passed since the previous
-       key b fetch was built, because the limb's byte offset (basis mapping,
-       row and the 4.5N multiply) is formed over two registered steps ahead
-       of the add to the key set base
+     - the ring has a free limb, fewer than two key b reads of the job are
+       open on the limb's key port, and two cycles have passed since the
+       previous key b fetch was built, because the limb's byte offset (basis
+       mapping, row and the 4.5N multiply) is formed over two registered steps
+       ahead of the add to the key set base
    * - ModDown INTT of the special limbs
      - the last digit's special limbs are through the key inner product, and
        for acc1 the acc0 conversion has completed
@@ -371,8 +372,11 @@ when the counts reach thresholds computed with the command.
    * - COMBINE
      - every key inner product has completed, its conversion limb is
        transformed and its c limb is full
+   * - input fetch
+     - fewer than two input and c reads of the job are open
    * - c fetch
-     - the c ring has a free limb
+     - the c ring has a free limb and fewer than two input and c reads of the
+       job are open
    * - write-back
      - every input and c read of the job (of the rotation, for a ROT job)
        has completed OKAY, the COMBINE of that output limb has completed,
@@ -386,6 +390,13 @@ when the counts reach thresholds computed with the command.
    * - automorphism of a c limb
      - the c ring limb is full and the COMBINE or PRE that read the
        automorphism c ring limb before has completed
+
+The limit of two open reads per port and job matters because gb_dma takes
+one command at a time into a single register, and each of its read engines
+takes four limbs. A read that its engine cannot take waits in that register
+and holds back the reads of the other ports, so that a job's input or c
+fetches could stop the other job's key b fetches and, through the key inner
+product and the target ring, its transforms.
 
 No command relies on the order in which a unit executes its own commands.
 Every consumer waits for its producer's completion, and a key inner product
@@ -623,21 +634,21 @@ Measured figures
        constant load and the first input limb
      - ``make test-seq``
    * - use case 2 job alone (N = 2^13, l+1 = 24, K = 8, dnum = 3, fused)
-     - 97,511 cycles
+     - 97,563 cycles
      - ``make test-seq-perf``
    * - use case 2 back to back, steady state
      - 68,024 cycles per job, NTT busy 99.7 %
      - ``make test-seq-perf``
    * - largest KS job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), alone
-     - 2,036,152 cycles, rings (1, 16), bit-exact
+     - 2,031,059 cycles, rings (1, 16), bit-exact
      - ``make test-seq-perf``
    * - use case 6 job alone (use case 2 parameters, R = 8, fused, digits
        kept, two accumulator pairs)
-     - 315,377 cycles, 58.0 % of eight back-to-back key switches
+     - 315,429 cycles, 58.0 % of eight back-to-back key switches
        (8 x 68,024), against a target of 55 %
      - ``make test-seq-perf``
    * - largest ROT job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), R = 1
-     - 2,685,807 cycles, bit-exact
+     - 2,652,007 cycles, bit-exact
      - ``make test-seq-perf``
    * - line and branch coverage of the unit tests and the quick top-level
        suite
