@@ -130,7 +130,7 @@ follow each other, in limbs of N/256 lines.
      - D
      - conversion outputs, transformed in place and read by gb_kmac or gb_mdown
    * - key b ring
-     - D
+     - D_b
      - key b limbs from the key ports
    * - key a ring
      - D_a
@@ -160,11 +160,13 @@ A ROT job adds two rings after the c ring, and possibly the kept digits.
      - l+1+K each
      - the second accumulator pair, used by odd rotations, when taken
 
-With D = D_a = 1 and no kept digits this is the footprint of the
+With D = D_b = D_a = 1 and no kept digits this is the footprint of the
 Microarchitecture guide, 3(l+1) + 2*alpha + 3K + 5 limbs for a KS job and
 two more for a ROT job. The ring depths are chosen when the region is placed,
-from the first of these choices of (D, D_a) that fits. A KS job has three
-rings of depth D and a ROT job five.
+from the first of these choices of (D, D_a) that fits, with D_b = D. A KS
+job has three rings of depth D and a ROT job five. A ROT job first tries
+(D, D_b, D_a) = (8, 32, 32), 96 limbs above the footprint, as described
+under Rotation jobs.
 
 .. list-table::
    :header-rows: 1
@@ -315,15 +317,16 @@ tag tells the scoreboard which count or ring limb the completion updates.
      - 10:7 kind (0 SETUP, 1 ModUp YSTEP, 2 TARGET, 3 last TARGET of a digit,
        4 ModDown YSTEP, 5 last TARGET of an accumulator), 5:0 basis position
    * - gb_kmac
-     - 8 reads the target ring, 7:5 key b ring limb, 4:0 key a ring limb
+     - 10 reads the target ring, 9:5 key b ring limb (7:5 the x ring limb),
+       4:0 key a ring limb
    * - gb_mdown
      - 9 PRE, 8 reads the target ring, 7 reads the c ring, 2:0 c ring limb
    * - gb_kexp
      - 4:0 key a ring limb
    * - gb_dma
      - 10:7 kind (0 input, 1 key b, 2 c, 3 write-back). An input read
-       carries its limb in 5:0, a key b read the key port 1 flag in 3 and
-       its ring limb in 2:0, a c read its ring limb in 2:0, and a write-back
+       carries its limb in 5:0, a key b read the key port 1 flag in 6 and
+       its ring limb in 4:0, a c read its ring limb in 2:0, and a write-back
        its output limb in 6:0.
    * - gb_auto
      - 10 c limb, 9 reads the target ring, 2:0 ring limb
@@ -425,8 +428,8 @@ the kept buffer instead of the target ring, and later passes skip the ModUp
 (INTT, conversion and NTT) and start at the ModDown. Otherwise every pass
 recomputes the ModUp from the kept input, which gives the same bits.
 
-Each pass has three parts with their own pass number, generator restart and
-scoreboard counters.
+Each pass is split into parts, each with its own pass number, generator
+restart and scoreboard counters.
 
 .. list-table::
    :header-rows: 1
@@ -434,10 +437,15 @@ scoreboard counters.
    * - part
      - commands
      - counters and rings
+   * - key b
+     - the key b fetches of gb_dma
+     - key b ring
+   * - key a
+     - gb_kexp
+     - key a ring
    * - front
-     - gb_kmac, gb_kexp, the key b fetches of gb_dma, the digit limbs of
-       gb_auto
-     - key inner product count, key b, key a and x rings
+     - gb_kmac, the digit limbs of gb_auto
+     - key inner product count, x ring
    * - back
      - gb_ntt, gb_bconv, gb_mdown, the input and c fetches of gb_dma, the c
        limbs of gb_auto
@@ -447,15 +455,30 @@ scoreboard counters.
      - the write-back of gb_dma
      - write-back count
 
+The key b, key a and x rings are filled and read in key order across the
+passes of the job, not restarted with each pass. A limb's ring position is
+its index in the job's key order modulo the ring depth, and its producer may
+start it once fewer than a ring's depth of limbs are ahead of the key inner
+products completed in the whole job. The producers and the scoreboard compare
+these job-wide counts modulo 1,024, which is safe because no count runs more
+than 32 limbs ahead of another.
+
 When the job has two pairs, pass r uses accumulator pair r mod 2 and the
-parts advance separately. The back is never ahead of the front nor behind
-the tail, and the front is at most one pass ahead of the tail.
+parts advance separately. The key b and key a parts run ahead from the job's
+start, pass after pass, and are held back only by their rings. Only the front
+waits for a free pair. The back is never ahead of the front nor behind the
+tail, the front is at most one pass ahead of the tail, and neither key part is
+ever behind the front.
 
 .. list-table::
    :header-rows: 1
 
    * - part
      - moves from pass r to r+1 when
+   * - key b
+     - the last key b fetch of pass r has been issued, and r+1 < R
+   * - key a
+     - the last expansion of pass r has been issued, and r+1 < R
    * - front
      - every key inner product of pass r has completed, and the back and the
        tail are at pass r, so the write-back of pass r-1 has freed the pair
@@ -465,28 +488,47 @@ the tail, and the front is at most one pass ahead of the tail.
    * - tail
      - the last output limb of pass r is written, and the back is at pass r+1
 
-The key b fetch, key a expansion, automorphisms and key inner product of pass
-r+1 thus run under the ModDown and write-back of pass r, and the ModDown of
-pass r+1 runs under the write-back of pass r. Two outstanding writes keep the
-write channel busy, and the limit leaves the rest of the gb_dma command queue
-to the key b fetch of the pass ahead. While the front is a pass ahead, the
-back sees the key inner product count as complete, and gb_auto builds the c
-limbs of the pass behind ahead of the digit limbs of the pass ahead. While the back is a pass ahead, the tail sees every COMBINE and c read
-of its pass as complete. The Galois element of the front is passed to the
-back when the back advances.
+The key traffic of pass r+1 thus runs under the ModDown and write-back of
+earlier passes, the key inner product and automorphisms of pass r+1 under
+the ModDown and write-back of pass r, and the ModDown of pass r+1 under the
+write-back of pass r. Two outstanding writes keep the write channel busy,
+and the limit leaves the rest of the gb_dma command queue to the key b
+fetch. A key b part entering a pass reads that pass's key b base from the
+context's copy of the key directory, and the front reads the pass's Galois
+element from a second copy. While the front is a pass ahead, the back sees
+the key inner product count as complete, and gb_auto builds the c limbs of
+the pass behind ahead of the digit limbs of the pass ahead. While the back is
+a pass ahead, the tail sees every COMBINE and c read of its pass as complete.
+The Galois element of the front is passed to the back when the back
+advances.
 
-With one pair the three parts advance together: a pass ends when its last
+With one pair all five parts advance together: a pass ends when its last
 output limb is written, the context waits until every unit has reported
 every command, and all restart for the next pass with the next key set's
-Galois element and key b base from the context's copy of the key directory.
+Galois element and key b base.
 
-A read error in pass r leaves outputs 0 to r-1 written whole and r onward
-untouched, and ROTS_DONE is r. A read error stops every part that is at or
-ahead of the pass the read belongs to. A part behind it finishes its pass,
-and the job then ends with MEM_ERROR, so ROTS_DONE counts every pass written
-whole. A write error in pass r gives ROTS_DONE = r. An abort ends the job ABORTED between or during passes, with ROTS_DONE
-the number of outputs written whole. The record's DETAIL is the first error
-response in every case.
+A ROT job takes a key b ring of 32 limbs and a key a ring of 32 limbs, with
+the other rings eight limbs deep, when the footprint with these 96 ring limbs
+fits the free space under the half rule of the buffer plan and stays below
+512 limbs. The key b ring must cover the time in which the front waits for
+its pair, because the key ports are the busiest resource of a rotation job.
+Otherwise the ring choices of the buffer plan apply, with the key b ring as
+deep as the target ring.
+
+Every read error is charged to a pass. A key b fetch belongs to the pass it
+was fetched for, which the scoreboard keeps for every key b ring limb in
+flight, an input or c read to the back's pass, and a write to the tail's
+pass. The earliest such pass f stops every part that is at or past it, and
+no part enters pass f. Parts behind it finish their passes, so a read error
+in a key b limb that is only being prefetched leaves the passes before it to
+complete. The job ends with MEM_ERROR once the tail has written pass f-1,
+and ROTS_DONE is f. Outputs 0 to f-1 are written whole and f onward are
+untouched. A write error in pass r gives WRITE_ERROR with ROTS_DONE = r. An
+abort ends the job ABORTED between or during passes, with ROTS_DONE the
+number of outputs written whole, and the context drains every read still in
+flight, prefetched key b limbs included, before it frees the region. The
+record's DETAIL is the first error response in every case, which can belong
+to a later pass than f.
 
 Abort and error teardown
 ------------------------

@@ -500,6 +500,48 @@ void rot_n16(Env& env, int rots) {
 [[maybe_unused]] void test_rot_n16_r8(Env& env) { rot_n16(env, 8); }
 
 // Use case 6: eight hoisted rotations against eight separate key switches
+// Run one rotation job and print, per rotation, the cycles in which the key ports, the
+// butterflies and the ciphertext write channel were busy; a rotation ends with its last write
+// beat
+[[maybe_unused]] SeenRecord run_profiled(Env& env, int q, const gbm::Desc& d, int rots,
+                                         int beats_per_rotation) {
+  size_t n = env.records.size();
+  env.submit(q, d);
+  std::vector<uint64_t> cycles(rots + 1), key(rots + 1), write(rots + 1), ntt(rots + 1);
+  uint64_t key_last = env.key0.read_beats + env.key1.read_beats;
+  uint64_t write_first = env.ct.write_beats, write_last = write_first;
+  uint64_t ntt_mark = read_counters(env).ntt_busy;
+  int pass = 0;
+  while (env.records.size() < n + 1) {
+    env.step();
+    uint64_t k = env.key0.read_beats + env.key1.read_beats;
+    uint64_t w = env.ct.write_beats;
+    cycles[pass]++;
+    key[pass] += k - key_last;
+    write[pass] += w - write_last;
+    key_last = k;
+    write_last = w;
+    if (pass < rots && w - write_first >= uint64_t(pass + 1) * uint64_t(beats_per_rotation)) {
+      uint64_t b = read_counters(env).ntt_busy;
+      ntt[pass] = b - ntt_mark;
+      ntt_mark = b;
+      pass++;
+    }
+  }
+  SeenRecord s = env.records.back();
+  std::printf("  rotation job: status %u, ROTS_DONE %u, %llu cycles launch to record\n",
+              s.rec.status, s.rec.rots_done, (unsigned long long)(s.end - s.start));
+  std::printf("  per rotation: cycles, key port beats (mean of two), butterfly-busy cycles, "
+              "ciphertext write beats\n");
+  for (int r = 0; r < rots; r++) {
+    std::printf("    rotation %d: %llu %llu %llu %llu\n", r, (unsigned long long)cycles[r],
+                (unsigned long long)(key[r] / 2), (unsigned long long)ntt[r],
+                (unsigned long long)write[r]);
+  }
+  std::fflush(stdout);
+  return s;
+}
+
 [[maybe_unused]] void test_uc6(Env& env) {
   std::mt19937_64 rng(env.seed + 18);
   MemoryTiming timing(env);
@@ -515,7 +557,7 @@ void rot_n16(Env& env, int rots) {
   // Eight hoisted rotations in one job
   gbm::Desc hoisted = rot_desc(env, img, 0, 0, rots, l, true, 0x131, rng);
   progress("running the model on the hoisted job");
-  SeenRecord h = run_one(env, 0, hoisted, "eight hoisted rotations");
+  SeenRecord h = run_profiled(env, 0, hoisted, rots, 2 * l * int(gbm::limb_bytes(logn) / 64));
   expect_eq(env, h.rec.status, gbm::ST_OK, "status of the hoisted job");
   const uint64_t hoisted_cycles = h.end - h.start;
 

@@ -292,7 +292,7 @@
 `define GB_AUC_DST_SLOT    65:50
 `define GB_GALOIS_W        17
 // gb_seq's copy of a key set: Galois element, then key b base bits 63:12
-`define GB_KEY_INFO_W      69
+`define GB_BBASE_PAGE_W    52
 
 // gb_dma: one limb between memory and the scratchpad
 `define GB_DMC_W           100

@@ -54,7 +54,14 @@ module gb_seq_chk #(
     input logic [               1:0] accept,
     input logic [               1:0] kept_region,
     input logic [               7:0] ring_depth,
-    input logic [              11:0] ka_depth
+    input logic [              11:0] ka_depth,
+    input logic [              11:0] kb_depth,
+    input logic [              19:0] kb_ahead,
+    input logic [              19:0] ka_ahead,
+    input logic [              19:0] x_ahead,
+    input logic [              29:0] passes,
+    input logic [               1:0] read_failed,
+    input logic [               5:0] fail_pass
 );
 
   localparam int TagCtx = `GB_TAG_W - 1;
@@ -338,6 +345,46 @@ module gb_seq_chk #(
         ((ring_depth[c*4+:4] >= 4'd2) && (ka_depth[c*6+:6] >= 6'd16)));
   end
 
+  wire [`GB_TAG_W-1:0] kexp_tag = kexp_cmd_data[`GB_KXC_TAG];
+  wire [`GB_TAG_W-1:0] auto_tag = auto_cmd_data[`GB_AUC_TAG];
+
+  // Keep every key ring within its depth across passes, and the parts of a rotation job in
+  // order: tail <= back <= front <= tail + 1, and the key streams never behind the front
+  for (genvar c = 0; c < 2; c++) begin : g_ring
+    wire [2:0] kb_pass = passes[c*15+12+:3];
+    wire [2:0] ka_pass = passes[c*15+9+:3];
+    wire [2:0] front_pass = passes[c*15+6+:3];
+    wire [2:0] back_pass = passes[c*15+3+:3];
+    wire [2:0] tail_pass = passes[c*15+:3];
+
+    a_kb_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kb_ahead[c*10+:10] <= {4'd0, kb_depth[c*6+:6]});
+
+    a_ka_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(kexp_cmd_valid && kexp_cmd_ready && (kexp_tag[TagCtx] == 1'(c))) ||
+        (ka_ahead[c*10+:10] < {4'd0, ka_depth[c*6+:6]}));
+
+    a_x_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(auto_cmd_valid && auto_cmd_ready && (auto_tag[TagCtx] == 1'(c)) && !auto_tag[10]) ||
+        (x_ahead[c*10+:10] < {6'd0, ring_depth[c*4+:4]}));
+
+    a_pass_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (tail_pass <= back_pass) && (back_pass <= front_pass) &&
+        ({1'b0, front_pass} <= {1'b0, tail_pass} + 4'd1) &&
+        (front_pass <= kb_pass) && (front_pass <= ka_pass));
+
+    // A read error stops the write-back at the pass it belongs to, even when it is a key b
+    // fetch passes ahead of the write-back
+    a_write_before_failed_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(dma_fire && dma_write && (dma_issue_tag[TagCtx] == 1'(c)) && read_failed[c]) ||
+        (tail_pass < fail_pass[c*3+:3]));
+  end
+
 endmodule
 
 bind gb_seq gb_seq_chk #(
@@ -396,5 +443,35 @@ bind gb_seq gb_seq_chk #(
       g_ctx[0].u_ctx.region_reg && g_ctx[0].u_ctx.keep_job_reg
     }),
     .ring_depth     ({g_ctx[1].u_ctx.ring_depth_reg, g_ctx[0].u_ctx.ring_depth_reg}),
-    .ka_depth       ({g_ctx[1].u_ctx.ka_depth_reg, g_ctx[0].u_ctx.ka_depth_reg})
+    .ka_depth       ({g_ctx[1].u_ctx.ka_depth_reg, g_ctx[0].u_ctx.ka_depth_reg}),
+    .kb_depth       ({g_ctx[1].u_ctx.kb_depth_reg, g_ctx[0].u_ctx.kb_depth_reg}),
+    .kb_ahead       ({
+      g_ctx[1].u_ctx.u_dma_gen.kb_reg - g_ctx[1].u_ctx.kmac_all,
+      g_ctx[0].u_ctx.u_dma_gen.kb_reg - g_ctx[0].u_ctx.kmac_all
+    }),
+    .ka_ahead       ({
+      g_ctx[1].u_ctx.u_kexp_gen.th_reg - g_ctx[1].u_ctx.kmac_all,
+      g_ctx[0].u_ctx.u_kexp_gen.th_reg - g_ctx[0].u_ctx.kmac_all
+    }),
+    .x_ahead        ({
+      g_ctx[1].u_ctx.u_auto_gen.free_th_reg - g_ctx[1].u_ctx.kmac_all,
+      g_ctx[0].u_ctx.u_auto_gen.free_th_reg - g_ctx[0].u_ctx.kmac_all
+    }),
+    .passes         ({
+      g_ctx[1].u_ctx.kb_pass_reg,
+      g_ctx[1].u_ctx.ka_pass_reg,
+      g_ctx[1].u_ctx.front_pass_reg,
+      g_ctx[1].u_ctx.back_pass_reg,
+      g_ctx[1].u_ctx.tail_pass_reg,
+      g_ctx[0].u_ctx.kb_pass_reg,
+      g_ctx[0].u_ctx.ka_pass_reg,
+      g_ctx[0].u_ctx.front_pass_reg,
+      g_ctx[0].u_ctx.back_pass_reg,
+      g_ctx[0].u_ctx.tail_pass_reg
+    }),
+    .read_failed    ({
+      g_ctx[1].u_ctx.rd_error && !g_ctx[1].u_ctx.wr_error,
+      g_ctx[0].u_ctx.rd_error && !g_ctx[0].u_ctx.wr_error
+    }),
+    .fail_pass      ({g_ctx[1].u_ctx.fail_pass, g_ctx[0].u_ctx.fail_pass})
 );

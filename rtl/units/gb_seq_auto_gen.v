@@ -34,7 +34,7 @@ module gb_seq_auto_gen #(
     input  wire [             8:0] off_keep,
     input  wire [   `GB_Q_MAX-1:0] in_ok,
     input  wire [             9:0] tr_ntt_done,
-    input  wire [             9:0] kmac_done,
+    input  wire [             9:0] kmac_all,
     input  wire [             7:0] c_full,
     input  wire [             9:0] ac_use_done,
     output wire                    cmd_valid,
@@ -112,15 +112,20 @@ module gb_seq_auto_gen #(
   );
 
   // Walk the extended digits in key order, then the c0 ring in fetch order
+  // The x ring is filled in key order across the passes of the job, like the key rings
   always @(posedge clk) begin
-    if (!rst_n || x_next) begin
-      x_reg  <= 10'd0;
-      tr_reg <= 10'd0;
+    if (!rst_n || start) begin
+      x_reg <= 10'd0;
     end else if (build && !pick_c) begin
       x_reg <= x_reg + 10'd1;
-      if (!walk_own) begin
-        tr_reg <= tr_reg + 10'd1;
-      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || x_next) begin
+      tr_reg <= 10'd0;
+    end else if (build && !pick_c && !walk_own) begin
+      tr_reg <= tr_reg + 10'd1;
     end
   end
 
@@ -172,7 +177,8 @@ module gb_seq_auto_gen #(
 
   // Check the source and that the ring limb written is free
   wire x_src_ok = own_reg ? in_ok[in_index_reg] : (kept_reg || (tr_ntt_done >= tr_th_reg));
-  wire x_free = (kmac_done + {6'd0, ring_depth}) > free_th_reg;
+  wire [9:0] x_ahead_count = free_th_reg - kmac_all;
+  wire x_free = (x_ahead_count < {6'd0, ring_depth});
   wire c_free = (ac_use_done + {6'd0, ring_depth}) > free_th_reg;
 
   assign ready = is_c_reg ? (c_full[c_slot_reg] && c_free) : (x_src_ok && x_free);

@@ -9,6 +9,9 @@ module gb_seq_board (
     input  wire                 back_start,
     input  wire                 tail_start,
     input  wire                 rot,
+    input  wire [          2:0] kb_pass,
+    input  wire [          2:0] back_pass,
+    input  wire [          2:0] tail_pass,
     input  wire                 ntt_issue,
     input  wire                 bconv_issue,
     // Every unit gets the whole tag; each counter decodes only its own fields
@@ -21,6 +24,7 @@ module gb_seq_board (
     input  wire                 dma_issue,
     input  wire                 dma_issue_write,
     input  wire                 dma_issue_key,
+    input  wire [          4:0] dma_issue_slot,
     input  wire                 auto_issue,
     input  wire [`GB_TAG_W-1:0] auto_issue_tag,
     input  wire                 ntt_done,
@@ -47,6 +51,7 @@ module gb_seq_board (
     output reg  [          9:0] tr_ntt_done,
     output reg  [          9:0] tr_use_done,
     output reg  [          9:0] kmac_done,
+    output reg  [          9:0] kmac_all,
     output reg  [          9:0] md_intt_done,
     output reg  [          9:0] md_ystep_done,
     output reg  [          1:0] md_pass_done,
@@ -54,7 +59,7 @@ module gb_seq_board (
     output reg  [          9:0] comb_done,
     output reg  [          9:0] c_use_done,
     output reg  [          9:0] ac_use_done,
-    output reg  [          7:0] kb_full,
+    output reg  [         31:0] kb_full,
     output reg  [         31:0] ka_full,
     output reg  [          7:0] c_full,
     output reg  [          7:0] x_full,
@@ -64,9 +69,7 @@ module gb_seq_board (
     output reg  [          6:0] wr_done,
     output reg                  rd_error,
     output reg                  wr_error,
-    output reg                  kb_bad,
-    output reg                  ct_bad,
-    output reg                  wr_bad,
+    output reg  [          2:0] fail_pass,
     output reg  [         31:0] error_detail,
     output wire                 units_idle
 );
@@ -90,8 +93,8 @@ module gb_seq_board (
   wire dma_read_done = dma_done && (dma_kind != DMA_WR);
   wire dma_bad = (dma_resp == `GB_RESP_SLVERR) || (dma_resp == `GB_RESP_DECERR);
   wire [1:0] dma_port = (dma_kind != DMA_KB) ? `GB_PORT_CT :
-                        dma_tag[3] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
-  wire kmac_tr = kmac_done_valid && kmac_tag[8];
+                        dma_tag[6] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
+  wire kmac_tr = kmac_done_valid && kmac_tag[10];
   wire mdown_pre = mdown_done && mdown_tag[9];
   wire mdown_tr = mdown_done && mdown_tag[8];
   wire mdown_c = mdown_done && mdown_tag[7];
@@ -138,21 +141,36 @@ module gb_seq_board (
     end
   end
 
-  // Counts of the front of a pass: key inner product and its rings
+  // Count the key inner products of the front's pass
   always @(posedge clk) begin
     if (!rst_n || front_next) begin
       kmac_done <= 10'd0;
-      kb_full   <= 8'd0;
-      ka_full   <= 32'd0;
-      x_full    <= 8'd0;
-    end else begin
-      if (kmac_done_valid) begin
-        kmac_done <= kmac_done + 10'd1;
-      end
+    end else if (kmac_done_valid) begin
+      kmac_done <= kmac_done + 10'd1;
+    end
+  end
 
+  // Count every key inner product of the job, which frees the key rings
+  // The key rings are filled in key order across passes, so their producers compare their
+  // own job-wide counts with this one modulo 1024.
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      kmac_all <= 10'd0;
+    end else if (kmac_done_valid) begin
+      kmac_all <= kmac_all + 10'd1;
+    end
+  end
+
+  // Track the key b, key a and x rings across passes
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      kb_full <= 32'd0;
+      ka_full <= 32'd0;
+      x_full  <= 8'd0;
+    end else begin
       // Consumers empty ring limbs at issue, producers fill them at completion
       if (kmac_issue) begin
-        kb_full[kmac_issue_tag[7:5]] <= 1'b0;
+        kb_full[kmac_issue_tag[9:5]] <= 1'b0;
         ka_full[kmac_issue_tag[4:0]] <= 1'b0;
       end
       if (kmac_issue && rot) begin
@@ -162,11 +180,20 @@ module gb_seq_board (
         x_full[auto_tag[2:0]] <= 1'b1;
       end
       if (dma_done && (dma_kind == DMA_KB)) begin
-        kb_full[dma_tag[2:0]] <= 1'b1;
+        kb_full[dma_tag[4:0]] <= 1'b1;
       end
       if (kexp_done) begin
         ka_full[kexp_tag[4:0]] <= 1'b1;
       end
+    end
+  end
+
+  // Remember the pass of every key b ring limb in flight
+  reg [2:0] kb_pass_reg[0:31];
+
+  always @(posedge clk) begin
+    if (dma_issue && dma_issue_key) begin
+      kb_pass_reg[dma_issue_slot] <= kb_pass;
     end
   end
 
@@ -264,24 +291,28 @@ module gb_seq_board (
     end
   end
 
-  // Keep the first error response for the record, and every error by stream
+  // Keep the first error response for the record, and the earliest pass that failed
+  // A key b read belongs to the pass it was fetched for, which can be ahead of the key inner
+  // product. A c or input read belongs to the back's pass and a write to the tail's, because
+  // neither part moves on while its own transfers are in flight.
+  wire [2:0] bad_pass = (dma_kind == DMA_KB) ? kb_pass_reg[dma_tag[4:0]] :
+                        (dma_kind == DMA_WR) ? tail_pass : back_pass;
+
   always @(posedge clk) begin
     if (!rst_n || start) begin
       rd_error     <= 1'b0;
       wr_error     <= 1'b0;
       error_detail <= 32'd0;
-      kb_bad       <= 1'b0;
-      ct_bad       <= 1'b0;
-      wr_bad       <= 1'b0;
+      fail_pass    <= 3'd0;
     end else if (dma_done && dma_bad) begin
       if (!rd_error && !wr_error) begin
         rd_error     <= (dma_kind != DMA_WR);
         wr_error     <= (dma_kind == DMA_WR);
         error_detail <= {28'd0, dma_port, dma_resp};
+        fail_pass    <= bad_pass;
+      end else if (bad_pass < fail_pass) begin
+        fail_pass <= bad_pass;
       end
-      kb_bad <= kb_bad || (dma_kind == DMA_KB);
-      ct_bad <= ct_bad || (dma_kind == DMA_IN) || (dma_kind == DMA_C);
-      wr_bad <= wr_bad || (dma_kind == DMA_WR);
     end
   end
 

@@ -29,7 +29,9 @@ module gb_seq_const (
     output wire [`GB_PRD_DATA_W-1:0] keydir_data,
     output wire                      keys_differ,
     input  wire [               2:0] key_rd_index,
-    output wire [`GB_KEY_INFO_W-1:0] key_rd_data,
+    output wire [`GB_BBASE_PAGE_W-1:0] key_rd_data,
+    input  wire [               2:0] galois_rd_index,
+    output wire [  `GB_GALOIS_W-1:0] galois_rd_data,
     output wire                      const_ready,
     output wire                      quiet,
     input  wire [               4:0] lookup_req,
@@ -239,9 +241,9 @@ module gb_seq_const (
 
   assign keys_differ = keys_differ_reg;
 
-  // Keep the Galois element and key b base of every key set of the job
+  // Keep the key b base of every key set of the job
   gb_ram_1r1w #(
-      .WIDTH (`GB_KEY_INFO_W),
+      .WIDTH (`GB_BBASE_PAGE_W),
       .DEPTH (`GB_ROT_MAX),
       .ADDR_W(3)
   ) u_keys (
@@ -251,7 +253,23 @@ module gb_seq_const (
       .rd_data(key_rd_data),
       .wr_en  (key_rsp),
       .wr_addr(key_rsp_index),
-      .wr_data({prd_rsp_data[`GB_IMGK_GALOIS_LOW], prd_rsp_data[`GB_IMGK_BBASE_PAGE]})
+      .wr_data(prd_rsp_data[`GB_IMGK_BBASE_PAGE])
+  );
+
+  // Keep the Galois elements apart, because the key inner product can be passes behind the
+  // key b fetch
+  gb_ram_1r1w #(
+      .WIDTH (`GB_GALOIS_W),
+      .DEPTH (`GB_ROT_MAX),
+      .ADDR_W(3)
+  ) u_galois (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(galois_rd_index),
+      .rd_data(galois_rd_data),
+      .wr_en  (key_rsp),
+      .wr_addr(key_rsp_index),
+      .wr_data(prd_rsp_data[`GB_IMGK_GALOIS_LOW])
   );
 
   // Grant one lookup per cycle

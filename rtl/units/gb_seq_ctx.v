@@ -136,10 +136,14 @@ module gb_seq_ctx #(
   reg [3:0] rots_reg;
   reg rots_ok_reg;
   reg [`GB_AXI_ADDR_W-1:0] stride_reg;
+  reg [2:0] kb_pass_reg;
+  reg [2:0] ka_pass_reg;
   reg [2:0] front_pass_reg;
   reg [2:0] back_pass_reg;
   reg [2:0] tail_pass_reg;
   reg [3:0] rots_done_reg;
+  reg kb_pulse_reg;
+  reg ka_pulse_reg;
   reg front_pulse_reg;
   reg back_pulse_reg;
   reg tail_pulse_reg;
@@ -148,7 +152,8 @@ module gb_seq_ctx #(
   reg [`GB_AXI_ADDR_W-1:0] bbase_pass_reg;
   reg [`GB_GALOIS_W-1:0] galois_front_reg;
   reg [`GB_GALOIS_W-1:0] galois_back_reg;
-  wire [`GB_KEY_INFO_W-1:0] key_info;
+  wire [`GB_BBASE_PAGE_W-1:0] key_info;
+  wire [`GB_GALOIS_W-1:0] galois_info;
   wire keys_differ;
 
   // Launch results
@@ -177,6 +182,8 @@ module gb_seq_ctx #(
   // Buffer plan
   reg [2:0] ring_mask_reg;
   reg [3:0] ring_depth_reg;
+  reg [4:0] kb_mask_reg;
+  reg [5:0] kb_depth_reg;
   reg [4:0] ka_mask_reg;
   reg [5:0] ka_depth_reg;
   reg [`GB_SLOT_W-1:0] base_reg;
@@ -217,13 +224,14 @@ module gb_seq_ctx #(
   wire [9:0] tr_ntt_done;
   wire [9:0] tr_use_done;
   wire [9:0] kmac_done;
+  wire [9:0] kmac_all;
   wire [9:0] md_intt_done;
   wire [9:0] md_ystep_done;
   wire [1:0] md_pass_done;
   wire [1:0] md_pre_done;
   wire [9:0] comb_done;
   wire [9:0] c_use_done;
-  wire [7:0] kb_full;
+  wire [31:0] kb_full;
   wire [31:0] ka_full;
   wire [7:0] c_full;
   wire [7:0] x_full;
@@ -234,16 +242,19 @@ module gb_seq_ctx #(
   wire [6:0] wr_done;
   wire rd_error;
   wire wr_error;
-  wire kb_bad;
-  wire ct_bad;
-  wire wr_bad;
+  wire [2:0] fail_pass;
+  wire kb_pass_done;
+  wire ka_pass_done;
   wire [31:0] error_detail;
   wire units_idle;
 
-  // With two accumulator pairs the front of a pass (key inner product and its rings), its back
-  // (ModUp, ModDown and the c rings) and its tail (write-back) advance separately, and the
-  // front runs at most one pass ahead of the tail
+  // With two accumulator pairs the key b fetch, the key a expansion, the front of a pass (key
+  // inner product and the x ring), its back (ModUp, ModDown and the c rings) and its tail
+  // (write-back) advance separately. The key streams are limited only by their rings, and
+  // the front runs at most one pass ahead of the tail.
   wire running = (state_reg == ST_RUN) || (state_reg == ST_NEXT);
+  wire kb_start = start_pulse_reg || kb_pulse_reg;
+  wire ka_start = start_pulse_reg || ka_pulse_reg;
   wire front_start = start_pulse_reg || front_pulse_reg;
   wire back_start = start_pulse_reg || back_pulse_reg;
   wire tail_start = start_pulse_reg || tail_pulse_reg;
@@ -253,12 +264,25 @@ module gb_seq_ctx #(
   wire any_error = rd_error || wr_error;
 
   // An error stops the parts running its own pass and those ahead of it
-  wire back_fail = ct_bad || wr_bad || (kb_bad && !front_ahead);
-  wire tail_fail = wr_bad || (ct_bad && !back_ahead) || (kb_bad && (front_pass_reg == tail_pass_reg));
-  wire stop_front = !running || front_start || abort_reg || any_error;
+  wire kb_fail = any_error && (kb_pass_reg >= fail_pass);
+  wire ka_fail = any_error && (ka_pass_reg >= fail_pass);
+  wire front_fail = any_error && (front_pass_reg >= fail_pass);
+  wire back_fail = any_error && (back_pass_reg >= fail_pass);
+  wire tail_fail = any_error && (tail_pass_reg >= fail_pass);
+  wire stop_kb = !running || kb_start || abort_reg || kb_fail;
+  wire stop_ka = !running || ka_start || abort_reg || ka_fail;
+  wire stop_front = !running || front_start || abort_reg || front_fail;
   wire stop_back = !running || back_start || abort_reg || back_fail;
   wire stop_tail = !running || tail_start || abort_reg || tail_fail;
-  wire stop = !running || gen_start || abort_reg || any_error;
+  wire stop_load = !running || gen_start || abort_reg || (any_error && (fail_pass == 3'd0));
+
+  // A part may enter the next pass only while no error has stopped that pass
+  wire [3:0] fail_pass_w = {1'b0, fail_pass};
+  wire kb_open = !any_error || (({1'b0, kb_pass_reg} + 4'd1) < fail_pass_w);
+  wire ka_open = !any_error || (({1'b0, ka_pass_reg} + 4'd1) < fail_pass_w);
+  wire front_open = !any_error || (({1'b0, front_pass_reg} + 4'd1) < fail_pass_w);
+  wire back_open = !any_error || (({1'b0, back_pass_reg} + 4'd1) < fail_pass_w);
+  wire tail_open = !any_error || (({1'b0, tail_pass_reg} + 4'd1) < fail_pass_w);
 
   wire front_done = (kmac_done == kmac_total) && !front_start;
   wire back_done = (comb_done == {3'd0, md_targets, 1'b0}) && !back_start;
@@ -266,9 +290,15 @@ module gb_seq_ctx #(
   wire [9:0] comb_done_tail = back_ahead ? {3'd0, md_targets, 1'b0} : comb_done;
   wire front_last = ({1'b0, front_pass_reg} == rots_reg - 4'd1);
   wire front_next = two_job_reg && running && front_done && !front_ahead &&
-                    (front_pass_reg == tail_pass_reg) && !front_last && !abort_reg && !any_error;
+                    (front_pass_reg == tail_pass_reg) && !front_last && !abort_reg && front_open;
   wire back_next = two_job_reg && running && back_done && front_ahead && !back_ahead &&
-                   !front_start && !abort_reg && !any_error;
+                   !front_start && !abort_reg && back_open;
+
+  // The key streams move on when their last command of the pass has left
+  wire kb_next = two_job_reg && running && kb_pass_done && !kb_start &&
+                 ({1'b0, kb_pass_reg} != rots_reg - 4'd1) && !abort_reg && kb_open;
+  wire ka_next = two_job_reg && running && ka_pass_done && !ka_start &&
+                 ({1'b0, ka_pass_reg} != rots_reg - 4'd1) && !abort_reg && ka_open;
   wire skip_up_front = keep_job_reg && (front_pass_reg != 3'd0);
   wire [8:0] off_front0 = (two_job_reg && front_pass_reg[0]) ? off_pair_reg : off_acc0;
   wire [8:0] off_front1 = (two_job_reg && front_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
@@ -279,6 +309,10 @@ module gb_seq_ctx #(
   wire [8:0] off_tail0 = (two_job_reg && tail_pass_reg[0]) ? off_pair_reg : off_acc0;
   wire [8:0] off_tail1 = (two_job_reg && tail_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
                                                              off_acc1;
+  // Only the ring limb of a key b fetch is taken from the tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GB_TAG_W-1:0] dma_cmd_tag = dma_cmd_data[`GB_DMC_TAG];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       any_cmd = ntt_cmd_valid || bconv_cmd_valid || kmac_cmd_valid ||
                                        mdown_cmd_valid || kexp_cmd_valid || dma_cmd_valid ||
                                        auto_cmd_valid;
@@ -340,6 +374,13 @@ module gb_seq_ctx #(
   wire [18:0] lines_o4 = {10'd0, foot_plan + (rot_reg ? 9'd12 : 9'd10)} << shift;
   wire [18:0] lines_o5 = {10'd0, foot_plan + 9'd7} << shift;
   wire big_job = (lines_min > half_lines);
+  // A rotation job takes a key b ring of 32 limbs first, so that the key ports run ahead of the
+  // key inner product while it waits for an accumulator pair. The region's offsets stay
+  // within nine bits.
+  wire [9:0] foot_deep = {1'b0, foot_plan} + 10'd96;
+  wire [18:0] lines_od = {9'd0, foot_deep} << shift;
+  wire fit_od = deep_ok && rot_reg && !foot_deep[9] && (lines_od <= free_lines) &&
+                ((lines_od <= half_lines) || big_job);
   wire fit_o0 = deep_ok && (lines_o0 <= free_lines) && ((lines_o0 <= half_lines) || big_job);
   wire fit_o1 = deep_ok && (lines_o1 <= free_lines) && ((lines_o1 <= half_lines) || big_job);
   wire fit_o2 = deep_ok && (lines_o2 <= free_lines) && ((lines_o2 <= half_lines) || big_job);
@@ -349,14 +390,18 @@ module gb_seq_ctx #(
   wire fit_min = (lines_min <= free_lines);
   // A plan with kept digits waits for rings at least two limbs deep, because the other
   // context may have taken space since the plan was registered
-  wire fit_plan = (keep_reg && deep_ok) ? (fit_o0 || fit_o1 || fit_o2) : fit_min;
+  wire fit_plan = (keep_reg && deep_ok) ? (fit_od || fit_o0 || fit_o1 || fit_o2) : fit_min;
   reg [3:0] depth;
   reg [5:0] ka_depth;
   reg [18:0] lines_pick;
 
-  // Ring depths (target, key b and c; key a) in order of preference
+  // Ring depths (target, c and x; key b; key a) in order of preference
   always @(*) begin
-    if (fit_o0) begin
+    if (fit_od) begin
+      depth = 4'd8;
+      ka_depth = 6'd32;
+      lines_pick = lines_od;
+    end else if (fit_o0) begin
       depth = 4'd8;
       ka_depth = 6'd32;
       lines_pick = lines_o0;
@@ -387,6 +432,8 @@ module gb_seq_ctx #(
     end
   end
 
+  wire [5:0] kb_depth = fit_od ? 6'd32 : {2'd0, depth};
+
   // A region that fits holds at most 228 grains
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] grains_pick = lines_pick[18:8] + {10'd0, |lines_pick[7:0]};
@@ -410,16 +457,22 @@ module gb_seq_ctx #(
       add_c1_reg      <= 1'b0;
       ring_mask_reg   <= 3'd0;
       ring_depth_reg  <= 4'd1;
+      kb_mask_reg     <= 5'd0;
+      kb_depth_reg    <= 6'd1;
       ka_mask_reg     <= 5'd0;
       ka_depth_reg    <= 6'd1;
       base_reg        <= {`GB_SLOT_W{1'b0}};
       rot_reg         <= 1'b0;
       rots_reg        <= 4'd1;
       rots_ok_reg     <= 1'b0;
+      kb_pass_reg     <= 3'd0;
+      ka_pass_reg     <= 3'd0;
       front_pass_reg  <= 3'd0;
       back_pass_reg   <= 3'd0;
       tail_pass_reg   <= 3'd0;
       rots_done_reg   <= 4'd0;
+      kb_pulse_reg    <= 1'b0;
+      ka_pulse_reg    <= 1'b0;
       front_pulse_reg <= 1'b0;
       back_pulse_reg  <= 1'b0;
       tail_pulse_reg  <= 1'b0;
@@ -431,6 +484,8 @@ module gb_seq_ctx #(
       plan_wait_reg   <= 1'b1;
     end else begin
       start_pulse_reg <= 1'b0;
+      kb_pulse_reg    <= 1'b0;
+      ka_pulse_reg    <= 1'b0;
       front_pulse_reg <= 1'b0;
       back_pulse_reg  <= 1'b0;
       tail_pulse_reg  <= 1'b0;
@@ -532,25 +587,30 @@ module gb_seq_ctx #(
             base_reg        <= alloc_base;
             ring_depth_reg  <= depth;
             ring_mask_reg   <= depth[2:0] - 3'd1;
+            kb_depth_reg    <= kb_depth;
+            kb_mask_reg     <= kb_depth[4:0] - 5'd1;
             ka_depth_reg    <= ka_depth;
             ka_mask_reg     <= ka_depth[4:0] - 5'd1;
             off_kb_reg      <= off_tr + {5'd0, depth};
-            off_ka_reg      <= off_tr + {4'd0, depth, 1'b0};
-            off_c_reg       <= off_tr + {4'd0, depth, 1'b0} + {3'd0, ka_depth};
-            off_x_reg       <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, ka_depth};
-            off_ac_reg      <= off_tr + {3'd0, depth, 2'b00} + {3'd0, ka_depth};
-            off_keep_reg    <= off_tr + {3'd0, depth, 2'b00} + {5'd0, depth} + {3'd0, ka_depth};
-            off_pair_reg    <= off_tr + {3'd0, depth, 2'b00} + {5'd0, depth} + {3'd0, ka_depth} +
+            off_ka_reg      <= off_tr + {5'd0, depth} + {3'd0, kb_depth};
+            off_c_reg       <= off_tr + {5'd0, depth} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_x_reg       <= off_tr + {4'd0, depth, 1'b0} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_ac_reg      <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, kb_depth} +
+                               {3'd0, ka_depth};
+            off_keep_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_pair_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth} +
                                foot_keep - foot;
             keep_job_reg    <= keep_reg;
             two_job_reg     <= two_reg;
+            kb_pass_reg     <= 3'd0;
+            ka_pass_reg     <= 3'd0;
             front_pass_reg  <= 3'd0;
             back_pass_reg   <= 3'd0;
             tail_pass_reg   <= 3'd0;
             dest_pass_reg   <= dest_reg;
-            bbase_pass_reg  <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
-            galois_back_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            bbase_pass_reg  <= {key_info, 12'h000};
+            galois_front_reg <= galois_info;
+            galois_back_reg <= galois_info;
             start_pulse_reg <= 1'b1;
             state_reg       <= ST_RUN;
           end
@@ -558,10 +618,18 @@ module gb_seq_ctx #(
 
         // Run until written, failed or aborted
         ST_RUN: begin
+          if (kb_next) begin
+            kb_pass_reg    <= kb_pass_reg + 3'd1;
+            bbase_pass_reg <= {key_info, 12'h000};
+            kb_pulse_reg   <= 1'b1;
+          end
+          if (ka_next) begin
+            ka_pass_reg  <= ka_pass_reg + 3'd1;
+            ka_pulse_reg <= 1'b1;
+          end
           if (front_next) begin
             front_pass_reg   <= front_pass_reg + 3'd1;
-            bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            galois_front_reg <= galois_info;
             front_pulse_reg  <= 1'b1;
           end
           if (back_next) begin
@@ -596,10 +664,18 @@ module gb_seq_ctx #(
         // An error of a pass ahead ends the job here, after the pass behind it is written whole.
         ST_NEXT: begin
           next_wait_reg <= 1'b0;
+          if (kb_next) begin
+            kb_pass_reg    <= kb_pass_reg + 3'd1;
+            bbase_pass_reg <= {key_info, 12'h000};
+            kb_pulse_reg   <= 1'b1;
+          end
+          if (ka_next) begin
+            ka_pass_reg  <= ka_pass_reg + 3'd1;
+            ka_pulse_reg <= 1'b1;
+          end
           if (front_next) begin
             front_pass_reg   <= front_pass_reg + 3'd1;
-            bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            galois_front_reg <= galois_info;
             front_pulse_reg  <= 1'b1;
           end
           if (back_next) begin
@@ -611,7 +687,7 @@ module gb_seq_ctx #(
             status_reg  <= `GB_ST_ABORTED;
             decided_reg <= 1'b1;
             state_reg   <= ST_DRAIN;
-          end else if (rd_error || wr_error) begin
+          end else if (!tail_open) begin
             status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
             decided_reg <= 1'b1;
             state_reg   <= ST_DRAIN;
@@ -623,14 +699,18 @@ module gb_seq_ctx #(
               state_reg      <= ST_RUN;
             end
           end else if (!next_wait_reg && units_idle && !any_cmd) begin
+            kb_pass_reg      <= kb_pass_reg + 3'd1;
+            ka_pass_reg      <= ka_pass_reg + 3'd1;
             front_pass_reg   <= front_pass_reg + 3'd1;
             back_pass_reg    <= back_pass_reg + 3'd1;
             tail_pass_reg    <= tail_pass_reg + 3'd1;
             tail_pulse_reg   <= 1'b1;
             dest_pass_reg    <= dest_pass_reg + stride_reg;
-            bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
-            galois_back_reg  <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
+            bbase_pass_reg   <= {key_info, 12'h000};
+            galois_front_reg <= galois_info;
+            galois_back_reg  <= galois_info;
+            kb_pulse_reg     <= 1'b1;
+            ka_pulse_reg     <= 1'b1;
             front_pulse_reg  <= 1'b1;
             back_pulse_reg   <= 1'b1;
             state_reg        <= ST_RUN;
@@ -710,7 +790,7 @@ module gb_seq_ctx #(
       .rst_n          (rst_n),
       .hdr_start      ((state_reg == ST_ACQ) && job_op && acq_ok),
       .load_start     (start_pulse_reg),
-      .stop           (stop),
+      .stop           (stop_load),
       .pslot          (pslot_reg),
       .pimage         ((state_reg == ST_ACQ) ? acq_image : image_reg),
       .keyset         (keyset_reg),
@@ -732,8 +812,10 @@ module gb_seq_ctx #(
       .hdr_data       (hdr_data),
       .keydir_data    (keydir_data),
       .keys_differ    (keys_differ),
-      .key_rd_index   (running ? (front_pass_reg + 3'd1) : 3'd0),
+      .key_rd_index   (running ? (kb_pass_reg + 3'd1) : 3'd0),
       .key_rd_data    (key_info),
+      .galois_rd_index(running ? (front_pass_reg + 3'd1) : 3'd0),
+      .galois_rd_data (galois_info),
       .const_ready    (const_ready),
       .quiet          (const_quiet),
       .lookup_req     (lookup_req),
@@ -792,6 +874,9 @@ module gb_seq_ctx #(
       .back_start     (back_pulse_reg),
       .tail_start     (tail_pulse_reg),
       .rot            (rot_reg),
+      .kb_pass        (kb_pass_reg),
+      .back_pass      (back_pass_reg),
+      .tail_pass      (tail_pass_reg),
       .ntt_issue      (ntt_issue),
       .bconv_issue    (bconv_issue),
       .kmac_issue     (kmac_issue),
@@ -802,6 +887,7 @@ module gb_seq_ctx #(
       .dma_issue      (dma_issue),
       .dma_issue_write(dma_cmd_data[`GB_DMC_OP] == `GB_DMOP_WRITE),
       .dma_issue_key  (dma_cmd_data[`GB_DMC_PORT] != `GB_PORT_CT),
+      .dma_issue_slot (dma_cmd_tag[4:0]),
       .auto_issue     (auto_issue),
       .auto_issue_tag (auto_cmd_data[`GB_AUC_TAG]),
       .ntt_done       (ntt_done_valid),
@@ -827,6 +913,7 @@ module gb_seq_ctx #(
       .tr_ntt_done    (tr_ntt_done),
       .tr_use_done    (tr_use_done),
       .kmac_done      (kmac_done),
+      .kmac_all       (kmac_all),
       .md_intt_done   (md_intt_done),
       .md_ystep_done  (md_ystep_done),
       .md_pass_done   (md_pass_done),
@@ -844,9 +931,7 @@ module gb_seq_ctx #(
       .wr_done        (wr_done),
       .rd_error       (rd_error),
       .wr_error       (wr_error),
-      .kb_bad         (kb_bad),
-      .ct_bad         (ct_bad),
-      .wr_bad         (wr_bad),
+      .fail_pass      (fail_pass),
       .error_detail   (error_detail),
       .units_idle     (units_idle)
   );
@@ -983,6 +1068,7 @@ module gb_seq_ctx #(
   ) u_kmac_gen (
       .clk         (clk),
       .rst_n       (rst_n),
+      .job_start   (start_pulse_reg),
       .start       (front_start),
       .stop        (stop_front),
       .rot         (rot_reg),
@@ -995,6 +1081,7 @@ module gb_seq_ctx #(
       .digits      (digits),
       .alpha_last  (alpha_last),
       .ring_mask   (ring_mask_reg),
+      .kb_mask     (kb_mask_reg),
       .ka_mask     (ka_mask_reg),
       .off_acc0    (off_front0),
       .off_acc1    (off_front1),
@@ -1023,12 +1110,13 @@ module gb_seq_ctx #(
   ) u_kexp_gen (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (front_start),
-      .stop        (stop_front),
+      .job_start   (start_pulse_reg),
+      .start       (ka_start),
+      .stop        (stop_ka),
       .logn        (logn),
       .shift       (shift),
       .base        (base_reg),
-      .keyset      (keyset_reg + {1'b0, front_pass_reg}),
+      .keyset      (keyset_reg + {1'b0, ka_pass_reg}),
       .limbs       (limbs),
       .specials    (specials),
       .alpha       (alpha),
@@ -1043,7 +1131,8 @@ module gb_seq_ctx #(
       .lookup_grant(lookup_grant[4]),
       .lookup_q    (lookup_data[35:0]),
       .lookup_seed (lookup_data[508:253]),
-      .kmac_done   (kmac_done),
+      .kmac_all    (kmac_all),
+      .pass_done   (ka_pass_done),
       .cmd_valid   (kexp_cmd_valid),
       .cmd_data    (kexp_cmd_data),
       .cmd_issue   (kexp_issue)
@@ -1055,10 +1144,10 @@ module gb_seq_ctx #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start_pulse_reg),
-      .front_start(front_pulse_reg),
+      .key_start (kb_pulse_reg),
       .back_start(back_pulse_reg),
-      .stop_front(stop_front),
-      .stop_back(stop_back),
+      .stop_key  (stop_kb),
+      .stop_back (stop_back),
       .tail_start(tail_pulse_reg),
       .stop_tail(stop_tail),
       .logn      (logn),
@@ -1076,6 +1165,8 @@ module gb_seq_ctx #(
       .out_limbs (out_limbs),
       .ring_mask (ring_mask_reg),
       .ring_depth(ring_depth_reg),
+      .kb_mask   (kb_mask_reg),
+      .kb_depth  (kb_depth_reg),
       .off_acc0  (off_tail0),
       .off_acc1  (off_tail1),
       .off_kb    (off_kb_reg),
@@ -1085,11 +1176,12 @@ module gb_seq_ctx #(
       .addr_c1   (c1_reg),
       .addr_dest (dest_pass_reg),
       .addr_bbase(bbase_pass_reg),
-      .kmac_done (kmac_done),
+      .kmac_all  (kmac_all),
       .c_use_done(c_use_done),
       .comb_done (comb_done_tail),
       .wr_done   (wr_done),
       .write_ok  (write_ok),
+      .key_done  (kb_pass_done),
       .cmd_valid (dma_cmd_valid),
       .cmd_data  (dma_cmd_data),
       .cmd_issue (dma_issue)
@@ -1128,7 +1220,7 @@ module gb_seq_ctx #(
       .off_keep   (off_keep_reg),
       .in_ok      (in_ok),
       .tr_ntt_done(tr_ntt_done),
-      .kmac_done  (kmac_done),
+      .kmac_all   (kmac_all),
       .c_full     (c_full),
       .ac_use_done(ac_use_done),
       .cmd_valid  (auto_cmd_valid),

@@ -7,9 +7,9 @@ module gb_seq_dma_gen #(
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      start,
-    input  wire                      front_start,
+    input  wire                      key_start,
     input  wire                      back_start,
-    input  wire                      stop_front,
+    input  wire                      stop_key,
     input  wire                      stop_back,
     input  wire                      tail_start,
     input  wire                      stop_tail,
@@ -28,6 +28,8 @@ module gb_seq_dma_gen #(
     input  wire [   `GB_BASIS_W-1:0] out_limbs,
     input  wire [               2:0] ring_mask,
     input  wire [               3:0] ring_depth,
+    input  wire [               4:0] kb_mask,
+    input  wire [               5:0] kb_depth,
     input  wire [               8:0] off_acc0,
     input  wire [               8:0] off_acc1,
     input  wire [               8:0] off_kb,
@@ -37,11 +39,12 @@ module gb_seq_dma_gen #(
     input  wire [`GB_AXI_ADDR_W-1:0] addr_c1,
     input  wire [`GB_AXI_ADDR_W-1:0] addr_dest,
     input  wire [`GB_AXI_ADDR_W-1:0] addr_bbase,
-    input  wire [               9:0] kmac_done,
+    input  wire [               9:0] kmac_all,
     input  wire [               9:0] c_use_done,
     input  wire [               9:0] comb_done,
     input  wire [               6:0] wr_done,
     input  wire                      write_ok,
+    output wire                      key_done,
     output wire                      cmd_valid,
     output wire [     `GB_DMC_W-1:0] cmd_data,
     input  wire                      cmd_issue
@@ -103,7 +106,8 @@ module gb_seq_dma_gen #(
   wire walk_end;
   wire walk_done;
 
-  wire [2:0] kb_slot = kb_reg[2:0] & ring_mask;
+  wire [4:0] kb_slot = kb_reg[4:0] & kb_mask;
+  wire [9:0] kb_ahead = kb_reg - kmac_all;
   wire [2:0] c_slot = c_reg[2:0] & ring_mask;
   wire [`GB_BASIS_W-1:0] kb_basis = (walk_pos < limbs) ? walk_pos : (nq + (walk_pos - limbs));
   wire [  `GB_BASIS_W-1:0] c_limb = !fused ? c_index_reg :
@@ -114,26 +118,27 @@ module gb_seq_dma_gen #(
   wire [`GB_BASIS_W-1:0] wr_limb = wr_acc1 ? (wr_reg[5:0] - out_limbs) : wr_reg[5:0];
 
   wire want_in = !in_done_reg;
-  wire want_kb = !walk_done && kb_prep_reg[1] && ((kmac_done + {6'd0, ring_depth}) > kb_reg);
+  // The key b ring runs in key order across passes, so its count is the job's
+  wire want_kb = !walk_done && kb_prep_reg[1] && (kb_ahead < {4'd0, kb_depth});
   wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg);
   // Write each output limb once its own COMBINE has completed
   // Keep at most two writes outstanding, which is enough to fill the write channel, so that
   // the write-back never takes the DMA command queue from the key b fetch of a pass ahead.
   wire want_wr = !wr_done_reg && write_ok && (comb_done > {3'd0, wr_reg}) &&
                  (wr_reg < wr_done + 7'd2);
-  localparam [1:0] PART_FRONT = 2'd0;
+  localparam [1:0] PART_KEY = 2'd0;
   localparam [1:0] PART_BACK = 2'd1;
   localparam [1:0] PART_TAIL = 2'd2;
 
   wire go_in = !stop_back && want_in;
-  wire go_front = !stop_front && want_kb;
+  wire go_key = !stop_key && want_kb;
   wire go_c = !stop_back && want_c;
   wire go_wr = !stop_tail && want_wr;
-  wire build = !have_reg && (go_in || go_front || go_c || go_wr);
-  wire kb_step = build && !go_in && go_front;
-  wire c_step = build && !go_in && !go_front && go_c;
-  wire wr_step = build && !go_in && !go_front && !go_c;
-  wire next = start || front_start;
+  wire build = !have_reg && (go_in || go_key || go_c || go_wr);
+  wire kb_step = build && !go_in && go_key;
+  wire c_step = build && !go_in && !go_key && go_c;
+  wire wr_step = build && !go_in && !go_key && !go_c;
+  wire next = start || key_start;
   wire back_next = start || back_start;
   wire tail_next = start || tail_start;
 
@@ -180,16 +185,21 @@ module gb_seq_dma_gen #(
     end
   end
 
-  // Restart the key b stream with each front and the c and write streams with each back
+  // Count key b limbs across the passes of the job
   always @(posedge clk) begin
-    if (!rst_n || next) begin
-      kb_reg  <= 10'd0;
-      row_reg <= 10'd0;
+    if (!rst_n || start) begin
+      kb_reg <= 10'd0;
     end else if (kb_step) begin
       kb_reg <= kb_reg + 10'd1;
-      if (walk_end) begin
-        row_reg <= row_reg + {4'd0, nq} + {6'd0, specials};
-      end
+    end
+  end
+
+  // Restart the key row with each key b pass and the c and write streams with each back
+  always @(posedge clk) begin
+    if (!rst_n || next) begin
+      row_reg <= 10'd0;
+    end else if (kb_step && walk_end) begin
+      row_reg <= row_reg + {4'd0, nq} + {6'd0, specials};
     end
   end
 
@@ -232,7 +242,7 @@ module gb_seq_dma_gen #(
       end
       if (build) begin
         have_reg              <= 1'b1;
-        part_reg              <= kb_step ? PART_FRONT : wr_step ? PART_TAIL : PART_BACK;
+        part_reg              <= kb_step ? PART_KEY : wr_step ? PART_TAIL : PART_BACK;
         cmd_reg               <= {`GB_DMC_W{1'b0}};
         cmd_reg[`GB_DMC_LOGN] <= logn;
         cmd_reg[`GB_DMC_OP]   <= `GB_DMOP_READ;
@@ -242,9 +252,9 @@ module gb_seq_dma_gen #(
           cmd_reg[`GB_DMC_SLOT] <= slot_of({3'd0, in_reg}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= addr_input + limb_bytes({4'd0, in_reg}, logn);
         end else if (kb_step) begin
-          cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_KB, 3'd0, kb_reg[0], kb_slot};
+          cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_KB, kb_reg[0], 1'b0, kb_slot};
           cmd_reg[`GB_DMC_PORT] <= kb_reg[0] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
-          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_kb + {6'd0, kb_slot}, shift, base);
+          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_kb + {4'd0, kb_slot}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= addr_bbase + kb_bytes_reg;
         end else if (c_step) begin
           cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_C, 4'd0, c_slot};
@@ -264,8 +274,11 @@ module gb_seq_dma_gen #(
     end
   end
 
-  wire stop_part = (part_reg == PART_FRONT) ? stop_front :
+  wire stop_part = (part_reg == PART_KEY) ? stop_key :
                    (part_reg == PART_TAIL) ? stop_tail : stop_back;
+
+  // The key b pass is handed over once its last fetch has left
+  assign key_done = walk_done && !(have_reg && (part_reg == PART_KEY));
 
   assign cmd_valid = have_reg && (held_reg || !stop_part);
   assign cmd_data  = cmd_reg;

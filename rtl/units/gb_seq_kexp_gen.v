@@ -6,6 +6,7 @@ module gb_seq_kexp_gen #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
+    input  wire                   job_start,
     input  wire                   start,
     input  wire                   stop,
     input  wire [ `GB_LOGN_W-1:0] logn,
@@ -26,7 +27,8 @@ module gb_seq_kexp_gen #(
     input  wire                   lookup_grant,
     input  wire [           35:0] lookup_q,
     input  wire [          255:0] lookup_seed,
-    input  wire [            9:0] kmac_done,
+    input  wire [            9:0] kmac_all,
+    output wire                   pass_done,
     output wire                   cmd_valid,
     output wire [  `GB_KXC_W-1:0] cmd_data,
     input  wire                   cmd_issue
@@ -90,10 +92,18 @@ module gb_seq_kexp_gen #(
   assign lookup_req = build;
   assign lookup_pos = walk_pos;
 
-  // Step the cursor and latch the command shape
+  // Count limbs across the passes of the job, because the ring is shared by them
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      count_reg <= 10'd0;
+    end else if (build_fire) begin
+      count_reg <= count_reg + 10'd1;
+    end
+  end
+
+  // Step the walker and latch the command shape
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      count_reg    <= 10'd0;
       s1_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= build_fire;
@@ -104,8 +114,7 @@ module gb_seq_kexp_gen #(
         s1_cmd_reg[`GB_KXC_KEYSET]   <= {4'd0, keyset};
         s1_cmd_reg[`GB_KXC_DIGIT]    <= {5'd0, walk_digit};
         s1_cmd_reg[`GB_KXC_DST_SLOT] <= slot_of(off_ka + {4'd0, ring_slot}, shift, base);
-        s1_th_reg                    <= count_reg + 10'd1;
-        count_reg                    <= count_reg + 10'd1;
+        s1_th_reg                    <= count_reg;
       end
     end
   end
@@ -130,7 +139,11 @@ module gb_seq_kexp_gen #(
   end
 
   // Start only into a free ring limb
-  assign ready = (kmac_done + {4'd0, ka_depth}) >= th_reg;
+  wire [9:0] ahead = th_reg - kmac_all;
+  assign ready = (ahead < {4'd0, ka_depth});
+
+  // The pass is handed over once its last command has left
+  assign pass_done = walk_done && !s1_valid_reg && !have_reg;
 
   assign cmd_valid = have_reg && (held_reg || (ready && !stop));
   assign cmd_data = cmd_reg;

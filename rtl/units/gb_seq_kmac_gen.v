@@ -6,6 +6,7 @@ module gb_seq_kmac_gen #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
+    input  wire                   job_start,
     input  wire                   start,
     input  wire                   stop,
     input  wire                   rot,
@@ -18,6 +19,7 @@ module gb_seq_kmac_gen #(
     input  wire [            2:0] digits,
     input  wire [`GB_BASIS_W-1:0] alpha_last,
     input  wire [            2:0] ring_mask,
+    input  wire [            4:0] kb_mask,
     input  wire [            4:0] ka_mask,
     input  wire [            8:0] off_acc0,
     input  wire [            8:0] off_acc1,
@@ -33,7 +35,7 @@ module gb_seq_kmac_gen #(
     input  wire [  `GB_Q_MAX-1:0] in_ok,
     input  wire [            9:0] tr_ntt_done,
     input  wire [            9:0] kmac_done,
-    input  wire [            7:0] kb_full,
+    input  wire [           31:0] kb_full,
     input  wire [           31:0] ka_full,
     input  wire [            7:0] x_full,
     output wire                   cmd_valid,
@@ -54,6 +56,7 @@ module gb_seq_kmac_gen #(
   endfunction
 
   reg  [            9:0] count_reg;
+  reg  [            9:0] key_count_reg;
   reg  [            9:0] digit_first_reg;
   reg  [            9:0] tr_reg;
 
@@ -64,6 +67,7 @@ module gb_seq_kmac_gen #(
   reg  [            9:0] s1_th_reg;
   reg  [            9:0] s1_digit_reg;
   reg  [            2:0] s1_ring_reg;
+  reg  [            4:0] s1_kb_reg;
   reg  [            4:0] s1_ka_reg;
 
   reg                    have_reg;
@@ -74,6 +78,7 @@ module gb_seq_kmac_gen #(
   reg  [            9:0] th_reg;
   reg  [            9:0] digit_th_reg;
   reg  [            2:0] ring_slot_reg;
+  reg  [            4:0] kb_slot_reg;
   reg  [            4:0] ka_slot_reg;
 
   wire [`GB_BASIS_W-1:0] walk_pos;
@@ -85,8 +90,10 @@ module gb_seq_kmac_gen #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                   walk_done;
 
-  wire [            2:0] ring_slot = count_reg[2:0] & ring_mask;
-  wire [            4:0] ka_slot = count_reg[4:0] & ka_mask;
+  // The key b, key a and x rings run in key order across the passes of a job
+  wire [            2:0] ring_slot = key_count_reg[2:0] & ring_mask;
+  wire [            4:0] kb_slot = key_count_reg[4:0] & kb_mask;
+  wire [            4:0] ka_slot = key_count_reg[4:0] & ka_mask;
   wire [            8:0] tr_off = off_tr + {6'd0, tr_reg[2:0] & ring_mask};
   // A rotation job reads sigma_k of the limb from the automorphism ring
   wire [            8:0] x_ring_off = off_x + {6'd0, ring_slot};
@@ -116,6 +123,15 @@ module gb_seq_kmac_gen #(
   assign lookup_req = build;
   assign lookup_pos = walk_pos;
 
+  // Step the job-wide ring cursor
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      key_count_reg <= 10'd0;
+    end else if (build_fire) begin
+      key_count_reg <= key_count_reg + 10'd1;
+    end
+  end
+
   // Step the cursor and latch the command shape
   always @(posedge clk) begin
     if (!rst_n || start) begin
@@ -127,11 +143,11 @@ module gb_seq_kmac_gen #(
       s1_valid_reg <= build_fire;
       if (build_fire) begin
         s1_cmd_reg                    <= {`GB_KMC_W{1'b0}};
-        s1_cmd_reg[`GB_KMC_TAG]       <= {CTX, 2'b00, !walk_own && !rot, ring_slot, ka_slot};
+        s1_cmd_reg[`GB_KMC_TAG]       <= {CTX, !walk_own && !rot, kb_slot, ka_slot};
         s1_cmd_reg[`GB_KMC_FIRST]     <= (walk_digit == 3'd0);
         s1_cmd_reg[`GB_KMC_LOGN]      <= logn;
         s1_cmd_reg[`GB_KMC_X_SLOT]    <= slot_of(x_off, shift, base);
-        s1_cmd_reg[`GB_KMC_KB_SLOT]   <= slot_of(off_kb + {6'd0, ring_slot}, shift, base);
+        s1_cmd_reg[`GB_KMC_KB_SLOT]   <= slot_of(off_kb + {4'd0, kb_slot}, shift, base);
         s1_cmd_reg[`GB_KMC_KA_SLOT]   <= slot_of(off_ka + {4'd0, ka_slot}, shift, base);
         s1_cmd_reg[`GB_KMC_ACC0_SLOT] <= slot_of(off_acc0 + {3'd0, walk_pos}, shift, base);
         s1_cmd_reg[`GB_KMC_ACC1_SLOT] <= slot_of(off_acc1 + {3'd0, walk_pos}, shift, base);
@@ -139,6 +155,7 @@ module gb_seq_kmac_gen #(
         s1_pos_reg                    <= walk_pos;
         s1_th_reg                     <= tr_reg + 10'd1;
         s1_ring_reg                   <= ring_slot;
+        s1_kb_reg                     <= kb_slot;
         s1_ka_reg                     <= ka_slot;
         s1_digit_reg                  <= digit_first_reg;
         count_reg                     <= count_reg + 10'd1;
@@ -169,6 +186,7 @@ module gb_seq_kmac_gen #(
         th_reg              <= s1_th_reg;
         digit_th_reg        <= s1_digit_reg;
         ring_slot_reg       <= s1_ring_reg;
+        kb_slot_reg         <= s1_kb_reg;
         ka_slot_reg         <= s1_ka_reg;
       end else if (cmd_issue) begin
         have_reg <= 1'b0;
@@ -183,7 +201,7 @@ module gb_seq_kmac_gen #(
 
   assign ready = x_ok &&
                  (kmac_done >= digit_th_reg) &&
-                 kb_full[ring_slot_reg] && ka_full[ka_slot_reg];
+                 kb_full[kb_slot_reg] && ka_full[ka_slot_reg];
 
   assign cmd_valid = have_reg && (held_reg || (ready && !stop));
   assign cmd_data = cmd_reg;

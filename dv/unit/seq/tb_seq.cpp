@@ -105,6 +105,8 @@ struct Scenario {
   uint64_t reset_after = 0;
   uint64_t max_cycles = 4000000;
   int kexp_delay = 0;
+  // When set, the first error response must come before this many write-back completions
+  uint64_t error_before_writes = 0;
 };
 
 struct Harness {
@@ -146,6 +148,19 @@ struct Harness {
   std::array<uint64_t, U_COUNT> issued{};
   std::vector<uint64_t> record_cycles;
   int acq_pending_slot = 0;
+
+  // Busy cycles per rotation, for the cause table of a single rotation job
+  enum Cause { C_KMAC = 0, C_KEY_B, C_KEY_A, C_WRITE, C_OTHER, C_COUNT };
+  struct PassProfile {
+    uint64_t cycles = 0, key_port = 0, kexp_lanes = 0, ntt = 0, write = 0;
+    std::array<uint64_t, C_COUNT> idle{};
+  };
+  std::vector<PassProfile> passes;
+  uint64_t pass_writes = 0;
+  size_t pass_count = 0;
+  uint64_t writes_seen = 0;
+  uint64_t writes_at_error = 0;
+  bool error_seen = false;
 
   explicit Harness() : top(new Vgb_seq) {
     spad.assign(kTotalLines, std::vector<uint64_t>(256, 0));
@@ -634,6 +649,11 @@ struct Harness {
         std::printf("    %llu done %s tag %03x\n", static_cast<unsigned long long>(cycle),
                     kUnitName[u], unsigned(tag));
       }
+      if (u == U_DMA && get_bits(p.data.data(), 0, 1)) writes_seen++;
+      if (u == U_DMA && resp >= 2 && !error_seen) {
+        error_seen = true;
+        writes_at_error = writes_seen;
+      }
       if (u == U_DMA) {
         top->dma_done_resp = resp;
         if (!get_bits(p.data.data(), 0, 1) && ((tag >> 7) & 15) == 0) {
@@ -699,6 +719,51 @@ struct Harness {
     }
   }
 
+  // Charge this cycle to the current rotation of the job
+  void profile_cycle() {
+    if (!perf || pass_writes == 0) return;
+    size_t r = size_t(writes_seen / pass_writes);
+    if (r >= passes.size()) passes.resize(r + 1);
+    PassProfile& pp = passes[r];
+    bool key_reads = false;
+    for (const Pending& p : unit[U_DMA].queue) {
+      if (!get_bits(p.data.data(), 0, 1) && get_bits(p.data.data(), 1, 2) != 0) key_reads = true;
+    }
+    pp.cycles++;
+    pp.key_port += uint64_t(cycle < port_free[1]) + uint64_t(cycle < port_free[2]);
+    pp.kexp_lanes += unit[U_KEXP].queue.size();
+    pp.write += uint64_t(cycle < port_free[3]);
+    if (!unit[U_NTT].queue.empty()) {
+      pp.ntt++;
+    } else if (!unit[U_KMAC].queue.empty()) {
+      pp.idle[C_KMAC]++;
+    } else if (key_reads) {
+      pp.idle[C_KEY_B]++;
+    } else if (!unit[U_KEXP].queue.empty()) {
+      pp.idle[C_KEY_A]++;
+    } else if (cycle < port_free[3] + 300) {
+      pp.idle[C_WRITE]++;
+    } else {
+      pp.idle[C_OTHER]++;
+    }
+  }
+
+  void print_passes() {
+    if (passes.empty()) return;
+    std::printf("  per rotation: cycles, key port busy (mean of two), kexp busy (lane-cycles / 24), "
+                "butterflies busy, write-back busy; butterflies idle waiting for key inner product, "
+                "key b, key a, write-back, other\n");
+    for (size_t r = 0; r < passes.size() && r < pass_count; r++) {
+      const PassProfile& pp = passes[r];
+      std::printf("    rotation %zu: %llu %llu %llu %llu %llu; %llu %llu %llu %llu %llu\n", r,
+                  (unsigned long long)pp.cycles, (unsigned long long)(pp.key_port / 2),
+                  (unsigned long long)(pp.kexp_lanes / 24), (unsigned long long)pp.ntt,
+                  (unsigned long long)pp.write, (unsigned long long)pp.idle[C_KMAC],
+                  (unsigned long long)pp.idle[C_KEY_B], (unsigned long long)pp.idle[C_KEY_A],
+                  (unsigned long long)pp.idle[C_WRITE], (unsigned long long)pp.idle[C_OTHER]);
+    }
+  }
+
   void tick() {
     top->clk = 1;
     top->eval();
@@ -736,6 +801,10 @@ struct Harness {
     ntt_busy = 0;
     record_cycles.clear();
     record_busy.clear();
+    passes.clear();
+    writes_seen = 0;
+    writes_at_error = 0;
+    error_seen = false;
     reads_in_flight = {0, 0};
     refs.fill(0);
   }
@@ -776,6 +845,12 @@ struct Harness {
     }
 
     reset();
+    pass_writes = 0;
+    if (sc.jobs.size() == 1 && sc.jobs[0].desc.opcode == gbm::OP_ROT) {
+      const gbm::Desc& d = sc.jobs[0].desc;
+      pass_writes = 2 * uint64_t(d.rescale ? d.level : d.level + 1);
+      pass_count = d.rots;
+    }
     size_t next_job = 0;
     std::vector<gbm::Record> got(sc.jobs.size());
     std::vector<bool> have(sc.jobs.size(), false);
@@ -878,6 +953,7 @@ struct Harness {
         first_transform = cycle;
       }
       accept_commands();
+      if (first_launch != 0) profile_cycle();
       if (top->dp_idle) idle_cycles++;
       if (top->cpl_valid && top->cpl_ready) {
         uint8_t bytes[64];
@@ -991,6 +1067,14 @@ struct Harness {
       }
     }
     mem = model_mem;
+    print_passes();
+    if (sc.error_before_writes != 0) {
+      std::printf("  first error response after %llu write-back completions\n",
+                  static_cast<unsigned long long>(writes_at_error));
+      if (!error_seen || writes_at_error >= sc.error_before_writes) {
+        fail("the error response did not arrive ahead of the write-back it should leave whole");
+      }
+    }
     // Steady state over four records, away from the start and the drain at the end
     if (perf && record_cycles.size() > 6 && first_launch != 0) {
       size_t last = record_cycles.size() - 3;
@@ -1493,6 +1577,21 @@ int main(int argc, char** argv) {
                          lb, gbm::RESP_SLVERR);
       sc.jobs.push_back(job("failing", 2, index++, d));
       sc.jobs.push_back(job("next", 2, index++, w.rot(h, 10, 2, 7, false)));
+      cases.push_back(sc);
+    }
+    {
+      // Errors on the first two key b limbs of the fourth rotation, fetched while the
+      // second rotation is still in its ModDown and write-back; rotations 0 to 2 complete
+      Scenario sc;
+      sc.name = "rot_key_error_ahead";
+      gbm::Desc d = w.rot(h, 8, 8, 7, true);
+      uint64_t lb = gbm::limb_bytes(12);
+      uint64_t b_base = w.a.keyset[11].b_base;
+      sc.errors.add_read(gbm::PORT_KEY1, b_base, lb, gbm::RESP_SLVERR);
+      sc.errors.add_read(gbm::PORT_KEY0, b_base + lb, lb, gbm::RESP_DECERR);
+      if (ONE_LIMB_RINGS == 0) sc.error_before_writes = 2 * 2 * uint64_t(d.level);
+      sc.jobs.push_back(job("failing", 1, index++, d));
+      sc.jobs.push_back(job("next", 1, index++, w.rot(h, 10, 2, 7, false)));
       cases.push_back(sc);
     }
     {
