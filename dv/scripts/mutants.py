@@ -34,6 +34,8 @@ UNITS = {
     "auto": (1, ["rtl/units/gb_auto*.v"], "auto"),
     # Drawn later, beside the 30, for the rotation path that the KSR build added
     "rot": (2, ["rtl/units/gb_seq_auto_gen.v", "rtl/units/gb_seq_overlap.v"], "seq"),
+    # Drawn later again, for the key b and key a streams that run ahead across rotations
+    "runahead": (2, ["rtl/units/gb_seq_kexp_gen.v", "rtl/units/gb_seq_dma_gen.v"], "seq"),
 }
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 
