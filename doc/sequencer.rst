@@ -30,6 +30,9 @@ The sequencer is built from these modules.
        partition and the buffer plan
    * - ``gb_seq_overlap``
      - the OVERLAP check of a rotation job, one output every three cycles
+   * - ``gb_seq_pass``
+     - the pass numbers of the parts of a rotation job, the rules by which
+       they advance and stop, and each part's accumulator pair
    * - ``gb_seq_const``
      - the header and key directory reads, the job's constant table and the
        Galois element and key b base of every key set of a rotation job
@@ -568,7 +571,13 @@ write-back is issued while an input read of its context is outstanding or
 after one failed, that an automorphism command holds until taken, has an odd
 k and never has its source equal to its destination, and, in the builds with
 deep rings, that a region with kept digits has rings at least two limbs deep
-and a key a ring of at least 16 limbs (``a_kept_rings``). A testbench run
+and a key a ring of at least 16 limbs (``a_kept_rings``). For the parts of a
+rotation job it checks that no key b, key a or x limb is started more than a
+ring's depth ahead of the key inner products completed in the job
+(``a_kb_ring``, ``a_ka_ring``, ``a_x_ring``), that the pass numbers keep the
+order tail <= back <= front <= tail + 1 with neither key part behind the
+front (``a_pass_order``), and that after a read error no write-back is
+issued for the failed pass or a later one (``a_write_before_failed_pass``). A testbench run
 with ``+case=NAME`` runs that case alone.
 
 .. list-table:: Cases of ``make test-seq``
@@ -631,6 +640,12 @@ with ``+case=NAME`` runs that case alone.
      - KSR: SLVERR on a key b limb of the fifth rotation (ROTS_DONE 4),
        DECERR on c0, SLVERR on a write of the second output, each followed
        by a correct job
+   * - rot_key_error_ahead
+     - KSR: SLVERR and DECERR on the first two key b limbs of the fourth of
+       eight rotations (ROTS_DONE 3), then a correct job. With deep rings the
+       first error response must arrive before the second output is written
+       whole, so the failing limbs are prefetched while the second rotation
+       is still in its ModDown and write-back.
    * - rot_two_contexts, rot_abort_mid_rotation
      - KSR: two rotation jobs and a KS job on two queues, and an abort of an
        R = 8 job mid-job beside another queue's KS job
@@ -639,7 +654,7 @@ with ``+case=NAME`` runs that case alone.
        differing key sets and for a foreign alpha, BAD_LEVEL, OVERLAP with c0
        and with the input, TOO_LARGE, BAD_KEYSET, then an accepted R = 1 job
 
-The KS builds run the first 23 cases and the KSR builds all 34. The KS build
+The KS builds run the first 23 cases and the KSR builds all 35. The KS build
 with deeper rings runs them twice, with testbench seeds 12345 and 2718, and
 the KSR builds once each, with seeds 12345 (deep rings) and 2718 (one-limb
 rings).

@@ -51,6 +51,7 @@ rtl/units/gb_seq_launch.v
 rtl/units/gb_seq_mdown_gen.v
 rtl/units/gb_seq_ntt_gen.v
 rtl/units/gb_seq_overlap.v
+rtl/units/gb_seq_pass.v
 rtl/units/gb_seq_pick.v
 rtl/units/gb_seq_walk.v
 rtl/units/gb_spad.v

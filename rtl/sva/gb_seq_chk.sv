@@ -458,16 +458,16 @@ bind gb_seq gb_seq_chk #(
       g_ctx[0].u_ctx.u_auto_gen.free_th_reg - g_ctx[0].u_ctx.kmac_all
     }),
     .passes         ({
-      g_ctx[1].u_ctx.kb_pass_reg,
-      g_ctx[1].u_ctx.ka_pass_reg,
-      g_ctx[1].u_ctx.front_pass_reg,
-      g_ctx[1].u_ctx.back_pass_reg,
-      g_ctx[1].u_ctx.tail_pass_reg,
-      g_ctx[0].u_ctx.kb_pass_reg,
-      g_ctx[0].u_ctx.ka_pass_reg,
-      g_ctx[0].u_ctx.front_pass_reg,
-      g_ctx[0].u_ctx.back_pass_reg,
-      g_ctx[0].u_ctx.tail_pass_reg
+      g_ctx[1].u_ctx.kb_pass,
+      g_ctx[1].u_ctx.ka_pass,
+      g_ctx[1].u_ctx.front_pass,
+      g_ctx[1].u_ctx.back_pass,
+      g_ctx[1].u_ctx.tail_pass,
+      g_ctx[0].u_ctx.kb_pass,
+      g_ctx[0].u_ctx.ka_pass,
+      g_ctx[0].u_ctx.front_pass,
+      g_ctx[0].u_ctx.back_pass,
+      g_ctx[0].u_ctx.tail_pass
     }),
     .read_failed    ({
       g_ctx[1].u_ctx.rd_error && !g_ctx[1].u_ctx.wr_error,

@@ -52,6 +52,7 @@ module gb_seq_board (
     output reg  [          9:0] tr_use_done,
     output reg  [          9:0] kmac_done,
     output reg  [          9:0] kmac_all,
+    output reg  [          5:0] kb_flight,
     output reg  [          9:0] md_intt_done,
     output reg  [          9:0] md_ystep_done,
     output reg  [          1:0] md_pass_done,
@@ -185,6 +186,16 @@ module gb_seq_board (
       if (kexp_done) begin
         ka_full[kexp_tag[4:0]] <= 1'b1;
       end
+    end
+  end
+
+  // Count the key b reads in flight
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      kb_flight <= 6'd0;
+    end else begin
+      kb_flight <= kb_flight + {5'd0, dma_issue && dma_issue_key} -
+                   {5'd0, dma_done && (dma_kind == DMA_KB)};
     end
   end
 

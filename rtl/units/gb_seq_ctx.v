@@ -136,22 +136,8 @@ module gb_seq_ctx #(
   reg [3:0] rots_reg;
   reg rots_ok_reg;
   reg [`GB_AXI_ADDR_W-1:0] stride_reg;
-  reg [2:0] kb_pass_reg;
-  reg [2:0] ka_pass_reg;
-  reg [2:0] front_pass_reg;
-  reg [2:0] back_pass_reg;
-  reg [2:0] tail_pass_reg;
   reg [3:0] rots_done_reg;
-  reg kb_pulse_reg;
-  reg ka_pulse_reg;
-  reg front_pulse_reg;
-  reg back_pulse_reg;
-  reg tail_pulse_reg;
   reg next_wait_reg;
-  reg [`GB_AXI_ADDR_W-1:0] dest_pass_reg;
-  reg [`GB_AXI_ADDR_W-1:0] bbase_pass_reg;
-  reg [`GB_GALOIS_W-1:0] galois_front_reg;
-  reg [`GB_GALOIS_W-1:0] galois_back_reg;
   wire [`GB_BBASE_PAGE_W-1:0] key_info;
   wire [`GB_GALOIS_W-1:0] galois_info;
   wire keys_differ;
@@ -225,6 +211,7 @@ module gb_seq_ctx #(
   wire [9:0] tr_use_done;
   wire [9:0] kmac_done;
   wire [9:0] kmac_all;
+  wire [5:0] kb_flight;
   wire [9:0] md_intt_done;
   wire [9:0] md_ystep_done;
   wire [1:0] md_pass_done;
@@ -248,67 +235,115 @@ module gb_seq_ctx #(
   wire [31:0] error_detail;
   wire units_idle;
 
-  // With two accumulator pairs the key b fetch, the key a expansion, the front of a pass (key
-  // inner product and the x ring), its back (ModUp, ModDown and the c rings) and its tail
-  // (write-back) advance separately. The key streams are limited only by their rings, and
-  // the front runs at most one pass ahead of the tail.
+  // Pass control of a rotation job
   wire running = (state_reg == ST_RUN) || (state_reg == ST_NEXT);
-  wire kb_start = start_pulse_reg || kb_pulse_reg;
-  wire ka_start = start_pulse_reg || ka_pulse_reg;
-  wire front_start = start_pulse_reg || front_pulse_reg;
-  wire back_start = start_pulse_reg || back_pulse_reg;
-  wire tail_start = start_pulse_reg || tail_pulse_reg;
-  wire gen_start = front_start || back_start || tail_start;
-  wire front_ahead = (front_pass_reg != back_pass_reg);
-  wire back_ahead = (back_pass_reg != tail_pass_reg);
   wire any_error = rd_error || wr_error;
+  wire [2:0] kb_pass;
+  wire [2:0] ka_pass;
+  wire [2:0] front_pass;
+  wire [2:0] back_pass;
+  wire [2:0] tail_pass;
+  wire kb_start;
+  wire ka_start;
+  wire front_start;
+  wire back_start;
+  wire tail_start;
+  wire gen_start;
+  wire stop_kb;
+  wire stop_ka;
+  wire stop_front;
+  wire stop_back;
+  wire stop_tail;
+  wire stop_load;
+  wire front_ahead;
+  wire back_ahead;
+  wire tail_fail;
+  wire tail_open;
+  wire skip_up;
+  wire skip_up_front;
+  wire [9:0] kmac_done_back;
+  wire [9:0] comb_done_tail;
+  wire [8:0] off_front0;
+  wire [8:0] off_front1;
+  wire [8:0] off_back0;
+  wire [8:0] off_back1;
+  wire [8:0] off_tail0;
+  wire [8:0] off_tail1;
+  wire [`GB_AXI_ADDR_W-1:0] dest_pass;
+  wire [`GB_AXI_ADDR_W-1:0] bbase_pass;
+  wire [`GB_GALOIS_W-1:0] galois_front;
+  wire [`GB_GALOIS_W-1:0] galois_back;
 
-  // An error stops the parts running its own pass and those ahead of it
-  wire kb_fail = any_error && (kb_pass_reg >= fail_pass);
-  wire ka_fail = any_error && (ka_pass_reg >= fail_pass);
-  wire front_fail = any_error && (front_pass_reg >= fail_pass);
-  wire back_fail = any_error && (back_pass_reg >= fail_pass);
-  wire tail_fail = any_error && (tail_pass_reg >= fail_pass);
-  wire stop_kb = !running || kb_start || abort_reg || kb_fail;
-  wire stop_ka = !running || ka_start || abort_reg || ka_fail;
-  wire stop_front = !running || front_start || abort_reg || front_fail;
-  wire stop_back = !running || back_start || abort_reg || back_fail;
-  wire stop_tail = !running || tail_start || abort_reg || tail_fail;
-  wire stop_load = !running || gen_start || abort_reg || (any_error && (fail_pass == 3'd0));
+  // Start the tail of the next rotation once its back has run, or with one pair the whole
+  // rotation once every unit has reported
+  wire next_go = (state_reg == ST_NEXT) && !abort_reg && tail_open;
+  wire tail_step = next_go && two_job_reg && back_ahead && !back_start;
+  wire restart = next_go && !two_job_reg && !next_wait_reg && units_idle && !any_cmd;
 
-  // A part may enter the next pass only while no error has stopped that pass
-  wire [3:0] fail_pass_w = {1'b0, fail_pass};
-  wire kb_open = !any_error || (({1'b0, kb_pass_reg} + 4'd1) < fail_pass_w);
-  wire ka_open = !any_error || (({1'b0, ka_pass_reg} + 4'd1) < fail_pass_w);
-  wire front_open = !any_error || (({1'b0, front_pass_reg} + 4'd1) < fail_pass_w);
-  wire back_open = !any_error || (({1'b0, back_pass_reg} + 4'd1) < fail_pass_w);
-  wire tail_open = !any_error || (({1'b0, tail_pass_reg} + 4'd1) < fail_pass_w);
+  gb_seq_pass u_pass (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .grant         ((state_reg == ST_ALLOC) && !abort_reg && alloc_grant),
+      .start         (start_pulse_reg),
+      .running       (running),
+      .tail_step     (tail_step),
+      .restart       (restart),
+      .two           (two_job_reg),
+      .keep          (keep_job_reg),
+      .rots          (rots_reg),
+      .abort         (abort_reg),
+      .any_error     (any_error),
+      .fail_pass     (fail_pass),
+      .kmac_done     (kmac_done),
+      .kmac_total    (kmac_total),
+      .comb_done     (comb_done),
+      .md_targets    (md_targets),
+      .kb_pass_done  (kb_pass_done),
+      .ka_pass_done  (ka_pass_done),
+      .key_info      (key_info),
+      .galois_info   (galois_info),
+      .dest          (dest_reg),
+      .stride        (stride_reg),
+      .off_acc0      (off_acc0),
+      .off_acc1      (off_acc1),
+      .off_pair      (off_pair_reg),
+      .kb_pass       (kb_pass),
+      .ka_pass       (ka_pass),
+      .front_pass    (front_pass),
+      .back_pass     (back_pass),
+      .tail_pass     (tail_pass),
+      .kb_start      (kb_start),
+      .ka_start      (ka_start),
+      .front_start   (front_start),
+      .back_start    (back_start),
+      .tail_start    (tail_start),
+      .gen_start     (gen_start),
+      .stop_kb       (stop_kb),
+      .stop_ka       (stop_ka),
+      .stop_front    (stop_front),
+      .stop_back     (stop_back),
+      .stop_tail     (stop_tail),
+      .stop_load     (stop_load),
+      .front_ahead   (front_ahead),
+      .back_ahead    (back_ahead),
+      .tail_fail     (tail_fail),
+      .tail_open     (tail_open),
+      .skip_up       (skip_up),
+      .skip_up_front (skip_up_front),
+      .kmac_done_back(kmac_done_back),
+      .comb_done_tail(comb_done_tail),
+      .off_front0    (off_front0),
+      .off_front1    (off_front1),
+      .off_back0     (off_back0),
+      .off_back1     (off_back1),
+      .off_tail0     (off_tail0),
+      .off_tail1     (off_tail1),
+      .dest_pass     (dest_pass),
+      .bbase_pass    (bbase_pass),
+      .galois_front  (galois_front),
+      .galois_back   (galois_back)
+  );
 
-  wire front_done = (kmac_done == kmac_total) && !front_start;
-  wire back_done = (comb_done == {3'd0, md_targets, 1'b0}) && !back_start;
-  wire [9:0] kmac_done_back = front_ahead ? kmac_total : kmac_done;
-  wire [9:0] comb_done_tail = back_ahead ? {3'd0, md_targets, 1'b0} : comb_done;
-  wire front_last = ({1'b0, front_pass_reg} == rots_reg - 4'd1);
-  wire front_next = two_job_reg && running && front_done && !front_ahead &&
-                    (front_pass_reg == tail_pass_reg) && !front_last && !abort_reg && front_open;
-  wire back_next = two_job_reg && running && back_done && front_ahead && !back_ahead &&
-                   !front_start && !abort_reg && back_open;
-
-  // The key streams move on when their last command of the pass has left
-  wire kb_next = two_job_reg && running && kb_pass_done && !kb_start &&
-                 ({1'b0, kb_pass_reg} != rots_reg - 4'd1) && !abort_reg && kb_open;
-  wire ka_next = two_job_reg && running && ka_pass_done && !ka_start &&
-                 ({1'b0, ka_pass_reg} != rots_reg - 4'd1) && !abort_reg && ka_open;
-  wire skip_up_front = keep_job_reg && (front_pass_reg != 3'd0);
-  wire [8:0] off_front0 = (two_job_reg && front_pass_reg[0]) ? off_pair_reg : off_acc0;
-  wire [8:0] off_front1 = (two_job_reg && front_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
-                                                               off_acc1;
-  wire [8:0] off_back0 = (two_job_reg && back_pass_reg[0]) ? off_pair_reg : off_acc0;
-  wire [8:0] off_back1 = (two_job_reg && back_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
-                                                             off_acc1;
-  wire [8:0] off_tail0 = (two_job_reg && tail_pass_reg[0]) ? off_pair_reg : off_acc0;
-  wire [8:0] off_tail1 = (two_job_reg && tail_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
-                                                             off_acc1;
   // Only the ring limb of a key b fetch is taken from the tag
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GB_TAG_W-1:0] dma_cmd_tag = dma_cmd_data[`GB_DMC_TAG];
@@ -321,13 +356,13 @@ module gb_seq_ctx #(
   reg [9:0] rd_total_pass_reg;
 
   always @(posedge clk) begin
-    rd_total_pass_reg <= (back_pass_reg != 3'd0) ? (rd_total - kmac_total - {4'd0, limbs}) :
+    rd_total_pass_reg <= (back_pass != 3'd0) ? (rd_total - kmac_total - {4'd0, limbs}) :
                                                    (rd_total - kmac_total);
   end
 
   // Key b reads of the pass are complete once its key inner product is, which every COMBINE
   // waits for, and its c reads once the back has moved on
-  wire last_pass = !rot_reg || ({1'b0, tail_pass_reg} == rots_reg - 4'd1);
+  wire last_pass = !rot_reg || ({1'b0, tail_pass} == rots_reg - 4'd1);
   wire                       write_ok = (back_ahead || ((rd_issued == rd_total_pass_reg) &&
                                                         (rd_done == rd_total_pass_reg))) &&
                                         !tail_fail && !order_block;
@@ -361,7 +396,6 @@ module gb_seq_ctx #(
   wire fit_two = fit_keep && (foot_two <= 10'd445) && (lines_two <= free_lines) &&
                  ((lines_two <= half_lines) || (lines_foot > half_lines));
   wire [8:0] foot_plan = two_reg ? foot_two[8:0] : keep_reg ? foot_keep : foot;
-  wire skip_up = keep_job_reg && (back_pass_reg != 3'd0);
 
   // Choose the deepest rings that fit, leaving room for a second job
   // unless the job alone takes more than half of the scratchpad
@@ -465,17 +499,7 @@ module gb_seq_ctx #(
       rot_reg         <= 1'b0;
       rots_reg        <= 4'd1;
       rots_ok_reg     <= 1'b0;
-      kb_pass_reg     <= 3'd0;
-      ka_pass_reg     <= 3'd0;
-      front_pass_reg  <= 3'd0;
-      back_pass_reg   <= 3'd0;
-      tail_pass_reg   <= 3'd0;
       rots_done_reg   <= 4'd0;
-      kb_pulse_reg    <= 1'b0;
-      ka_pulse_reg    <= 1'b0;
-      front_pulse_reg <= 1'b0;
-      back_pulse_reg  <= 1'b0;
-      tail_pulse_reg  <= 1'b0;
       next_wait_reg   <= 1'b0;
       keep_reg        <= 1'b0;
       keep_job_reg    <= 1'b0;
@@ -484,11 +508,6 @@ module gb_seq_ctx #(
       plan_wait_reg   <= 1'b1;
     end else begin
       start_pulse_reg <= 1'b0;
-      kb_pulse_reg    <= 1'b0;
-      ka_pulse_reg    <= 1'b0;
-      front_pulse_reg <= 1'b0;
-      back_pulse_reg  <= 1'b0;
-      tail_pulse_reg  <= 1'b0;
       if (abort_valid && (abort_queue == queue_reg) && !decided_reg && (state_reg != ST_IDLE)) begin
         abort_reg <= 1'b1;
       end
@@ -602,15 +621,6 @@ module gb_seq_ctx #(
                                foot_keep - foot;
             keep_job_reg    <= keep_reg;
             two_job_reg     <= two_reg;
-            kb_pass_reg     <= 3'd0;
-            ka_pass_reg     <= 3'd0;
-            front_pass_reg  <= 3'd0;
-            back_pass_reg   <= 3'd0;
-            tail_pass_reg   <= 3'd0;
-            dest_pass_reg   <= dest_reg;
-            bbase_pass_reg  <= {key_info, 12'h000};
-            galois_front_reg <= galois_info;
-            galois_back_reg <= galois_info;
             start_pulse_reg <= 1'b1;
             state_reg       <= ST_RUN;
           end
@@ -618,25 +628,6 @@ module gb_seq_ctx #(
 
         // Run until written, failed or aborted
         ST_RUN: begin
-          if (kb_next) begin
-            kb_pass_reg    <= kb_pass_reg + 3'd1;
-            bbase_pass_reg <= {key_info, 12'h000};
-            kb_pulse_reg   <= 1'b1;
-          end
-          if (ka_next) begin
-            ka_pass_reg  <= ka_pass_reg + 3'd1;
-            ka_pulse_reg <= 1'b1;
-          end
-          if (front_next) begin
-            front_pass_reg   <= front_pass_reg + 3'd1;
-            galois_front_reg <= galois_info;
-            front_pulse_reg  <= 1'b1;
-          end
-          if (back_next) begin
-            back_pass_reg   <= back_pass_reg + 3'd1;
-            galois_back_reg <= galois_front_reg;
-            back_pulse_reg  <= 1'b1;
-          end
           if (!gen_start) begin
             if (tail_fail) begin
               status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
@@ -659,30 +650,10 @@ module gb_seq_ctx #(
           end
         end
 
-        // Start the tail of the next rotation once its back has run, or with one pair, start
-        // the whole rotation once every unit has reported
+        // Wait for the next rotation
         // An error of a pass ahead ends the job here, after the pass behind it is written whole.
         ST_NEXT: begin
           next_wait_reg <= 1'b0;
-          if (kb_next) begin
-            kb_pass_reg    <= kb_pass_reg + 3'd1;
-            bbase_pass_reg <= {key_info, 12'h000};
-            kb_pulse_reg   <= 1'b1;
-          end
-          if (ka_next) begin
-            ka_pass_reg  <= ka_pass_reg + 3'd1;
-            ka_pulse_reg <= 1'b1;
-          end
-          if (front_next) begin
-            front_pass_reg   <= front_pass_reg + 3'd1;
-            galois_front_reg <= galois_info;
-            front_pulse_reg  <= 1'b1;
-          end
-          if (back_next) begin
-            back_pass_reg   <= back_pass_reg + 3'd1;
-            galois_back_reg <= galois_front_reg;
-            back_pulse_reg  <= 1'b1;
-          end
           if (abort_reg) begin
             status_reg  <= `GB_ST_ABORTED;
             decided_reg <= 1'b1;
@@ -691,29 +662,8 @@ module gb_seq_ctx #(
             status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
             decided_reg <= 1'b1;
             state_reg   <= ST_DRAIN;
-          end else if (two_job_reg) begin
-            if (back_ahead && !back_start) begin
-              tail_pass_reg  <= tail_pass_reg + 3'd1;
-              dest_pass_reg  <= dest_pass_reg + stride_reg;
-              tail_pulse_reg <= 1'b1;
-              state_reg      <= ST_RUN;
-            end
-          end else if (!next_wait_reg && units_idle && !any_cmd) begin
-            kb_pass_reg      <= kb_pass_reg + 3'd1;
-            ka_pass_reg      <= ka_pass_reg + 3'd1;
-            front_pass_reg   <= front_pass_reg + 3'd1;
-            back_pass_reg    <= back_pass_reg + 3'd1;
-            tail_pass_reg    <= tail_pass_reg + 3'd1;
-            tail_pulse_reg   <= 1'b1;
-            dest_pass_reg    <= dest_pass_reg + stride_reg;
-            bbase_pass_reg   <= {key_info, 12'h000};
-            galois_front_reg <= galois_info;
-            galois_back_reg  <= galois_info;
-            kb_pulse_reg     <= 1'b1;
-            ka_pulse_reg     <= 1'b1;
-            front_pulse_reg  <= 1'b1;
-            back_pulse_reg   <= 1'b1;
-            state_reg        <= ST_RUN;
+          end else if (tail_step || restart) begin
+            state_reg <= ST_RUN;
           end
         end
 
@@ -812,9 +762,9 @@ module gb_seq_ctx #(
       .hdr_data       (hdr_data),
       .keydir_data    (keydir_data),
       .keys_differ    (keys_differ),
-      .key_rd_index   (running ? (kb_pass_reg + 3'd1) : 3'd0),
+      .key_rd_index   (running ? (kb_pass + 3'd1) : 3'd0),
       .key_rd_data    (key_info),
-      .galois_rd_index(running ? (front_pass_reg + 3'd1) : 3'd0),
+      .galois_rd_index(running ? (front_pass + 3'd1) : 3'd0),
       .galois_rd_data (galois_info),
       .const_ready    (const_ready),
       .quiet          (const_quiet),
@@ -870,13 +820,13 @@ module gb_seq_ctx #(
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (start_pulse_reg),
-      .front_start    (front_pulse_reg),
-      .back_start     (back_pulse_reg),
-      .tail_start     (tail_pulse_reg),
+      .front_start    (front_start),
+      .back_start     (back_start),
+      .tail_start     (tail_start),
       .rot            (rot_reg),
-      .kb_pass        (kb_pass_reg),
-      .back_pass      (back_pass_reg),
-      .tail_pass      (tail_pass_reg),
+      .kb_pass        (kb_pass),
+      .back_pass      (back_pass),
+      .tail_pass      (tail_pass),
       .ntt_issue      (ntt_issue),
       .bconv_issue    (bconv_issue),
       .kmac_issue     (kmac_issue),
@@ -914,6 +864,7 @@ module gb_seq_ctx #(
       .tr_use_done    (tr_use_done),
       .kmac_done      (kmac_done),
       .kmac_all       (kmac_all),
+      .kb_flight      (kb_flight),
       .md_intt_done   (md_intt_done),
       .md_ystep_done  (md_ystep_done),
       .md_pass_done   (md_pass_done),
@@ -1116,7 +1067,7 @@ module gb_seq_ctx #(
       .logn        (logn),
       .shift       (shift),
       .base        (base_reg),
-      .keyset      (keyset_reg + {1'b0, ka_pass_reg}),
+      .keyset      (keyset_reg + {1'b0, ka_pass}),
       .limbs       (limbs),
       .specials    (specials),
       .alpha       (alpha),
@@ -1144,11 +1095,11 @@ module gb_seq_ctx #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start_pulse_reg),
-      .key_start (kb_pulse_reg),
-      .back_start(back_pulse_reg),
+      .key_start (kb_start),
+      .back_start(back_start),
       .stop_key  (stop_kb),
       .stop_back (stop_back),
-      .tail_start(tail_pulse_reg),
+      .tail_start(tail_start),
       .stop_tail(stop_tail),
       .logn      (logn),
       .shift     (shift),
@@ -1174,9 +1125,10 @@ module gb_seq_ctx #(
       .addr_input(input_reg),
       .addr_c0   (c0_reg),
       .addr_c1   (c1_reg),
-      .addr_dest (dest_pass_reg),
-      .addr_bbase(bbase_pass_reg),
+      .addr_dest (dest_pass),
+      .addr_bbase(bbase_pass),
       .kmac_all  (kmac_all),
+      .kb_flight (kb_flight),
       .c_use_done(c_use_done),
       .comb_done (comb_done_tail),
       .wr_done   (wr_done),
@@ -1193,8 +1145,8 @@ module gb_seq_ctx #(
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (start_pulse_reg),
-      .front_start(front_pulse_reg),
-      .back_start (back_pulse_reg),
+      .front_start(front_start),
+      .back_start (back_start),
       .stop_front (stop_front),
       .stop_back  (stop_back),
       .x_ahead    (front_ahead),
@@ -1204,8 +1156,8 @@ module gb_seq_ctx #(
       .logn       (logn),
       .shift      (shift),
       .base       (base_reg),
-      .galois_x   (galois_front_reg),
-      .galois_c   (galois_back_reg),
+      .galois_x   (galois_front),
+      .galois_c   (galois_back),
       .limbs      (limbs),
       .specials   (specials),
       .alpha      (alpha),

@@ -40,6 +40,7 @@ module gb_seq_dma_gen #(
     input  wire [`GB_AXI_ADDR_W-1:0] addr_dest,
     input  wire [`GB_AXI_ADDR_W-1:0] addr_bbase,
     input  wire [               9:0] kmac_all,
+    input  wire [               5:0] kb_flight,
     input  wire [               9:0] c_use_done,
     input  wire [               9:0] comb_done,
     input  wire [               6:0] wr_done,
@@ -49,6 +50,8 @@ module gb_seq_dma_gen #(
     output wire [     `GB_DMC_W-1:0] cmd_data,
     input  wire                      cmd_issue
 );
+
+  localparam [5:0] KB_FLIGHT_MAX = 6'd16;
 
   localparam [3:0] KIND_IN = 4'd0;
   localparam [3:0] KIND_KB = 4'd1;
@@ -119,7 +122,10 @@ module gb_seq_dma_gen #(
 
   wire want_in = !in_done_reg;
   // The key b ring runs in key order across passes, so its count is the job's
-  wire want_kb = !walk_done && kb_prep_reg[1] && (kb_ahead < {4'd0, kb_depth});
+  // Keep at most 16 key b reads in flight, the open limit of gb_dma's two key engines, so that
+  // a prefetch never waits in gb_dma's command register ahead of a write-back or c read.
+  wire want_kb = !walk_done && kb_prep_reg[1] && (kb_ahead < {4'd0, kb_depth}) &&
+                 (kb_flight < KB_FLIGHT_MAX);
   wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg);
   // Write each output limb once its own COMBINE has completed
   // Keep at most two writes outstanding, which is enough to fill the write channel, so that
