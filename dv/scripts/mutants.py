@@ -36,6 +36,8 @@ UNITS = {
     "rot": (2, ["rtl/units/gb_seq_auto_gen.v", "rtl/units/gb_seq_overlap.v"], "seq"),
     # Drawn later again, for the key b and key a streams that run ahead across rotations
     "runahead": (2, ["rtl/units/gb_seq_kexp_gen.v", "rtl/units/gb_seq_dma_gen.v"], "seq"),
+    # and for the pass control of rotation jobs once it had a file of its own
+    "pass": (2, ["rtl/units/gb_seq_pass.v"], "seq"),
 }
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 
