@@ -108,7 +108,9 @@ void AxiSlave::drive(AxiSlaveOut& out, bool in_reset) {
       }
       if (!ok.empty()) pick = ok[std::uniform_int_distribution<size_t>(0, ok.size() - 1)(rng_)];
     }
-    if (pick >= 0 && !rgap(rng_)) {
+    bool gap = pick >= 0 && rgap(rng_);
+    if (gap) r_gaps++;
+    if (pick >= 0 && !gap) {
       Burst& b = reads_[pick];
       uint64_t a = b.addr + uint64_t(b.beat) * 64;
       out_.rvalid = true;
@@ -125,7 +127,9 @@ void AxiSlave::drive(AxiSlaveOut& out, bool in_reset) {
   }
 
   // Choose a write response unless one is held
-  if (!out_.bvalid && !bgap(rng_)) {
+  bool bgap_now = !out_.bvalid && bgap(rng_);
+  if (bgap_now && !bq_.empty()) b_gaps++;
+  if (!out_.bvalid && !bgap_now) {
     std::vector<int> ok;
     for (size_t i = 0; i < bq_.size(); i++) {
       if (bq_[i].ready_at > cycle) continue;
@@ -169,6 +173,7 @@ void AxiSlave::apply_write_beats() {
         if ((w.strb >> i) & 1) mem_.write(a + i, &w.data[i], 1);
       for (auto& wr : watches_)
         if (a < wr.hi && a + 64 > wr.lo) {
+          if (!wr.beats) wr.first_cycle = cycle;
           wr.beats++;
           wr.last_cycle = cycle;
         }
@@ -210,6 +215,9 @@ void AxiSlave::sample(const AxiMasterOut& in, bool in_reset) {
   if (prev_w_wait_ && (!in.wvalid || in.wstrb != prev_in_.wstrb || in.wlast != prev_in_.wlast ||
                        std::memcmp(in.wdata, prev_in_.wdata, 64) != 0))
     fail("W changed or dropped while waiting for WREADY");
+  if (in.arvalid && !out_.arready) ar_stalls++;
+  if (has_write_ && in.awvalid && !out_.awready) aw_stalls++;
+  if (has_write_ && in.wvalid && !out_.wready) w_stalls++;
   prev_ar_wait_ = in.arvalid && !out_.arready;
   prev_aw_wait_ = has_write_ && in.awvalid && !out_.awready;
   prev_w_wait_ = has_write_ && in.wvalid && !out_.wready;
@@ -229,6 +237,12 @@ void AxiSlave::sample(const AxiMasterOut& in, bool in_reset) {
     b.resp = error_resp(b.addr, (b.len + 1) * 64, false);
     reads_.push_back(b);
     read_bursts++;
+    for (auto& wr : request_watches)
+      if (b.addr < wr.hi && b.addr + uint64_t(b.len + 1) * 64 > wr.lo) {
+        if (!wr.beats) wr.first_cycle = cycle;
+        wr.beats++;
+        wr.last_cycle = cycle;
+      }
     if (reads_.size() > max_reads_outstanding) max_reads_outstanding = uint32_t(reads_.size());
     if (reads_.size() > cfg.max_outstanding) fail("more than 32 read bursts outstanding");
   }
@@ -237,9 +251,14 @@ void AxiSlave::sample(const AxiMasterOut& in, bool in_reset) {
   if (out_.rvalid && in.rready) {
     Burst& b = reads_[r_cur_];
     read_beats++;
+    if (out_.rresp) {
+      if (!first_error_cycle) first_error_cycle = cycle;
+      error_beats++;
+    }
     for (auto& wr : read_watches) {
       uint64_t a = b.addr + uint64_t(b.beat) * 64;
       if (a < wr.hi && a + 64 > wr.lo) {
+        if (!wr.beats) wr.first_cycle = cycle;
         wr.beats++;
         wr.last_cycle = cycle;
       }

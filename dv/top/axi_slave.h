@@ -70,6 +70,7 @@ struct WatchRange {
   uint64_t lo, hi;
   uint64_t beats = 0;
   uint64_t last_cycle = 0;
+  uint64_t first_cycle = 0;
 };
 
 class AxiSlave {
@@ -99,6 +100,13 @@ class AxiSlave {
     return read_watches.size() - 1;
   }
 
+  // Read bursts requested inside [lo, hi), counted at the AR handshake
+  std::vector<WatchRange> request_watches;
+  size_t add_request_watch(uint64_t lo, uint64_t hi) {
+    request_watches.push_back({lo, hi, 0, 0});
+    return request_watches.size() - 1;
+  }
+
   const std::vector<std::string>& violations() const { return violations_; }
   void clear_violations() { violations_.clear(); }
   bool idle() const { return reads_.empty() && writes_.empty() && bq_.empty() && wq_.empty(); }
@@ -106,6 +114,12 @@ class AxiSlave {
   // Statistics since construction
   uint64_t read_beats = 0, write_beats = 0, read_bursts = 0, write_bursts = 0;
   uint64_t error_bursts = 0;
+  // Backpressure: cycles with VALID waiting for READY, and ready read beats or write
+  // responses held back by a gap
+  uint64_t ar_stalls = 0, aw_stalls = 0, w_stalls = 0, r_gaps = 0, b_gaps = 0;
+  // Read beats returned with an error response, and the cycle of the first since the test
+  // last set it to zero
+  uint64_t error_beats = 0, first_error_cycle = 0;
   uint32_t max_reads_outstanding = 0, max_writes_outstanding = 0;
   uint64_t cycle = 0;
 

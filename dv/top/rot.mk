@@ -10,7 +10,7 @@ test-top-rot-long:
 	{ $(call top_build,ksr,ksr,1,304,0); } || rc=1; \
 	$(BUILD)/top/ksr/Vtb_top $(TOP_RUN) +tests=top_rot_recompute || rc=1; \
 	{ $(call top_build,ksr_one_limb,ksr,1,304,1); } || rc=1; \
-	$(BUILD)/top/ksr_one_limb/Vtb_top $(TOP_RUN) +tests=top_rot,top_rot_key_error,top_rot_mixed || rc=1; \
+	$(BUILD)/top/ksr_one_limb/Vtb_top $(TOP_RUN) +tests=top_rot,top_rot_key_error,top_rot_mixed,top_rot_key_error_ahead || rc=1; \
 	exit $$rc
 
 # Use case 6 needs the full scratchpad at N = 2^13 with 24 Q limbs

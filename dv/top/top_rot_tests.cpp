@@ -1,5 +1,6 @@
 // Top-level tests of rotation jobs
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <random>
 
@@ -111,6 +112,71 @@ SeenRecord run_one(Env& env, int q, const gbm::Desc& d, const char* what) {
               (unsigned long long)(env.cycle - c));
   std::fflush(stdout);
   return s;
+}
+
+// Watches of one pass: the requests and beats of its key set on both key ports and the
+// write beats of its output
+struct PassWatch {
+  size_t request[2], beats[2], write;
+};
+
+std::vector<PassWatch> watch_passes(Env& env, const gbm::Image& img, const gbm::Desc& d) {
+  const uint64_t lb = gbm::limb_bytes(img.logn);
+  const uint64_t out_bytes = 2 * uint64_t(d.rescale ? d.level : d.level + 1) * lb;
+  AxiSlave* keys[2] = {&env.key0, &env.key1};
+  for (AxiSlave* k : keys) {
+    k->request_watches.clear();
+    k->read_watches.clear();
+  }
+  std::vector<PassWatch> passes;
+  for (int r = 0; r < d.rots; r++) {
+    const gbm::KeySetEntry& e = img.keyset[d.keyset + r];
+    const uint64_t lo = e.b_base, hi = lo + uint64_t(e.dnum) * img.basis() * lb;
+    PassWatch w;
+    for (int p = 0; p < 2; p++) {
+      w.request[p] = keys[p]->add_request_watch(lo, hi);
+      w.beats[p] = keys[p]->add_read_watch(lo, hi);
+    }
+    const uint64_t out = d.dest + uint64_t(r) * d.stride;
+    w.write = env.ct.add_watch(out, out + out_bytes);
+    passes.push_back(w);
+  }
+  return passes;
+}
+
+// Cycle relative to the origin, or a dash when nothing was seen
+std::string at(uint64_t beats, uint64_t cycle, uint64_t origin) {
+  return beats ? std::to_string(int64_t(cycle) - int64_t(origin)) : std::string("-");
+}
+
+// Print the busy cycles of each key port and of the write channel, pass by pass
+void print_passes(Env& env, const std::vector<PassWatch>& passes, uint64_t origin) {
+  AxiSlave* keys[2] = {&env.key0, &env.key1};
+  std::printf("  port view per pass, cycles from the doorbell; a busy cycle carries one beat\n");
+  std::printf("  %4s  %-30s  %-30s  %-30s\n", "pass", "key0 busy, first..last", "key1 busy, first..last",
+              "ct write busy, first..last");
+  for (size_t r = 0; r < passes.size(); r++) {
+    char cols[3][64];
+    for (int p = 0; p < 2; p++) {
+      const WatchRange& w = keys[p]->read_watches[passes[r].beats[p]];
+      std::snprintf(cols[p], sizeof cols[p], "%llu, %s..%s", (unsigned long long)w.beats,
+                    at(w.beats, w.first_cycle, origin).c_str(), at(w.beats, w.last_cycle, origin).c_str());
+    }
+    const WatchRange& w = env.ct.watch(passes[r].write);
+    std::snprintf(cols[2], sizeof cols[2], "%llu, %s..%s", (unsigned long long)w.beats,
+                  at(w.beats, w.first_cycle, origin).c_str(), at(w.beats, w.last_cycle, origin).c_str());
+    std::printf("  %4zu  %-30s  %-30s  %-30s\n", r, cols[0], cols[1], cols[2]);
+  }
+  std::fflush(stdout);
+}
+
+// First key request of a pass on either key port, zero if none
+uint64_t first_request(Env& env, const PassWatch& w) {
+  const WatchRange& a = env.key0.request_watches[w.request[0]];
+  const WatchRange& b = env.key1.request_watches[w.request[1]];
+  if (!a.beats) return b.beats ? b.first_cycle : 0;
+  if (!b.beats) return a.first_cycle;
+  return std::min(a.first_cycle, b.first_cycle);
 }
 
 // R = 1, 2 and 8 at N = 2^12 with and without rescale, bit-exact, and the overlap rule
@@ -461,6 +527,203 @@ void test_rot_errors(Env& env) {
         gbm::ST_OK, 4, "next job");
 }
 
+// A key b read error in pass r+2 of eight, placed where pass r is in its ModDown and pass r+1
+// in its key inner product once the key traffic runs two passes ahead: SLVERR on key port 1,
+// then DECERR on key port 0, then an exact job
+void test_rot_key_error_ahead(Env& env) {
+  env.set_deadline(4 * kQuickBudget);
+  std::mt19937_64 rng(env.seed + 22);
+  standard_setup(env);
+  progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
+  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 103);
+  load_ok(env, 0, 0, img, 0x170);
+  const uint64_t lb = gbm::limb_bytes(img.logn);
+  const int r = 3, bad_pass = r + 2;
+
+  struct Case {
+    AxiSlave* port;
+    int port_code;
+    uint32_t resp;
+    const char* name;
+  };
+  const Case cases[] = {{&env.key1, gbm::PORT_KEY1, GB_RESP_SLVERR, "SLVERR on key port 1"},
+                        {&env.key0, gbm::PORT_KEY0, GB_RESP_DECERR, "DECERR on key port 0"}};
+  uint32_t tag = 0x171;
+  for (const Case& c : cases) {
+    // Fail the first burst of key set r+2 on the chosen port. Both key ports are assumed to
+    // carry limbs of every pass, so some limb of the pass meets the error.
+    const gbm::KeySetEntry& e = img.keyset[bad_pass];
+    const uint64_t lo = e.b_base, hi = lo + uint64_t(e.dnum) * img.basis() * lb;
+    env.key0.clear_errors();
+    env.key1.clear_errors();
+    env.emap.clear();
+    c.port->add_error({lo, hi, c.resp, true, false, 1});
+    env.emap.add_read(c.port_code, lo, hi - lo, uint8_t(c.resp));
+    c.port->first_error_cycle = 0;
+    const uint64_t errors = c.port->error_bursts;
+
+    gbm::Desc d = rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng);
+    std::vector<PassWatch> passes = watch_passes(env, img, d);
+    size_t n = env.records.size();
+    uint32_t index = env.enqueue(0, d);
+    expect_eq(env, env.expected(0, index).rec.status, gbm::ST_MEM_ERROR, "model status");
+    expect_eq(env, env.expected(0, index).rec.rots_done, bad_pass, "model ROTS_DONE");
+    const uint64_t bell = env.cycle;
+    env.doorbell(0);
+    env.wait_records(n + 1);
+    const gbm::Record& rec = env.records.back().rec;
+    std::printf("  %s in pass %d: status %u ROTS_DONE %u DETAIL %#x\n", c.name, bad_pass,
+                rec.status, rec.rots_done, rec.detail);
+    print_passes(env, passes, bell);
+
+    // Where the error response landed against the writes of outputs r and r+1
+    const uint64_t err = c.port->first_error_cycle;
+    const WatchRange& out_r = env.ct.watch(passes[r].write);
+    const WatchRange& out_next = env.ct.watch(passes[r + 1].write);
+    const uint64_t ahead = first_request(env, passes[bad_pass]);
+    std::printf("  error response at %s; key set %d first requested at %s; output %d written "
+                "%s..%s, output %d written %s..%s (cycles from the doorbell)\n",
+                at(err != 0, err, bell).c_str(), bad_pass, at(ahead != 0, ahead, bell).c_str(), r,
+                at(out_r.beats, out_r.first_cycle, bell).c_str(),
+                at(out_r.beats, out_r.last_cycle, bell).c_str(), r + 1,
+                at(out_next.beats, out_next.first_cycle, bell).c_str(),
+                at(out_next.beats, out_next.last_cycle, bell).c_str());
+    const char* reached;
+    if (!err || !out_r.beats || !out_next.beats)
+      reached = "not placed: the error or one of the outputs was not seen";
+    else if (err < out_r.first_cycle)
+      reached = "before output r's first write, so the two-pass run-ahead was reached";
+    else if (err <= out_r.last_cycle)
+      reached = "during output r's write-back, so the key traffic ran more than a pass ahead";
+    else if (err < out_next.first_cycle)
+      reached = "between outputs r and r+1, one pass of run-ahead; the two-pass overlap was "
+                "not reached on this design";
+    else
+      reached = "during or after output r+1's write-back; the run-ahead was not reached on this "
+                "design";
+    std::printf("  the error arrived %s\n", reached);
+    std::fflush(stdout);
+
+    expect_eq(env, rec.status, gbm::ST_MEM_ERROR, std::string(c.name) + ": status");
+    expect_eq(env, rec.rots_done, bad_pass, std::string(c.name) + ": ROTS_DONE");
+    expect_eq(env, rec.detail, c.resp | (uint32_t(c.port_code) << 2),
+              std::string(c.name) + ": DETAIL");
+    expect(env, c.port->error_bursts > errors, std::string(c.name) + ": no error was injected");
+    expect_untouched(env, d, bad_pass, c.name);
+  }
+
+  env.key0.clear_errors();
+  env.key1.clear_errors();
+  env.emap.clear();
+  SeenRecord s = run_one(env, 0, rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng),
+                         "the next job on the queue");
+  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the next job");
+}
+
+// Abort a rotation job while its key traffic runs two passes ahead of its key inner product,
+// beside a KS job on another queue, then a job that needs the whole scratchpad
+void test_rot_abort_ahead(Env& env) {
+  env.set_deadline(4 * kQuickBudget);
+  std::mt19937_64 rng(env.seed + 23);
+  standard_setup(env);
+  progress("building eight rotation key sets and a relinearization key");
+  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 104);
+  load_ok(env, 0, 0, img, 0x180);
+  gbm::Image relin = make_image(env, 12, 4, 2, {{2, 3}}, 105);
+  load_ok(env, 1, 1, relin, 0x181);
+  const uint64_t lb = gbm::limb_bytes(img.logn);
+  const int r = 2;
+
+  size_t n = env.records.size();
+  gbm::Desc victim_desc = rot_desc(env, img, 0, 0, 8, 3, true, 0x182, rng);
+  std::vector<PassWatch> passes = watch_passes(env, img, victim_desc);
+  const uint64_t bell = env.cycle;
+  uint32_t victim = env.submit(0, victim_desc);
+  env.expected(0, victim).check_fields = false;
+  env.submit(1, ks_desc(env, relin, 1, 0, 3, true, true, 0x183, rng));
+
+  // Abort once key set r+2 is requested before output r's first write, or else at that write
+  auto victim_done = [&] {
+    for (size_t i = n; i < env.records.size(); i++)
+      if (env.records[i].rec.queue == 0) return true;
+    return false;
+  };
+  const WatchRange& out_r = env.ct.watch(passes[r].write);
+  while (!first_request(env, passes[r + 2]) && !out_r.beats && !victim_done()) env.step();
+  expect(env, !victim_done(), "the rotation job finished before the abort");
+  const uint64_t ahead2 = first_request(env, passes[r + 2]);
+  const uint64_t ahead1 = first_request(env, passes[r + 1]);
+  const bool two_ahead = ahead2 && !out_r.beats;
+  env.queue_ctrl(0, GB_QCTRL_ABORT);
+  std::printf("  abort written at %llu: key set %d first requested at %s, key set %d at %s, "
+              "output %d first written at %s (cycles from the doorbell)\n",
+              (unsigned long long)(env.cycle - bell), r + 1, at(ahead1 != 0, ahead1, bell).c_str(),
+              r + 2, at(ahead2 != 0, ahead2, bell).c_str(), r,
+              at(out_r.beats, out_r.first_cycle, bell).c_str());
+  if (two_ahead)
+    std::printf("  point reached: key traffic two passes ahead (key set %d requested before "
+                "output %d's first write)\n", r + 2, r);
+  else if (ahead1 && ahead1 < out_r.first_cycle)
+    std::printf("  point reached: one pass ahead only (key set %d requested before output %d's "
+                "first write, key set %d not); aborted at output %d's first write beat\n",
+                r + 1, r, r + 2, r);
+  else
+    std::printf("  point reached: no run-ahead (key set %d not requested before output %d's first "
+                "write); aborted at that write beat\n", r + 1, r);
+  std::fflush(stdout);
+
+  env.wait_records(n + 2);
+  for (size_t i = n; i < n + 2; i++) {
+    const gbm::Record& rec = env.records[i].rec;
+    if (rec.queue != 0) continue;
+    std::printf("  aborted job: status %u ROTS_DONE %u DETAIL %#x\n", rec.status, rec.rots_done,
+                rec.detail);
+    expect_eq(env, rec.status, gbm::ST_ABORTED, "status of the aborted job");
+    expect_eq(env, rec.host_tag, 0x182, "HOST_TAG of the aborted job");
+
+    // Every output is whole and exact, untouched, or partly written; ROTS_DONE counts the whole
+    const uint64_t out_bytes = 6 * lb;
+    int whole = 0, partial = 0;
+    for (int k = 0; k < 8; k++) {
+      const uint64_t a = victim_desc.dest + k * victim_desc.stride;
+      std::string why;
+      bool exact = env.compare_range(a, out_bytes, &why);
+      std::vector<uint8_t> got(out_bytes);
+      env.mem.read(a, got.data(), out_bytes);
+      bool fill = std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kFill; });
+      const char* state = exact ? "whole and exact" : fill ? "untouched" : "partly written";
+      std::printf("    output %d: %s, %llu write beats\n", k, state,
+                  (unsigned long long)env.ct.watch(passes[k].write).beats);
+      if (exact) whole++;
+      if (!exact && !fill) partial++;
+      if (k < rec.rots_done && !exact)
+        env.fail("output " + std::to_string(k) + " is counted in ROTS_DONE but " + why);
+      if (k >= rec.rots_done && exact)
+        env.fail("output " + std::to_string(k) + " is whole but ROTS_DONE is " +
+                 std::to_string(rec.rots_done));
+    }
+    progress("%llu outputs whole, %llu partly written (the destination of an aborted job is "
+             "undefined)", whole, partial);
+  }
+  expect(env, step_until(env, [&] { return queue_state(env, 0) == GB_QST_PAUSED; }, 200000, 50),
+         "queue 0 did not pause after the abort");
+  expect_eq(env, slot_refs(env, 0), 0, "slot 0 references left after the abort");
+  expect_eq(env, slot_refs(env, 1), 0, "slot 1 references left after the KS job");
+
+  // N = 2^13, l+1 = 12, K = 12, dnum = 1 leaves less room than the aborted job's minimum
+  const int64_t big_lines = gbm::footprint_limbs(false, 11, 12, 12, 1) * 32;
+  const int64_t victim_lines = gbm::footprint_limbs(true, 3, 2, 2, 8) * 16;
+  const int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
+  expect(env, big_lines <= capacity && big_lines + victim_lines > capacity,
+         "the large job does not need the aborted job's region");
+  progress("building a relinearization key for the whole-scratchpad job");
+  gbm::Image big = make_image(env, 13, 12, 12, {{1, 11}}, 106);
+  load_ok(env, 2, 2, big, 0x184);
+  SeenRecord s = run_one(env, 2, ks_desc(env, big, 2, 0, 11, true, true, 0x185, rng),
+                         "whole-scratchpad job after the abort");
+  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
+}
+
 // A rotation job that cannot keep its extended digits: N = 2^12, l+1 = 48, K = 12 on the
 // 4 MiB build takes 211 of 228 limbs, and its kept digits would need 192 more
 void test_rot_recompute(Env& env) {
@@ -654,6 +917,8 @@ const std::vector<TestDef>& rot_tests() {
       {"top_rot_abort", test_rot_abort, false, true},
       {"top_rot_mixed", test_rot_mixed, false, true},
       {"top_rot_errors", test_rot_errors, false, true},
+      {"top_rot_key_error_ahead", test_rot_key_error_ahead, false, true},
+      {"top_rot_abort_ahead", test_rot_abort_ahead, false, true},
       {"top_rot_recompute", test_rot_recompute, true, true},
 #if GB_TB_SPAD_ROWS >= 4864
       // These need the full scratchpad, so only its build lists them

@@ -14,6 +14,57 @@ uint32_t slot_refs(Env& env, int s) {
   return env.csr_read(GB_REG_P(s, GB_P_STATE)) & (GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK);
 }
 
+PortSnapshot port_counts(Env& env) {
+  PortSnapshot snap;
+  const AxiSlave* ports[3] = {&env.ct, &env.key0, &env.key1};
+  for (int i = 0; i < 3; i++) {
+    const AxiSlave& p = *ports[i];
+    snap[i] = {p.read_bursts, p.read_beats, p.write_bursts, p.write_beats, p.ar_stalls,
+               p.aw_stalls, p.w_stalls, p.r_gaps, p.b_gaps};
+  }
+  return snap;
+}
+
+bool check_backpressure(Env& env, const PortSnapshot& before) {
+  static const char* const names[3] = {"ct", "key0", "key1"};
+  PortSnapshot now = port_counts(env);
+  bool ok = true;
+  for (int i = 0; i < 3; i++) {
+    PortCounts d;
+    const PortCounts& a = before[i];
+    const PortCounts& b = now[i];
+    d.read_bursts = b.read_bursts - a.read_bursts;
+    d.read_beats = b.read_beats - a.read_beats;
+    d.write_bursts = b.write_bursts - a.write_bursts;
+    d.write_beats = b.write_beats - a.write_beats;
+    d.ar_stalls = b.ar_stalls - a.ar_stalls;
+    d.aw_stalls = b.aw_stalls - a.aw_stalls;
+    d.w_stalls = b.w_stalls - a.w_stalls;
+    d.r_gaps = b.r_gaps - a.r_gaps;
+    d.b_gaps = b.b_gaps - a.b_gaps;
+    std::printf("  %-4s backpressure: %llu read bursts, %llu cycles of ARVALID without ARREADY; "
+                "%llu read beats, %llu ready beats held back\n",
+                names[i], (unsigned long long)d.read_bursts, (unsigned long long)d.ar_stalls,
+                (unsigned long long)d.read_beats, (unsigned long long)d.r_gaps);
+    bool port_ok = d.read_bursts && d.ar_stalls && d.r_gaps;
+    if (i == 0) {
+      std::printf("  %-4s backpressure: %llu write bursts, %llu cycles of AWVALID without AWREADY; "
+                  "%llu write beats, %llu cycles of WVALID without WREADY; %llu responses held "
+                  "back\n",
+                  names[i], (unsigned long long)d.write_bursts, (unsigned long long)d.aw_stalls,
+                  (unsigned long long)d.write_beats, (unsigned long long)d.w_stalls,
+                  (unsigned long long)d.b_gaps);
+      port_ok = port_ok && d.write_bursts && d.aw_stalls && d.w_stalls && d.b_gaps;
+    }
+    if (!port_ok) {
+      env.fail(std::string("port ") + names[i] + " saw no backpressure on one of its channels");
+      ok = false;
+    }
+  }
+  std::fflush(stdout);
+  return ok;
+}
+
 void expect(Env& env, bool cond, const std::string& what) {
   if (!cond) env.fail(what);
 }

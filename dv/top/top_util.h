@@ -1,6 +1,7 @@
 // Shared helpers of the top-level tests
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <random>
 #include <string>
@@ -52,6 +53,19 @@ class MemoryTiming {
   Env& env_;
   AxiSlaveConfig saved_[3];
 };
+
+// Traffic and backpressure counts of one AXI port
+struct PortCounts {
+  uint64_t read_bursts = 0, read_beats = 0, write_bursts = 0, write_beats = 0;
+  uint64_t ar_stalls = 0, aw_stalls = 0, w_stalls = 0, r_gaps = 0, b_gaps = 0;
+};
+using PortSnapshot = std::array<PortCounts, 3>;
+
+// Counts of the ciphertext, key 0 and key 1 ports
+PortSnapshot port_counts(Env& env);
+
+// Print the backpressure since `before` and fail unless every channel of every port saw some
+bool check_backpressure(Env& env, const PortSnapshot& before);
 
 // Queue state field of Q_STATUS, and the two reference counts of a slot
 uint32_t queue_state(Env& env, int q);
