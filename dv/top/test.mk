@@ -8,6 +8,16 @@ TOP_SEED ?= 1
 TOP_KNOWN := $(shell sed -n 's/^top:\([a-z_0-9]*\).*/\1/p' dv/known_failures.txt | paste -sd, -)
 TOP_RUN := +verilator+rand+reset+2 +seed=$(TOP_SEED) +known=$(TOP_KNOWN)
 
+# Run BINARY with ARGS once for every seed of the comma-separated TOP_SEED; every seed runs
+# even when an earlier one fails
+top_comma := ,
+top_each_seed = rc=0; \
+	for s in $(subst $(top_comma), ,$(TOP_SEED)); do \
+		echo "seed $$s"; \
+		$(1) +verilator+rand+reset+2 +seed=$$s +known=$(TOP_KNOWN) $(2) || rc=1; \
+	done; \
+	exit $$rc
+
 # Build NAME from FILELIST, with the bound checkers, and KSR, SPAD_ROWS and ONE_LIMB_RINGS
 top_build = mkdir -p $(BUILD)/top/$(1) && rm -f $(BUILD)/top/$(1)/Vtb_top && \
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_top \
@@ -53,10 +63,11 @@ top_build_dir = mkdir -p $(1) && rm -f $(1)/Vtb_top && \
 
 .PHONY: test-top-perf test-top-uc3
 
-# Use case 2 needs the full scratchpad, so it has its own build
+# Use case 2 needs the full scratchpad, so it has its own build; TOP_SEED=1,2,3 runs three
+# backpressure patterns
 test-top-perf:
 	$(call top_build_dir,$(BUILD)/top-perf,4864)
-	$(BUILD)/top-perf/Vtb_top $(TOP_RUN) +tests=top_uc2_perf
+	@$(call top_each_seed,$(BUILD)/top-perf/Vtb_top,+tests=top_uc2_perf)
 
 # Use case 3 with its job count; UC3_JOBS=200 runs the full case
 UC3_JOBS ?= 200

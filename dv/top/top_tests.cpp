@@ -3,6 +3,7 @@
 #include "top_util.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -716,14 +717,16 @@ gbm::Image uc3_image(Env& env, int v, const std::vector<KeyDef>& keys, int nq, i
 
 }  // namespace
 
-// Use case 2: back-to-back key switches at N = 2^13, l+1 = 24, dnum = 3, K = 8
+// Use case 2: sustained key switches at N = 2^13, l+1 = 24, dnum = 3, K = 8
 void test_uc2_perf(Env& env) {
   std::mt19937_64 rng(env.seed + 14);
   MemoryTiming timing(env);
   timing.fixed_latency(300);
-  env.set_deadline(4000000);
   standard_setup(env, 6, 4);
-  const int logn = 13, nq = 24, np = 8, dnum = 3, l = nq - 1, jobs = 10, warmup = 2;
+  const int logn = 13, nq = 24, np = 8, dnum = 3, l = nq - 1;
+  // The window runs from record 4 to record 12, with four jobs still behind it
+  const int jobs = 16, window_first = 4, window_last = 12;
+  const int window_jobs = window_last - window_first;
   int alpha = (l + dnum) / dnum;
   if (gbm::too_large(false, l, alpha, np, 0, logn, env.spad_rows)) {
     env.fail("the job does not fit in SPAD_ROWS = " + std::to_string(env.spad_rows) +
@@ -731,67 +734,91 @@ void test_uc2_perf(Env& env) {
     return;
   }
 
+  // Count the transforms of one job and their butterfly cycles
+  const uint64_t n = uint64_t(1) << logn;
+  const uint64_t transform_cycles = n / 2 * logn / 128;
+  const uint64_t modup = uint64_t(l + 1) + uint64_t(dnum) * (l + 1 + np) - (l + 1);
+  const uint64_t moddown = 2 * (uint64_t(np + 1) + uint64_t(l));
+  const uint64_t transforms = modup + moddown;
+  const uint64_t job_busy = transforms * transform_cycles;
+  progress("%llu transforms of %llu cycles per job, %llu butterfly cycles", transforms,
+           transform_cycles, job_busy);
+
   // Load the image with its key set
   progress("memory latency %llu cycles on every port, random backpressure", 300);
   progress("building keys (N = 2^%llu, %llu Q and %llu P primes)", logn, nq, np);
   gbm::Image img = make_image(env, logn, nq, np, {{dnum, l}}, 141);
   progress("primes from %#llx down to %#llx", img.q(0), img.q(nq + np - 1));
   load(env, 0, 0, img, 0x140);
+  env.set_deadline(uint64_t(jobs) * 150000);
 
   // Queue every job, alternating two queues
-  size_t n = env.records.size();
+  size_t first_record = env.records.size();
   for (int j = 0; j < jobs; j++) {
     env.enqueue(j % 2, ks_desc(env, img, 0, 0, l, true, true, 0x141 + uint32_t(j), rng));
     progress("job %llu queued", j);
   }
-  Counters before = read_counters(env);
+  PortSnapshot ports = port_counts(env);
   env.doorbell(0);
   env.doorbell(1);
 
-  // Sample the counters as each record arrives
-  std::vector<Counters> at(jobs);
-  for (int j = 0; j < jobs; j++) {
-    env.wait_records(n + j + 1);
-    at[j] = read_counters(env);
+  // Sample the counters as the window's first and last records arrive
+  Counters at_first, at_last;
+  for (int j = 1; j <= jobs; j++) {
+    env.wait_records(first_record + j);
+    if (j == window_first) at_first = read_counters(env);
+    if (j == window_last) at_last = read_counters(env);
     const SeenRecord& s = env.records.back();
     progress("record %llu: start %llu end %llu", j, s.start, s.end);
   }
   std::vector<uint64_t> ends;
-  for (size_t i = n; i < env.records.size(); i++) {
+  for (size_t i = first_record; i < env.records.size(); i++) {
     ends.push_back(env.records[i].end);
     expect_eq(env, env.records[i].rec.status, gbm::ST_OK,
               "status of job " + std::to_string(env.records[i].rec.host_tag - 0x141));
   }
   std::sort(ends.begin(), ends.end());
+  check_backpressure(env, ports);
+  for (int i = 0; i < 3; i++) {
+    const AxiSlaveConfig& c = timing.port(i).cfg;
+    expect(env, c.lat_min == 300 && c.lat_max == 300, "memory latency is not 300 cycles");
+  }
 
-  // Steady state from the end of the first pair of jobs, one per context
-  uint64_t span = ends[jobs - 1] - ends[warmup - 1];
-  double per_job = double(span) / (jobs - warmup);
-  const Counters& a = at[warmup - 1];
-  const Counters& b = at[jobs - 1];
-  double util = double(b.ntt_busy - a.ntt_busy) / double(b.cycle - a.cycle);
-  double util_all = double(b.ntt_busy - before.ntt_busy) / double(b.cycle - before.cycle);
-  double idle = double(b.idle - a.idle) / double(b.cycle - a.cycle);
+  // Steady state in the middle of the stream
+  const uint64_t window = at_last.cycle - at_first.cycle;
+  const double per_job = double(window) / window_jobs;
+  const double util = double(at_last.ntt_busy - at_first.ntt_busy) / double(window);
+  const double idle = double(at_last.idle - at_first.idle) / double(window);
+  const double expected_util = double(job_busy) / per_job;
+  const double per_job_records = double(ends[window_last - 1] - ends[window_first - 1]) / window_jobs;
   std::printf("  first job, launch to record: %llu cycles\n",
-              (unsigned long long)(ends[0] - env.records[n].start));
-  for (int j = warmup; j < jobs; j++)
+              (unsigned long long)(ends[0] - env.records[first_record].start));
+  for (int j = 1; j < jobs; j++)
     std::printf("  record %d ends %llu cycles after record %d\n", j + 1,
                 (unsigned long long)(ends[j] - ends[j - 1]), j);
-  std::printf("  steady state over jobs %d to %d: %.0f cycles per job (target at most %llu)\n",
-              warmup + 1, jobs, per_job, (unsigned long long)kUc2JobCycles);
-  std::printf("  NTT butterfly utilization over the same window: %.1f %% (target at least %.0f %%),"
-              " %.1f %% over the whole run, datapath idle %.1f %% of the window\n",
-              100 * util, 100 * kUc2NttUtilization, 100 * util_all, 100 * idle);
+  std::printf("  window from record %d to record %d of %d: %llu cycles, %.0f cycles per job "
+              "(%.0f by the records' END stamps), target at most %llu\n",
+              window_first, window_last, jobs, (unsigned long long)window, per_job,
+              per_job_records, (unsigned long long)kUc2JobCycles);
+  std::printf("  NTT butterfly utilization in the window: %.2f %% by NTT_BUSY, %.2f %% by "
+              "%llu / %.0f cycles per job; target at least %.0f %%; datapath idle %.1f %%\n",
+              100 * util, 100 * expected_util, (unsigned long long)job_busy, per_job,
+              100 * kUc2NttUtilization, 100 * idle);
   std::fflush(stdout);
+  char buf[200];
+  if (std::abs(util - expected_util) > 0.005) {
+    std::snprintf(buf, sizeof buf, "use case 2: NTT_BUSY gives %.2f %% but %llu busy cycles per "
+                  "job give %.2f %%, more than 0.5 points apart", 100 * util,
+                  (unsigned long long)job_busy, 100 * expected_util);
+    env.fail(buf);
+  }
   if (per_job > double(kUc2JobCycles)) {
-    char buf[160];
     std::snprintf(buf, sizeof buf, "use case 2: %.0f cycles per job, target at most %llu", per_job,
                   (unsigned long long)kUc2JobCycles);
     env.fail(buf);
   }
   if (util < kUc2NttUtilization) {
-    char buf[160];
-    std::snprintf(buf, sizeof buf, "use case 2: NTT utilization %.1f %%, target at least %.0f %%",
+    std::snprintf(buf, sizeof buf, "use case 2: NTT utilization %.2f %%, target at least %.0f %%",
                   100 * util, 100 * kUc2NttUtilization);
     env.fail(buf);
   }
