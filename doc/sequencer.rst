@@ -282,10 +282,11 @@ order its consumer reads it.
    * - gb_kexp
      - key a limb (j, m) in the key order, seed m, key set and digit bytes
    * - gb_dma
-     - the input limbs first, then key b limbs in the key order (alternating
-       key port 0 and 1), then the c0 limbs and, with ADD_C1, the c1 limbs
-       (q_l first when fused), then the write-back. Each stream advances
-       independently, in that priority.
+     - the input limbs, the write-back, the key b limbs in the key order
+       (alternating key port 0 and 1 over the whole job), and the c0 limbs
+       and, with ADD_C1, the c1 limbs (q_l first when fused). Each stream
+       advances independently, and a command is built from the first stream
+       in this list that is ready.
    * - gb_auto
      - ROT only: every extended-digit limb in the key order into the x ring,
        then every c ring limb in fetch order into the automorphism c ring
@@ -362,10 +363,11 @@ when the counts reach thresholds computed with the command.
    * - key a expansion
      - the ring has a free limb
    * - key b fetch
-     - the ring has a free limb and two cycles have passed since the previous
-       key b fetch was built, because the limb's byte offset (basis mapping,
-       row and the 4.5N multiply) is formed over two registered steps ahead
-       of the add to the key set base
+     - the ring has a free limb, fewer than eight key b reads of the job are
+       in flight on the limb's key port, and two cycles have passed since the
+       previous key b fetch was built, because the limb's byte offset (basis
+       mapping, row and the 4.5N multiply) is formed over two registered
+       steps ahead of the add to the key set base
    * - ModDown INTT of the special limbs
      - the last digit's special limbs are through the key inner product, and
        for acc1 the acc0 conversion has completed
@@ -496,7 +498,11 @@ earlier passes, the key inner product and automorphisms of pass r+1 under
 the ModDown and write-back of pass r, and the ModDown of pass r+1 under the
 write-back of pass r. Two outstanding writes keep the write channel busy,
 and the limit leaves the rest of the gb_dma command queue to the key b
-fetch. A key b part entering a pass reads that pass's key b base from the
+fetch. A key b fetch is offered only while its key port has fewer than eight
+of the job's reads in flight, the open limit of a gb_dma key engine, because
+gb_dma takes commands through one register and a fetch waiting there for its
+engine would hold back every write-back and c read behind it. For the same
+reason the write-back is built ahead of the key b fetch. A key b part entering a pass reads that pass's key b base from the
 context's copy of the key directory, and the front reads the pass's Galois
 element from a second copy. While the front is a pass ahead, the back sees
 the key inner product count as complete, and gb_auto builds the c limbs of
@@ -669,7 +675,7 @@ Measured figures
      - value
      - measured by
    * - cases passed
-     - 23 of 23 in each of the three KS runs, 34 of 34 in each of the two
+     - 23 of 23 in each of the three KS runs, 35 of 35 in each of the two
        KSR runs
      - ``make test-seq``
    * - launch to first fetch of an accepted job
@@ -690,8 +696,9 @@ Measured figures
      - ``make test-seq-perf``
    * - use case 6 job alone (use case 2 parameters, R = 8, fused, digits
        kept, two accumulator pairs)
-     - 315,377 cycles, 58.0 % of eight back-to-back key switches
-       (8 x 68,024), against a target of 55 %
+     - 284,513 cycles, 52.3 % of eight back-to-back key switches
+       (8 x 68,024), against a target of 55 % (315,377 cycles and 58.0 %
+       before the key parts ran ahead)
      - ``make test-seq-perf``
    * - largest ROT job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), R = 1
      - 2,685,807 cycles, bit-exact
@@ -711,7 +718,157 @@ policy, not the datapath, and the top-level tests measure the targets of use
 cases 2 and 6. The run also checks every job's record and destination
 against the model. It builds the KSR configuration and takes a few minutes.
 The largest ROT job at R = 8 is not run here, because it takes about eight
-times as long as at R = 1.
+times as long as at R = 1. For a job that is alone and is a rotation job, the
+run also prints the busy cycles of every rotation, which the cause table
+below is taken from.
+
+Use case 6 by cause
+~~~~~~~~~~~~~~~~~~~
+
+The tables below split the use case 6 job of ``make test-seq-perf`` into
+rotations. A rotation's window runs from the last write-back completion of
+the rotation before it to its own last one, so the key traffic in a window
+belongs mostly to the next rotation. The columns are the window's cycles,
+the cycles in which each key port is busy (the mean of the two ports), the
+busy gb_kexp lanes (lane-cycles divided by 24), the cycles in which the
+butterflies hold a transform, the cycles in which the ciphertext write
+channel is busy, and the idle butterfly cycles by what is still running:
+the key inner product, a key b fetch, a key a expansion, the write-back. A
+rotation needs 27,648 key port cycles, 23,404 lane-cycles of gb_kexp,
+26,624 butterfly cycles (64 transforms) and 26,496 write cycles, and the
+ModUp of the first rotation another 39,936 butterfly cycles.
+
+Before the change, the key b fetch, key a expansion and automorphisms of a
+rotation started only when its accumulator pair was free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rotation
+     - cycles
+     - key ports
+     - gb_kexp
+     - butterflies
+     - write-back
+     - idle, key inner product
+     - idle, key b
+     - idle, key a
+     - idle, write-back
+   * - 0
+     - 79,753
+     - 55,296
+     - 46,808
+     - 70,724
+     - 26,496
+     - 3,570
+     - 3,927
+     - 1,438
+     - 0
+   * - 1
+     - 34,387
+     - 27,648
+     - 23,404
+     - 27,536
+     - 26,496
+     - 3,903
+     - 2,948
+     - 0
+     - 0
+   * - 2 to 6, each
+     - 33,539
+     - 27,648
+     - 23,404
+     - 26,688
+     - 26,496
+     - 3,903
+     - 2,948
+     - 0
+     - 0
+   * - 7
+     - 33,539
+     - 0
+     - 0
+     - 21,836
+     - 26,496
+     - 0
+     - 0
+     - 0
+     - 11,703
+
+With the key parts running ahead, a key b ring of 32 limbs and at most 16 key
+b reads in flight:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rotation
+     - cycles
+     - key ports
+     - gb_kexp
+     - butterflies
+     - write-back
+     - idle, key inner product
+     - idle, key b
+     - idle, key a
+     - idle, write-back
+   * - 0
+     - 79,753
+     - 62,472
+     - 54,318
+     - 75,335
+     - 26,496
+     - 643
+     - 3,356
+     - 325
+     - 0
+   * - 1
+     - 31,981
+     - 28,496
+     - 23,639
+     - 28,550
+     - 26,496
+     - 3,429
+     - 2
+     - 0
+     - 0
+   * - 2 to 5
+     - 28,719 to 28,873
+     - 27,648
+     - 23,404
+     - 26,688
+     - 26,496
+     - 2,030 to 2,184
+     - 1
+     - 0
+     - 0
+   * - 6
+     - 28,719
+     - 19,623
+     - 15,657
+     - 26,688
+     - 26,496
+     - 2,030
+     - 1
+     - 0
+     - 0
+   * - 7
+     - 28,873
+     - 0
+     - 0
+     - 16,211
+     - 26,496
+     - 0
+     - 0
+     - 0
+     - 12,662
+
+Before the change each rotation after the first took about 33,500 cycles,
+because the key ports waited for a free pair in every rotation (2,948 idle
+butterfly cycles with only a key b fetch running). Now the key ports run
+27,648 of about 28,800 cycles, and the butterflies wait about 2,100 cycles
+per rotation for the key inner product, which starts only when the write-back
+two rotations back has freed its pair. The last window is the ModDown and
+write-back of the last rotation, which nothing overlaps.
 
 Synthesis
 ---------

@@ -771,8 +771,9 @@ void rot_n16(Env& env, int rots) {
   size_t n = env.records.size();
   env.submit(q, d);
   std::vector<uint64_t> cycles(rots + 1), key(rots + 1), write(rots + 1), ntt(rots + 1);
+  std::vector<uint64_t> write_first(rots + 1, 0), write_last_cycle(rots + 1, 0);
   uint64_t key_last = env.key0.read_beats + env.key1.read_beats;
-  uint64_t write_first = env.ct.write_beats, write_last = write_first;
+  uint64_t write_base = env.ct.write_beats, write_last = write_base;
   uint64_t ntt_mark = read_counters(env).ntt_busy;
   int pass = 0;
   while (env.records.size() < n + 1) {
@@ -782,9 +783,13 @@ void rot_n16(Env& env, int rots) {
     cycles[pass]++;
     key[pass] += k - key_last;
     write[pass] += w - write_last;
+    if (w != write_last) {
+      if (write_first[pass] == 0) write_first[pass] = env.cycle;
+      write_last_cycle[pass] = env.cycle;
+    }
     key_last = k;
     write_last = w;
-    if (pass < rots && w - write_first >= uint64_t(pass + 1) * uint64_t(beats_per_rotation)) {
+    if (pass < rots && w - write_base >= uint64_t(pass + 1) * uint64_t(beats_per_rotation)) {
       uint64_t b = read_counters(env).ntt_busy;
       ntt[pass] = b - ntt_mark;
       ntt_mark = b;
@@ -795,11 +800,12 @@ void rot_n16(Env& env, int rots) {
   std::printf("  rotation job: status %u, ROTS_DONE %u, %llu cycles launch to record\n",
               s.rec.status, s.rec.rots_done, (unsigned long long)(s.end - s.start));
   std::printf("  per rotation: cycles, key port beats (mean of two), butterfly-busy cycles, "
-              "ciphertext write beats\n");
+              "ciphertext write beats, cycles from the first to the last write beat\n");
   for (int r = 0; r < rots; r++) {
-    std::printf("    rotation %d: %llu %llu %llu %llu\n", r, (unsigned long long)cycles[r],
+    std::printf("    rotation %d: %llu %llu %llu %llu %llu\n", r, (unsigned long long)cycles[r],
                 (unsigned long long)(key[r] / 2), (unsigned long long)ntt[r],
-                (unsigned long long)write[r]);
+                (unsigned long long)write[r],
+                (unsigned long long)(write_last_cycle[r] - write_first[r] + 1));
   }
   std::fflush(stdout);
   return s;

@@ -57,6 +57,7 @@ module gb_seq_chk #(
     input logic [              11:0] ka_depth,
     input logic [              11:0] kb_depth,
     input logic [              19:0] kb_ahead,
+    input logic [               1:0] ring_live,
     input logic [              19:0] ka_ahead,
     input logic [              19:0] x_ahead,
     input logic [              29:0] passes,
@@ -357,9 +358,10 @@ module gb_seq_chk #(
     wire [2:0] back_pass = passes[c*15+3+:3];
     wire [2:0] tail_pass = passes[c*15+:3];
 
+    // The counts of a job are valid from the cycle after its start pulse
     a_kb_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
-        kb_ahead[c*10+:10] <= {4'd0, kb_depth[c*6+:6]});
+        !ring_live[c] || (kb_ahead[c*10+:10] <= {4'd0, kb_depth[c*6+:6]}));
 
     a_ka_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -448,6 +450,10 @@ bind gb_seq gb_seq_chk #(
     .kb_ahead       ({
       g_ctx[1].u_ctx.u_dma_gen.kb_reg - g_ctx[1].u_ctx.kmac_all,
       g_ctx[0].u_ctx.u_dma_gen.kb_reg - g_ctx[0].u_ctx.kmac_all
+    }),
+    .ring_live      ({
+      g_ctx[1].u_ctx.running && !g_ctx[1].u_ctx.start_pulse_reg,
+      g_ctx[0].u_ctx.running && !g_ctx[0].u_ctx.start_pulse_reg
     }),
     .ka_ahead       ({
       g_ctx[1].u_ctx.u_kexp_gen.th_reg - g_ctx[1].u_ctx.kmac_all,

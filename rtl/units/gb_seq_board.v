@@ -24,6 +24,7 @@ module gb_seq_board (
     input  wire                 dma_issue,
     input  wire                 dma_issue_write,
     input  wire                 dma_issue_key,
+    input  wire                 dma_issue_key1,
     input  wire [          4:0] dma_issue_slot,
     input  wire                 auto_issue,
     input  wire [`GB_TAG_W-1:0] auto_issue_tag,
@@ -52,7 +53,8 @@ module gb_seq_board (
     output reg  [          9:0] tr_use_done,
     output reg  [          9:0] kmac_done,
     output reg  [          9:0] kmac_all,
-    output reg  [          5:0] kb_flight,
+    output reg  [          3:0] kb_flight0,
+    output reg  [          3:0] kb_flight1,
     output reg  [          9:0] md_intt_done,
     output reg  [          9:0] md_ystep_done,
     output reg  [          1:0] md_pass_done,
@@ -189,13 +191,19 @@ module gb_seq_board (
     end
   end
 
-  // Count the key b reads in flight
+  // Count the key b reads in flight on each key port
+  wire kb_issue0 = dma_issue && dma_issue_key && !dma_issue_key1;
+  wire kb_issue1 = dma_issue && dma_issue_key1;
+  wire kb_done0 = dma_done && (dma_kind == DMA_KB) && !dma_tag[6];
+  wire kb_done1 = dma_done && (dma_kind == DMA_KB) && dma_tag[6];
+
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      kb_flight <= 6'd0;
+      kb_flight0 <= 4'd0;
+      kb_flight1 <= 4'd0;
     end else begin
-      kb_flight <= kb_flight + {5'd0, dma_issue && dma_issue_key} -
-                   {5'd0, dma_done && (dma_kind == DMA_KB)};
+      kb_flight0 <= kb_flight0 + {3'd0, kb_issue0} - {3'd0, kb_done0};
+      kb_flight1 <= kb_flight1 + {3'd0, kb_issue1} - {3'd0, kb_done1};
     end
   end
 

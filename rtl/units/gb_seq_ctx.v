@@ -211,7 +211,8 @@ module gb_seq_ctx #(
   wire [9:0] tr_use_done;
   wire [9:0] kmac_done;
   wire [9:0] kmac_all;
-  wire [5:0] kb_flight;
+  wire [3:0] kb_flight0;
+  wire [3:0] kb_flight1;
   wire [9:0] md_intt_done;
   wire [9:0] md_ystep_done;
   wire [1:0] md_pass_done;
@@ -837,6 +838,7 @@ module gb_seq_ctx #(
       .dma_issue      (dma_issue),
       .dma_issue_write(dma_cmd_data[`GB_DMC_OP] == `GB_DMOP_WRITE),
       .dma_issue_key  (dma_cmd_data[`GB_DMC_PORT] != `GB_PORT_CT),
+      .dma_issue_key1 (dma_cmd_data[`GB_DMC_PORT] == `GB_PORT_KEY1),
       .dma_issue_slot (dma_cmd_tag[4:0]),
       .auto_issue     (auto_issue),
       .auto_issue_tag (auto_cmd_data[`GB_AUC_TAG]),
@@ -864,7 +866,8 @@ module gb_seq_ctx #(
       .tr_use_done    (tr_use_done),
       .kmac_done      (kmac_done),
       .kmac_all       (kmac_all),
-      .kb_flight      (kb_flight),
+      .kb_flight0     (kb_flight0),
+      .kb_flight1     (kb_flight1),
       .md_intt_done   (md_intt_done),
       .md_ystep_done  (md_ystep_done),
       .md_pass_done   (md_pass_done),
@@ -1128,7 +1131,8 @@ module gb_seq_ctx #(
       .addr_dest (dest_pass),
       .addr_bbase(bbase_pass),
       .kmac_all  (kmac_all),
-      .kb_flight (kb_flight),
+      .kb_flight0(kb_flight0),
+      .kb_flight1(kb_flight1),
       .c_use_done(c_use_done),
       .comb_done (comb_done_tail),
       .wr_done   (wr_done),

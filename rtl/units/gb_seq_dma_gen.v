@@ -40,7 +40,8 @@ module gb_seq_dma_gen #(
     input  wire [`GB_AXI_ADDR_W-1:0] addr_dest,
     input  wire [`GB_AXI_ADDR_W-1:0] addr_bbase,
     input  wire [               9:0] kmac_all,
-    input  wire [               5:0] kb_flight,
+    input  wire [               3:0] kb_flight0,
+    input  wire [               3:0] kb_flight1,
     input  wire [               9:0] c_use_done,
     input  wire [               9:0] comb_done,
     input  wire [               6:0] wr_done,
@@ -51,7 +52,7 @@ module gb_seq_dma_gen #(
     input  wire                      cmd_issue
 );
 
-  localparam [5:0] KB_FLIGHT_MAX = 6'd16;
+  localparam [3:0] KB_FLIGHT_MAX = 4'd8;
 
   localparam [3:0] KIND_IN = 4'd0;
   localparam [3:0] KIND_KB = 4'd1;
@@ -122,10 +123,11 @@ module gb_seq_dma_gen #(
 
   wire want_in = !in_done_reg;
   // The key b ring runs in key order across passes, so its count is the job's
-  // Keep at most 16 key b reads in flight, the open limit of gb_dma's two key engines, so that
-  // a prefetch never waits in gb_dma's command register ahead of a write-back or c read.
-  wire want_kb = !walk_done && kb_prep_reg[1] && (kb_ahead < {4'd0, kb_depth}) &&
-                 (kb_flight < KB_FLIGHT_MAX);
+  // Keep at most eight key b reads in flight per key port, the open limit of each gb_dma key
+  // engine, so that a prefetch never waits in gb_dma's command register ahead of a write-back
+  // or c read.
+  wire kb_port_room = kb_reg[0] ? (kb_flight1 < KB_FLIGHT_MAX) : (kb_flight0 < KB_FLIGHT_MAX);
+  wire want_kb = !walk_done && kb_prep_reg[1] && (kb_ahead < {4'd0, kb_depth}) && kb_port_room;
   wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg);
   // Write each output limb once its own COMBINE has completed
   // Keep at most two writes outstanding, which is enough to fill the write channel, so that
@@ -140,10 +142,12 @@ module gb_seq_dma_gen #(
   wire go_key = !stop_key && want_kb;
   wire go_c = !stop_back && want_c;
   wire go_wr = !stop_tail && want_wr;
+  // Take the input first, then the write-back, whose two outstanding writes must never wait
+  // behind the key b fetch of a pass ahead
   wire build = !have_reg && (go_in || go_key || go_c || go_wr);
-  wire kb_step = build && !go_in && go_key;
-  wire c_step = build && !go_in && !go_key && go_c;
-  wire wr_step = build && !go_in && !go_key && !go_c;
+  wire wr_step = build && !go_in && go_wr;
+  wire kb_step = build && !go_in && !go_wr && go_key;
+  wire c_step = build && !go_in && !go_wr && !go_key;
   wire next = start || key_start;
   wire back_next = start || back_start;
   wire tail_next = start || tail_start;
@@ -257,24 +261,24 @@ module gb_seq_dma_gen #(
           cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_IN, 1'b0, in_reg};
           cmd_reg[`GB_DMC_SLOT] <= slot_of({3'd0, in_reg}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= addr_input + limb_bytes({4'd0, in_reg}, logn);
-        end else if (kb_step) begin
-          cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_KB, kb_reg[0], 1'b0, kb_slot};
-          cmd_reg[`GB_DMC_PORT] <= kb_reg[0] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
-          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_kb + {4'd0, kb_slot}, shift, base);
-          cmd_reg[`GB_DMC_ADDR] <= addr_bbase + kb_bytes_reg;
-        end else if (c_step) begin
-          cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_C, 4'd0, c_slot};
-          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_c + {6'd0, c_slot}, shift, base);
-          cmd_reg[`GB_DMC_ADDR] <= (c_pass_reg ? addr_c1 : addr_c0) + limb_bytes(
-              {4'd0, c_limb}, logn
-          );
-        end else begin
+        end else if (wr_step) begin
           cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_WR, wr_reg};
           cmd_reg[`GB_DMC_OP] <= `GB_DMOP_WRITE;
           cmd_reg[`GB_DMC_SLOT] <= slot_of(
               (wr_acc1 ? off_acc1 : off_acc0) + {3'd0, wr_limb}, shift, base
           );
           cmd_reg[`GB_DMC_ADDR] <= addr_dest + limb_bytes({3'd0, wr_reg}, logn);
+        end else if (kb_step) begin
+          cmd_reg[`GB_DMC_TAG]  <= {CTX, KIND_KB, kb_reg[0], 1'b0, kb_slot};
+          cmd_reg[`GB_DMC_PORT] <= kb_reg[0] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
+          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_kb + {4'd0, kb_slot}, shift, base);
+          cmd_reg[`GB_DMC_ADDR] <= addr_bbase + kb_bytes_reg;
+        end else begin
+          cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_C, 4'd0, c_slot};
+          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_c + {6'd0, c_slot}, shift, base);
+          cmd_reg[`GB_DMC_ADDR] <= (c_pass_reg ? addr_c1 : addr_c0) + limb_bytes(
+              {4'd0, c_limb}, logn
+          );
         end
       end
     end
