@@ -38,7 +38,7 @@ module gb_dma_chk #(
     input logic [           3*7-1:0] rd_stored,
     input logic [               2:0] rd_meta_push,
     input logic [               2:0] rd_meta_room,
-    input logic [               3:0] wr_drain_left,
+    input logic                      wr_capture_room,
     input logic [               6:0] wr_reserved,
     input logic                      ct_order_push,
     input logic                      ct_order_room,
@@ -219,9 +219,9 @@ module gb_dma_chk #(
   wr_words_free :
   assert property (@(posedge clk) disable iff (!rst_n) wr_reserved <= 7'(WORDS));
 
-  // A line read from the scratchpad lands only once the previous one has drained
+  // A line read from the scratchpad lands only in a capture register that has drained
   wr_capture_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_rsp_valid || (wr_drain_left <= 4'd1));
+  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_rsp_valid || wr_capture_room);
 
   // Queues fed without a ready never overflow
   ct_order_fits :
@@ -277,7 +277,8 @@ bind gb_dma gb_dma_chk u_gb_dma_chk (
     .rd_meta_room({
       g_rd[2].u_rd.u_meta.push_ready, g_rd[1].u_rd.u_meta.push_ready, g_rd[0].u_rd.u_meta.push_ready
     }),
-    .wr_drain_left(u_wr.drain_left_reg),
+    .wr_capture_room(!u_wr.capture_full_reg[u_wr.capture_wr_reg] ||
+                     ((u_wr.capture_rd_reg == u_wr.capture_wr_reg) && (u_wr.drain_left_reg <= 4'd1))),
     .wr_reserved(u_wr.reserved_reg),
     .ct_order_push(u_ct.u_order_q.push_valid),
     .ct_order_room(u_ct.u_order_q.push_ready),

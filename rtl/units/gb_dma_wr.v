@@ -80,15 +80,21 @@ module gb_dma_wr #(
   reg                         req_valid_reg;
   reg     [   `GB_SLOT_W-1:0] req_slot_reg;
   reg     [ LINE_INDEX_W-1:0] req_line_reg;
-  reg                         pending_reg;
+  reg     [              1:0] pending_reg;
   reg     [    WORD_ADDR_W:0] reserved_reg;
   wire                        req_launch;
+  wire    [              2:0] lines_held;
 
-  reg     [   `GB_LINE_W-1:0] capture_reg;
+  reg     [   `GB_LINE_W-1:0] capture_reg       [0:1];
+  reg     [              1:0] capture_full_reg;
+  reg                         capture_wr_reg;
+  reg                         capture_rd_reg;
   reg     [      INDEX_W-1:0] drain_left_reg;
   reg     [      INDEX_W-1:0] drain_index_reg;
   reg     [       WORD_W-1:0] drain_word;
   wire                        drain;
+  wire                        drain_start;
+  wire                        drain_end;
 
   reg     [    WORD_ADDR_W:0] fill_word_reg;
   reg     [    WORD_ADDR_W:0] read_word_reg;
@@ -193,10 +199,13 @@ module gb_dma_wr #(
     endcase
   end
 
-  // Request one line at a time once the buffer has room for it
-  // The next request may go out while the capture register drains, as long as the earliest
-  // possible response, a grant in the next cycle plus the read latency, finds it empty.
-  assign req_launch = line_q_valid && !pending_reg && (drain_left_reg <= OVERLAP) &&
+  // Keep up to two line reads in flight once the buffer has room for them
+  // Each line owns one of two capture registers from its request until it has drained. A line
+  // that is draining its last OVERLAP words counts as gone, because the earliest response to a
+  // new request, a grant in the next cycle plus the read latency, then finds its register empty.
+  assign lines_held = {1'b0, pending_reg} + {2'b00, capture_full_reg[0]} +
+      {2'b00, capture_full_reg[1]} - {2'b00, drain && (drain_left_reg <= OVERLAP)};
+  assign req_launch = line_q_valid && !req_valid_reg && (lines_held < 3'd2) &&
       (reserved_reg <= ROOM_LIMIT);
   assign line_q_pop = req_launch && (req_line_reg == line_q_last);
 
@@ -204,7 +213,7 @@ module gb_dma_wr #(
     if (!rst_n) begin
       req_valid_reg <= 1'b0;
       req_line_reg  <= {LINE_INDEX_W{1'b0}};
-      pending_reg   <= 1'b0;
+      pending_reg   <= 2'd0;
     end else begin
       if (req_launch) begin
         req_valid_reg <= 1'b1;
@@ -212,11 +221,7 @@ module gb_dma_wr #(
       end else if (spad_rd_req_ready) begin
         req_valid_reg <= 1'b0;
       end
-      if (req_launch) begin
-        pending_reg <= 1'b1;
-      end else if (spad_rd_rsp_valid) begin
-        pending_reg <= 1'b0;
-      end
+      pending_reg <= pending_reg + {1'b0, req_launch} - {1'b0, spad_rd_rsp_valid};
     end
   end
 
@@ -241,8 +246,33 @@ module gb_dma_wr #(
     end
   end
 
-  // Capture the line, then drain it into the buffer one beat pair per cycle
+  // Capture each line in turn, then drain the oldest into the buffer one beat pair per cycle
   assign drain = (drain_left_reg != {INDEX_W{1'b0}});
+  assign drain_end = drain && (drain_left_reg == {{(INDEX_W - 1) {1'b0}}, 1'b1});
+  assign drain_start = !drain && capture_full_reg[capture_rd_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      capture_full_reg <= 2'b00;
+      capture_wr_reg   <= 1'b0;
+      capture_rd_reg   <= 1'b0;
+    end else begin
+      if (drain_end) begin
+        capture_full_reg[capture_rd_reg] <= 1'b0;
+        capture_rd_reg                   <= !capture_rd_reg;
+      end
+      if (spad_rd_rsp_valid) begin
+        capture_full_reg[capture_wr_reg] <= 1'b1;
+        capture_wr_reg                   <= !capture_wr_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spad_rd_rsp_valid) begin
+      capture_reg[capture_wr_reg] <= spad_rd_rsp_data;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -250,7 +280,7 @@ module gb_dma_wr #(
       drain_index_reg <= {INDEX_W{1'b0}};
       fill_word_reg   <= {(WORD_ADDR_W + 1) {1'b0}};
     end else begin
-      if (spad_rd_rsp_valid) begin
+      if (drain_start) begin
         drain_left_reg  <= LINE_WORD_COUNT;
         drain_index_reg <= {INDEX_W{1'b0}};
       end else if (drain) begin
@@ -263,17 +293,13 @@ module gb_dma_wr #(
     end
   end
 
-  always @(posedge clk) begin
-    if (spad_rd_rsp_valid) begin
-      capture_reg <= spad_rd_rsp_data;
-    end
-  end
+  wire [`GB_LINE_W-1:0] drain_line = capture_reg[capture_rd_reg];
 
   always @(*) begin
-    drain_word = capture_reg[0+:WORD_W];
+    drain_word = drain_line[0+:WORD_W];
     for (word = 1; word < LINE_WORDS; word = word + 1) begin
       if (drain_index_reg == word[INDEX_W-1:0]) begin
-        drain_word = capture_reg[word*WORD_W+:WORD_W];
+        drain_word = drain_line[word*WORD_W+:WORD_W];
       end
     end
   end
