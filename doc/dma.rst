@@ -39,16 +39,20 @@ and reads the first pair of its next line in the same cycle. Reading a line
 takes nine cycles and its beats take 18, so an engine keeps full rate as
 long as its line is granted within about nine cycles on average.
 
-The write engine requests one line at a time on the scratchpad read port. It
-captures the response in a line register and drains it into its own pair of
-64-word RAMs, one beat pair per cycle. The next request goes out once a
-line of room is reserved and at most six pairs remain in the register,
-because the earliest response, after a grant in the next cycle and
-``GB_SPAD_RD_LAT`` cycles, then finds the register empty. A line takes nine
-cycles of the scratchpad read port when reads are granted at once, against
-the 18 cycles of its beats on W, so the engine keeps full rate as long as a
-read is granted within about nine cycles on average. The RAMs are read one beat per cycle,
-alternating banks, into a four-entry queue for the W channel.
+The write engine keeps up to two line reads in flight on the scratchpad read
+port. Each line owns one of two line registers from its request until it has
+drained into the engine's pair of 64-word RAMs, one beat pair per cycle, and
+lines drain in request order. A request goes out once a line of room is
+reserved and fewer than two lines hold a register, where a line with at most
+six pairs left to drain no longer counts, because the earliest response,
+after a grant in the next cycle and ``GB_SPAD_RD_LAT`` cycles, then finds its
+register empty. Draining a line takes ten cycles against the 18 cycles of its
+beats on W, and the grant wait of one line overlaps the next, so the engine
+keeps full rate while a read is granted within about 20 cycles on average.
+With one line in flight the limit was about nine cycles, and the write-back
+of a rotation job ran at about 0.68 beats per cycle at the top level
+(``make test-top-uc6``). The RAMs are read one beat per cycle, alternating
+banks, into a four-entry queue for the W channel.
 
 .. list-table::
    :header-rows: 1
@@ -65,9 +69,9 @@ alternating banks, into a four-entry queue for the W channel.
      - 4
    * - line buffer per engine
      - 64 beat pairs (seven lines) in two RAMs of 64 x 512 bits, and one
-       line register
+       line register per read engine and two for the write engine
    * - scratchpad line reads in flight, write engine
-     - 1
+     - 2
    * - bursts outstanding per port and direction
      - 32, counted from the address issue to the last read beat or the write
        response

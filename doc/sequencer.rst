@@ -583,7 +583,9 @@ ring's depth ahead of the key inner products completed in the job
 (``a_kb_ring``, ``a_ka_ring``, ``a_x_ring``), that the pass numbers keep the
 order tail <= back <= front <= tail + 1 with neither key part behind the
 front (``a_pass_order``), and that after a read error no write-back is
-issued for the failed pass or a later one (``a_write_before_failed_pass``). A testbench run
+issued for the failed pass or a later one (``a_write_before_failed_pass``).
+A context issues DMA commands only while it runs or drains its job
+(``a_dma_in_job``). A testbench run
 with ``+case=NAME`` runs that case alone.
 
 .. list-table:: Cases of ``make test-seq``
@@ -614,6 +616,10 @@ with ``+case=NAME`` runs that case alone.
    * - abort_mid_job
      - abort of one queue mid-job while another queue runs, then a job on
        the aborted queue
+   * - abort_in_write_back
+     - abort of a job three cycles after its first write-back command, then
+       a job of the same shape on another queue, which must not issue a
+       write left over from the aborted one
    * - abort_at_launch
      - abort during the launch checks, with the IRQ flag checked on
        ``cpl_irq``
@@ -660,7 +666,7 @@ with ``+case=NAME`` runs that case alone.
        differing key sets and for a foreign alpha, BAD_LEVEL, OVERLAP with c0
        and with the input, TOO_LARGE, BAD_KEYSET, then an accepted R = 1 job
 
-The KS builds run the first 23 cases and the KSR builds all 35. The KS build
+The KS builds run the first 24 cases and the KSR builds all 36. The KS build
 with deeper rings runs them twice, with testbench seeds 12345 and 2718, and
 the KSR builds once each, with seeds 12345 (deep rings) and 2718 (one-limb
 rings).
@@ -675,7 +681,7 @@ Measured figures
      - value
      - measured by
    * - cases passed
-     - 23 of 23 in each of the three KS runs, 35 of 35 in each of the two
+     - 24 of 24 in each of the three KS runs, 36 of 36 in each of the two
        KSR runs
      - ``make test-seq``
    * - launch to first fetch of an accepted job
@@ -795,8 +801,9 @@ rotation started only when its accumulator pair was free.
      - 0
      - 11,703
 
-With the key parts running ahead, a key b ring of 32 limbs and at most 16 key
-b reads in flight:
+With the key parts running ahead, a key b ring of 32 limbs and at most eight key
+b reads in flight per key port, and the write-back built ahead of the key b
+fetch:
 
 .. list-table::
    :header-rows: 1
@@ -870,14 +877,59 @@ per rotation for the key inner product, which starts only when the write-back
 two rotations back has freed its pair. The last window is the ModDown and
 write-back of the last rotation, which nothing overlaps.
 
+On the RTL, ``make test-top-uc6`` prints for each rotation the cycles of the
+window, the key port beats (the mean of the two ports), the butterfly-busy
+cycles from the NTT_BUSY counter and the write beats, with the same windows.
+Before the change the job took 393,824 cycles; it was not split by rotation.
+After it, with ``TOP_SEED`` = 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rotation
+     - cycles
+     - key port beats
+     - butterflies
+     - write beats
+     - first to last write beat
+   * - 0
+     - 101,619
+     - 64,512
+     - 86,390
+     - 26,496
+     - 38,851
+   * - 1 to 5
+     - 37,866 to 39,515
+     - 27,648
+     - 25,392 to 28,124
+     - 26,496
+     - 37,593 to 39,227
+   * - 6
+     - 40,403
+     - 18,432
+     - 27,590
+     - 26,496
+     - 40,118
+   * - 7
+     - 33,399
+     - 0
+     - 5,559
+     - 26,496
+     - 33,111
+
+The write channel is active over the whole window of every rotation, so the
+write-back, not the key traffic, sets the pace on the RTL. The butterflies
+are busy in about 70 % of each window.
+
 Synthesis
 ---------
 
 ``make synth-seq`` synthesizes gb_seq at full size, with ``KSR`` = 1 and
 ``SPAD_ROWS`` = 4,864, and times it at the slow corner against the 2,778 ps
 clock after pre-placement buffering, with ideal wires and clock. This run
-includes the second accumulator pair and the rotation overlap. No path
-misses, so no stage was added.
+includes the second accumulator pair and the rotation overlap, but predates
+gb_seq_pass and the key parts that run ahead. No path missed, so no stage was
+added.
 
 .. list-table::
    :header-rows: 1
@@ -911,11 +963,26 @@ Limitations
 -----------
 
 Use case 6 (eight hoisted rotations in at most 55 % of the cycles of eight
-separate key switches) is not met in ``make test-seq-perf``, and
-``make test-top-uc6`` has not been run on the overlapped rotations. A ROT
+separate key switches) is met with the functional unit models of
+``make test-seq-perf`` (52.3 %) but not on the RTL: ``make test-top-uc6``
+with ``TOP_SEED`` = 1 takes 368,369 cycles for the hoisted job, about 63 %
+of eight separate key switches. Its rotations after the first take 37,900 to
+40,400 cycles each, against 27,648 cycles of key traffic, and in every one
+of them the ciphertext write channel is active from the first to the last
+cycle at about 0.7 beats per cycle. The memory model of that test takes a
+write beat in 80 % of cycles, so the write-back of one rotation needs at
+least 33,120 cycles, and the eight write-backs alone need about 265,000
+cycles (45 % of the separate key switches) after the first rotation's ModUp,
+key inner product and ModDown, which nothing can overlap. The first
+version of the run-ahead took 87.4 %, because a prefetched key b read could
+wait in gb_dma's command register and hold back the write-back behind it.
+With the key b reads capped per key port and the write-back built first it
+took 63.6 %, and with two line reads in flight in the DMA write engine
+62.8 % (372,791 and 368,369 cycles). Where the remaining
+0.1 beats per cycle of write rate go has not been measured: the per-unit busy
+cycles of gb_kmac and gb_mdown are not visible to the top-level test. A ROT
 job that cannot keep its digits still runs its rotations one after another
-with one pair. The bound checker does not yet check the rotation ring
-handshakes beyond the ``auto_`` command hold, source-destination and odd-k
-rules, and it checks the write-back against input reads only, so the
-per-rotation read rule is checked end to end by the error cases of
-``make test-seq``.
+with one pair. The bound checker checks the write-back against input reads
+only, so the per-rotation read rule is checked end to end by the error cases
+of ``make test-seq`` and the top-level rotation tests. ``make synth-seq`` was
+not run again after the key parts were made to run ahead.

@@ -58,6 +58,7 @@ module gb_seq_chk #(
     input logic [              11:0] kb_depth,
     input logic [              19:0] kb_ahead,
     input logic [               1:0] ring_live,
+    input logic [               1:0] ctx_active,
     input logic [              19:0] ka_ahead,
     input logic [              19:0] x_ahead,
     input logic [              29:0] passes,
@@ -379,6 +380,12 @@ module gb_seq_chk #(
         ({1'b0, front_pass} <= {1'b0, tail_pass} + 4'd1) &&
         (front_pass <= kb_pass) && (front_pass <= ka_pass));
 
+    // Issue a DMA command only while the context runs or drains its job, never one left over
+    // from an earlier job
+    a_dma_in_job :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(dma_fire && (dma_issue_tag[TagCtx] == 1'(c))) || ctx_active[c]);
+
     // A read error stops the write-back at the pass it belongs to, even when it is a key b
     // fetch passes ahead of the write-back
     a_write_before_failed_pass :
@@ -454,6 +461,10 @@ bind gb_seq gb_seq_chk #(
     .ring_live      ({
       g_ctx[1].u_ctx.running && !g_ctx[1].u_ctx.start_pulse_reg,
       g_ctx[0].u_ctx.running && !g_ctx[0].u_ctx.start_pulse_reg
+    }),
+    .ctx_active     ({
+      g_ctx[1].u_ctx.running || (g_ctx[1].u_ctx.state_reg == 4'd6),
+      g_ctx[0].u_ctx.running || (g_ctx[0].u_ctx.state_reg == 4'd6)
     }),
     .ka_ahead       ({
       g_ctx[1].u_ctx.u_kexp_gen.th_reg - g_ctx[1].u_ctx.kmac_all,

@@ -107,6 +107,8 @@ struct Scenario {
   int kexp_delay = 0;
   // When set, the first error response must come before this many write-back completions
   uint64_t error_before_writes = 0;
+  // When set, the abort comes three cycles after the first write-back command is taken
+  bool abort_at_write = false;
 };
 
 struct Harness {
@@ -161,6 +163,7 @@ struct Harness {
   uint64_t writes_seen = 0;
   uint64_t writes_at_error = 0;
   bool error_seen = false;
+  uint64_t first_write_issue = 0;
 
   explicit Harness() : top(new Vgb_seq) {
     spad.assign(kTotalLines, std::vector<uint64_t>(256, 0));
@@ -708,6 +711,7 @@ struct Harness {
       }
       if (u == U_DMA) {
         uint32_t tag = uint32_t(get_bits(p.data.data(), 3, 12));
+        if (get_bits(p.data.data(), 0, 1) && first_write_issue == 0) first_write_issue = cycle;
         if (get_bits(p.data.data(), 0, 1)) {
           if (reads_in_flight[tag >> 11] != 0) fail("write-back while an input read is in flight");
         } else if (((tag >> 7) & 15) == 0) {
@@ -805,6 +809,7 @@ struct Harness {
     writes_seen = 0;
     writes_at_error = 0;
     error_seen = false;
+    first_write_issue = 0;
     reads_in_flight = {0, 0};
     refs.fill(0);
   }
@@ -857,7 +862,7 @@ struct Harness {
     std::map<int, uint32_t> last_index;
     size_t records = 0;
     uint64_t start = cycle;
-    uint64_t abort_at = sc.abort_queue >= 0 ? start + sc.abort_after : 0;
+    uint64_t abort_at = (sc.abort_queue >= 0 && !sc.abort_at_write) ? start + sc.abort_after : 0;
     uint64_t reset_at = sc.reset_after != 0 ? start + sc.reset_after : 0;
     uint64_t idle_cycles = 0;
     uint64_t first_launch = 0;
@@ -880,6 +885,7 @@ struct Harness {
 
       // Inputs for this cycle
       top->cycle = cycle;
+      if (sc.abort_at_write && abort_at == 0 && first_write_issue != 0) abort_at = first_write_issue + 3;
       top->abort_valid = (sc.abort_queue >= 0 && cycle == abort_at);
       top->abort_queue = sc.abort_queue >= 0 ? sc.abort_queue : 0;
       top->cpl_ready = perf || chance(80);
@@ -1435,6 +1441,21 @@ int main(int argc, char** argv) {
       sc.jobs.push_back(after);
       sc.abort_queue = 3;
       sc.abort_after = 1200;
+      cases.push_back(sc);
+    }
+    {
+      // Abort a job in its write-back, then give its context a job of the same shape, which
+      // must not see a write left over from the aborted one
+      Scenario sc;
+      sc.name = "abort_in_write_back";
+      JobSpec victim = job("aborted", 2, index++, w.ks(h, 0, 3, true, true));
+      victim.expect_aborted = true;
+      sc.jobs.push_back(victim);
+      JobSpec next = job("same_shape", 1, index++, w.ks(h, 0, 3, true, true));
+      next.launch_after = 6000;
+      sc.jobs.push_back(next);
+      sc.abort_queue = 2;
+      sc.abort_at_write = true;
       cases.push_back(sc);
     }
     {

@@ -50,8 +50,9 @@ What the repository holds and what its tests show:
   which adds gb_auto and hoisted rotation jobs. Both are bit-exact to the C++
   reference model in the top-level tests. A rotation job keeps its extended
   digits across rotations and overlaps consecutive rotations on two
-  accumulator pairs when the scratchpad has room, and otherwise repeats the
-  ModUp for every rotation on one pair.
+  accumulator pairs when the scratchpad has room, with its key b fetch and
+  key a expansion running ahead of the key inner product across rotations,
+  and otherwise repeats the ModUp for every rotation on one pair.
 - Four job queues with doorbells, pause, drain and abort, a status ring with
   a phase bit, a level interrupt and performance counters (gb_cmd). An abort
   also cancels its queue's parameter load if that load has not committed.
@@ -128,10 +129,10 @@ state of the design than this revision, the row says so.
 | use case 2 with functional unit models (not the RTL datapath) | 68,024 cycles per job, NTT busy 99.7 % | | `test-seq-perf` |
 | use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation, no commit lost, illegal images rejected; at most 17 extra idle cycles per slot change | at most 1,500 | `test-top-uc3` |
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact | | `test-top-ks`, `test-top-uc45` |
-| rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, abort mid-rotation, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
+| rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
-| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory | 393,824 against 586,346 cycles, 67.2 % (target missed), bit-exact | at most 55 % | `test-top-uc6` |
-| use case 6 with functional unit models (not the RTL datapath) | 315,377 cycles, 58.0 % of eight back-to-back key switches | at most 55 % | `test-seq-perf` |
+| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory | 368,369 against 586,640 cycles, 62.8 % (target missed), bit-exact, `TOP_SEED=1`; 393,824 against 586,346 cycles (67.2 %) before the key traffic ran ahead | at most 55 % | `test-top-uc6` |
+| use case 6 with functional unit models (not the RTL datapath) | 284,513 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (431 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
 | DMA write rate at 500 cycles of latency | 0.978 beats per cycle | | `test-dma` |
@@ -199,13 +200,17 @@ check. Failing tests and unkilled mutants are also listed in
 `dv/known_failures.txt`, which the test and mutant runners read so that they
 report these without failing CI.
 
-- Use case 6 misses its target after two attempts: eight hoisted rotations
-  take 67.2 % of eight separate key switches against 55 % (`test-top-uc6`,
-  from 110.1 % with the rotations in sequence), and 58.0 % with functional
-  unit models (`test-seq-perf`). The remaining serialization is that a rotation's key
-  b fetch and key a expansion start only when its accumulator pair frees up,
-  although only gb_kmac needs the pair. A rotation job that cannot keep its
-  digits runs its rotations one after another on one pair.
+- Use case 6 misses its target on the RTL: eight hoisted rotations take
+  62.8 % of eight separate key switches against 55 % (`test-top-uc6`,
+  `TOP_SEED=1`), after 110.1 %, 67.2 % and, with the key traffic running
+  ahead across rotations, 63.6 %. With functional unit models the target is
+  met (52.3 %, `test-seq-perf`). On the RTL every rotation after the first
+  takes about 38,000 cycles, and the ciphertext write channel is active over
+  all of them at about 0.7 beats per cycle; the test's memory model takes a
+  write beat in 80 % of cycles, so the eight write-backs alone need about
+  265,000 cycles. The sequencer chapter (Limitations) gives the figures. The
+  run with `TOP_SEED=2` has not been made. A rotation job that cannot keep
+  its digits runs its rotations one after another on one pair.
 - Use case 2 (`test-top-perf`) takes 78,724 cycles per job, inside 80,000,
   but reaches 78.4 % NTT utilization against 85 %, after the NTT redesign and
   one more attempt. The engine holds no command in 11.7 % of cycles because
@@ -268,10 +273,11 @@ report these without failing CI.
 - Key expansion runs at 167.91 bytes per cycle, 99.95 % of 168, because a lane
   is offered one cycle after it goes idle and loses a round when two lanes
   finish in the same cycle. Its test accepts this with a stated tolerance.
-- The DMA write engine keeps one scratchpad line read in flight, so
-  write-back holds one beat per cycle only while reads are granted within
-  about nine cycles on average (0.978 at 60 % grants in `test-dma`). This has
-  not been measured at the top level.
+- The DMA write engine keeps two scratchpad line reads in flight, so
+  write-back holds one beat per cycle while reads are granted within about
+  20 cycles on average (0.978 at 60 % grants in `test-dma`). At the top level
+  use case 6 writes at about 0.7 beats per cycle against the memory model's
+  0.8 (`test-top-uc6`); with one read in flight it was the same within 2 %.
 - Legality checks do not test primality, so a composite q that passes the
   table and root checks is accepted.
 - `make coverage` is not in CI, and the checkers hold few cover points;
