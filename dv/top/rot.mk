@@ -13,7 +13,8 @@ test-top-rot-long:
 	$(BUILD)/top/ksr_one_limb/Vtb_top $(TOP_RUN) +tests=top_rot,top_rot_key_error,top_rot_mixed,top_rot_key_error_ahead || rc=1; \
 	exit $$rc
 
-# Use case 6 needs the full scratchpad at N = 2^13 with 24 Q limbs
+# Use case 6 needs the full scratchpad at N = 2^13 with 24 Q limbs; TOP_SEED=1,2 runs two
+# backpressure patterns
 test-top-uc6:
 	$(call top_build,ksr_full,ksr,1,4864,0)
-	$(BUILD)/top/ksr_full/Vtb_top $(TOP_RUN) +tests=top_uc6
+	@$(call top_each_seed,$(BUILD)/top/ksr_full/Vtb_top,+tests=top_uc6)

@@ -766,10 +766,7 @@ void rot_n16(Env& env, int rots) {
 // Run one rotation job and print, per rotation, the cycles in which the key ports, the
 // butterflies and the ciphertext write channel were busy; a rotation ends with its last write
 // beat
-[[maybe_unused]] SeenRecord run_profiled(Env& env, int q, const gbm::Desc& d, int rots,
-                                         int beats_per_rotation) {
-  size_t n = env.records.size();
-  env.submit(q, d);
+[[maybe_unused]] void profile_rotations(Env& env, size_t n, int rots, int beats_per_rotation) {
   std::vector<uint64_t> cycles(rots + 1), key(rots + 1), write(rots + 1), ntt(rots + 1);
   std::vector<uint64_t> write_first(rots + 1, 0), write_last_cycle(rots + 1, 0);
   uint64_t key_last = env.key0.read_beats + env.key1.read_beats;
@@ -796,7 +793,7 @@ void rot_n16(Env& env, int rots) {
       pass++;
     }
   }
-  SeenRecord s = env.records.back();
+  const SeenRecord& s = env.records.back();
   std::printf("  rotation job: status %u, ROTS_DONE %u, %llu cycles launch to record\n",
               s.rec.status, s.rec.rots_done, (unsigned long long)(s.end - s.start));
   std::printf("  per rotation: cycles, key port beats (mean of two), butterfly-busy cycles, "
@@ -808,7 +805,6 @@ void rot_n16(Env& env, int rots) {
                 (unsigned long long)(write_last_cycle[r] - write_first[r] + 1));
   }
   std::fflush(stdout);
-  return s;
 }
 
 [[maybe_unused]] void test_uc6(Env& env) {
@@ -822,19 +818,49 @@ void rot_n16(Env& env, int rots) {
   progress("building eight rotation key sets (N = 2^%llu, %llu Q and %llu P primes)", logn, nq, np);
   gbm::Image img = rot_image(env, logn, nq, np, dnum, l, galois_elements(logn, rots), 141);
   load_ok(env, 0, 0, img, 0x130);
+  const uint64_t lb = gbm::limb_bytes(logn);
 
-  // Eight hoisted rotations in one job
+  // Transforms of one shared ModUp and eight ModDowns
+  const uint64_t transform_cycles = (uint64_t(1) << logn) / 2 * logn / 128;
+  const uint64_t modup = uint64_t(dnum) * (l + 1 + np);
+  const uint64_t moddown = 2 * (uint64_t(np + 1) + uint64_t(l));
+  const uint64_t hoisted_transforms = modup + rots * moddown;
+
+  // Eight hoisted rotations in one job, timed from the doorbell to the record in memory
   gbm::Desc hoisted = rot_desc(env, img, 0, 0, rots, l, true, 0x131, rng);
+  std::vector<PassWatch> passes = watch_passes(env, img, hoisted);
+  size_t input_watch = env.ct.add_read_watch(hoisted.input, hoisted.input + (l + 1) * lb);
   progress("running the model on the hoisted job");
-  SeenRecord h = run_profiled(env, 0, hoisted, rots, 2 * l * int(gbm::limb_bytes(logn) / 64));
+  size_t n = env.records.size();
+  env.enqueue(0, hoisted);
+  PortSnapshot ports = port_counts(env);
+  Counters before = read_counters(env);
+  const uint64_t hoisted_bell = env.cycle;
+  env.doorbell(0);
+  profile_rotations(env, n, rots, 2 * l * int(gbm::limb_bytes(logn) / 64));
+  const SeenRecord h = env.records.back();
+  const uint64_t hoisted_cycles = h.cycle - hoisted_bell;
+  Counters after = read_counters(env);
   expect_eq(env, h.rec.status, gbm::ST_OK, "status of the hoisted job");
-  const uint64_t hoisted_cycles = h.end - h.start;
+  print_passes(env, passes, hoisted_bell);
+
+  // One ModUp: the input is read once and the NTT runs one ModUp's transforms
+  const uint64_t input_beats = env.ct.read_watches[input_watch].beats;
+  const double busy_transforms = double(after.ntt_busy - before.ntt_busy) / transform_cycles;
+  progress("input read beats %llu, one read of the input is %llu", input_beats, (l + 1) * lb / 64);
+  std::printf("  NTT_BUSY over the hoisted job: %.2f transforms; one ModUp and eight ModDowns are "
+              "%llu, a ModUp per rotation %llu\n",
+              busy_transforms, (unsigned long long)hoisted_transforms,
+              (unsigned long long)(rots * (modup + moddown)));
+  expect_eq(env, input_beats, (l + 1) * lb / 64, "input read beats of the hoisted job");
+  if (std::abs(busy_transforms - double(hoisted_transforms)) > 0.5)
+    env.fail("the hoisted job ran " + std::to_string(busy_transforms) + " transforms, not one "
+             "ModUp and eight ModDowns (" + std::to_string(hoisted_transforms) + ")");
 
   // The same rotations as eight KS jobs on the rotated c1 and c0, two queues
   const gbm::Poly c1 = env.model_mem.load_poly(hoisted.input, logn, l + 1);
   const gbm::Poly c0 = env.model_mem.load_poly(hoisted.c0, logn, l + 1);
-  const uint64_t lb = gbm::limb_bytes(logn);
-  size_t n = env.records.size();
+  n = env.records.size();
   for (int r = 0; r < rots; r++) {
     gbm::Desc d;
     d.opcode = gbm::OP_KS;
@@ -857,6 +883,7 @@ void rot_n16(Env& env, int rots) {
     env.enqueue(r % 2, d);
     progress("key switch %llu queued", r);
   }
+  const uint64_t separate_bell = env.cycle;
   env.doorbell(0);
   env.doorbell(1);
   env.wait_records(n + rots);
@@ -866,12 +893,19 @@ void rot_n16(Env& env, int rots) {
     last = std::max(last, env.records[i].end);
     expect_eq(env, env.records[i].rec.status, gbm::ST_OK, "status of a separate key switch");
   }
-  const uint64_t separate_cycles = last - first;
-  double share = double(hoisted_cycles) / double(separate_cycles);
-  std::printf("  eight hoisted rotations: %llu cycles; eight separate key switches: %llu cycles "
-              "(%llu per switch); share %.1f %% (target at most %.0f %%)\n",
-              (unsigned long long)hoisted_cycles, (unsigned long long)separate_cycles,
-              (unsigned long long)(separate_cycles / rots), 100 * share, 100 * kUc6CycleShare);
+  const uint64_t separate_cycles = env.records.back().cycle - separate_bell;
+  check_backpressure(env, ports);
+
+  // Both runs are timed from the first doorbell write to the last record in memory
+  const double share = double(hoisted_cycles) / double(separate_cycles);
+  const double share_stamps = double(h.end - h.start) / double(last - first);
+  std::printf("  eight hoisted rotations: %llu cycles (%llu launch to END); eight separate key "
+              "switches: %llu cycles (%llu first launch to last END, %llu per switch)\n",
+              (unsigned long long)hoisted_cycles, (unsigned long long)(h.end - h.start),
+              (unsigned long long)separate_cycles, (unsigned long long)(last - first),
+              (unsigned long long)(separate_cycles / rots));
+  std::printf("  share %.1f %% (%.1f %% by the records' stamps), target at most %.0f %%\n",
+              100 * share, 100 * share_stamps, 100 * kUc6CycleShare);
   std::fflush(stdout);
   if (share > kUc6CycleShare) {
     char buf[160];
