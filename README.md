@@ -241,7 +241,10 @@ report these without failing CI.
   also by argument; an eqy run on M07 did not close its induction. M18's line
   left gb_mdown with its hand-written output queue, and M28's line left
   gb_spad's arbiter, so their rows were dropped; M33 was written for the new
-  arbiter. M31 and M32, drawn for the rotation path of gb_seq, run against
+  arbiter. M34 to M37, drawn for the key streams and the pass control of
+  gb_seq's rotation jobs, were run by hand against the KSR configuration of
+  `test-seq` only: M34, M35 and M37 are killed and M36 survives (listed in
+  `dv/known_failures.txt`). M31 and M32, drawn for the rotation path of gb_seq, run against
   gb_seq's unit test, not against the top-level rotation tests, because a
   top-level build for each mutant does not fit CI's time.
 - The gb_spad grant-bound proof is unbounded only at 5 and 7 requesters. At
