@@ -30,6 +30,9 @@ The sequencer is built from these modules.
        partition and the buffer plan
    * - ``gb_seq_overlap``
      - the OVERLAP check of a rotation job, one output every three cycles
+   * - ``gb_seq_pass``
+     - the pass numbers of the parts of a rotation job, the rules by which
+       they advance and stop, and each part's accumulator pair
    * - ``gb_seq_const``
      - the header and key directory reads, the job's constant table and the
        Galois element and key b base of every key set of a rotation job
@@ -130,7 +133,7 @@ follow each other, in limbs of N/256 lines.
      - D
      - conversion outputs, transformed in place and read by gb_kmac or gb_mdown
    * - key b ring
-     - D
+     - D_b
      - key b limbs from the key ports
    * - key a ring
      - D_a
@@ -160,11 +163,13 @@ A ROT job adds two rings after the c ring, and possibly the kept digits.
      - l+1+K each
      - the second accumulator pair, used by odd rotations, when taken
 
-With D = D_a = 1 and no kept digits this is the footprint of the
+With D = D_b = D_a = 1 and no kept digits this is the footprint of the
 Microarchitecture guide, 3(l+1) + 2*alpha + 3K + 5 limbs for a KS job and
 two more for a ROT job. The ring depths are chosen when the region is placed,
-from the first of these choices of (D, D_a) that fits. A KS job has three
-rings of depth D and a ROT job five.
+from the first of these choices of (D, D_a) that fits, with D_b = D. A KS
+job has three rings of depth D and a ROT job five. A ROT job first tries
+(D, D_b, D_a) = (8, 32, 32), 96 limbs above the footprint, as described
+under Rotation jobs.
 
 .. list-table::
    :header-rows: 1
@@ -277,10 +282,11 @@ order its consumer reads it.
    * - gb_kexp
      - key a limb (j, m) in the key order, seed m, key set and digit bytes
    * - gb_dma
-     - the input limbs first, then key b limbs in the key order (alternating
-       key port 0 and 1), then the c0 limbs and, with ADD_C1, the c1 limbs
-       (q_l first when fused), then the write-back. Each stream advances
-       independently, in that priority.
+     - the input limbs, the write-back, the key b limbs in the key order
+       (alternating key port 0 and 1 over the whole job), and the c0 limbs
+       and, with ADD_C1, the c1 limbs (q_l first when fused). Each stream
+       advances independently, and a command is built from the first stream
+       in this list that is ready.
    * - gb_auto
      - ROT only: every extended-digit limb in the key order into the x ring,
        then every c ring limb in fetch order into the automorphism c ring
@@ -315,15 +321,16 @@ tag tells the scoreboard which count or ring limb the completion updates.
      - 10:7 kind (0 SETUP, 1 ModUp YSTEP, 2 TARGET, 3 last TARGET of a digit,
        4 ModDown YSTEP, 5 last TARGET of an accumulator), 5:0 basis position
    * - gb_kmac
-     - 8 reads the target ring, 7:5 key b ring limb, 4:0 key a ring limb
+     - 10 reads the target ring, 9:5 key b ring limb (7:5 the x ring limb),
+       4:0 key a ring limb
    * - gb_mdown
      - 9 PRE, 8 reads the target ring, 7 reads the c ring, 2:0 c ring limb
    * - gb_kexp
      - 4:0 key a ring limb
    * - gb_dma
      - 10:7 kind (0 input, 1 key b, 2 c, 3 write-back). An input read
-       carries its limb in 5:0, a key b read the key port 1 flag in 3 and
-       its ring limb in 2:0, a c read its ring limb in 2:0, and a write-back
+       carries its limb in 5:0, a key b read the key port 1 flag in 6 and
+       its ring limb in 4:0, a c read its ring limb in 2:0, and a write-back
        its output limb in 6:0.
    * - gb_auto
      - 10 c limb, 9 reads the target ring, 2:0 ring limb
@@ -436,8 +443,8 @@ the kept buffer instead of the target ring, and later passes skip the ModUp
 (INTT, conversion and NTT) and start at the ModDown. Otherwise every pass
 recomputes the ModUp from the kept input, which gives the same bits.
 
-Each pass has three parts with their own pass number, generator restart and
-scoreboard counters.
+Each pass is split into parts, each with its own pass number, generator
+restart and scoreboard counters.
 
 .. list-table::
    :header-rows: 1
@@ -445,10 +452,15 @@ scoreboard counters.
    * - part
      - commands
      - counters and rings
+   * - key b
+     - the key b fetches of gb_dma
+     - key b ring
+   * - key a
+     - gb_kexp
+     - key a ring
    * - front
-     - gb_kmac, gb_kexp, the key b fetches of gb_dma, the digit limbs of
-       gb_auto
-     - key inner product count, key b, key a and x rings
+     - gb_kmac, the digit limbs of gb_auto
+     - key inner product count, x ring
    * - back
      - gb_ntt, gb_bconv, gb_mdown, the input and c fetches of gb_dma, the c
        limbs of gb_auto
@@ -458,15 +470,30 @@ scoreboard counters.
      - the write-back of gb_dma
      - write-back count
 
+The key b, key a and x rings are filled and read in key order across the
+passes of the job, not restarted with each pass. A limb's ring position is
+its index in the job's key order modulo the ring depth, and its producer may
+start it once fewer than a ring's depth of limbs are ahead of the key inner
+products completed in the whole job. The producers and the scoreboard compare
+these job-wide counts modulo 1,024, which is safe because no count runs more
+than 32 limbs ahead of another.
+
 When the job has two pairs, pass r uses accumulator pair r mod 2 and the
-parts advance separately. The back is never ahead of the front nor behind
-the tail, and the front is at most one pass ahead of the tail.
+parts advance separately. The key b and key a parts run ahead from the job's
+start, pass after pass, and are held back only by their rings. Only the front
+waits for a free pair. The back is never ahead of the front nor behind the
+tail, the front is at most one pass ahead of the tail, and neither key part is
+ever behind the front.
 
 .. list-table::
    :header-rows: 1
 
    * - part
      - moves from pass r to r+1 when
+   * - key b
+     - the last key b fetch of pass r has been issued, and r+1 < R
+   * - key a
+     - the last expansion of pass r has been issued, and r+1 < R
    * - front
      - every key inner product of pass r has completed, and the back and the
        tail are at pass r, so the write-back of pass r-1 has freed the pair
@@ -476,28 +503,51 @@ the tail, and the front is at most one pass ahead of the tail.
    * - tail
      - the last output limb of pass r is written, and the back is at pass r+1
 
-The key b fetch, key a expansion, automorphisms and key inner product of pass
-r+1 thus run under the ModDown and write-back of pass r, and the ModDown of
-pass r+1 runs under the write-back of pass r. Two outstanding writes keep the
-write channel busy, and the limit leaves the rest of the gb_dma command queue
-to the key b fetch of the pass ahead. While the front is a pass ahead, the
-back sees the key inner product count as complete, and gb_auto builds the c
-limbs of the pass behind ahead of the digit limbs of the pass ahead. While the back is a pass ahead, the tail sees every COMBINE and c read
-of its pass as complete. The Galois element of the front is passed to the
-back when the back advances.
+The key traffic of pass r+1 thus runs under the ModDown and write-back of
+earlier passes, the key inner product and automorphisms of pass r+1 under
+the ModDown and write-back of pass r, and the ModDown of pass r+1 under the
+write-back of pass r. Two outstanding writes keep the write channel busy,
+and the limit leaves the rest of the gb_dma command queue to the key b
+fetch. A key b fetch is offered only while its key port has fewer than eight
+of the job's reads in flight, the open limit of a gb_dma key engine, because
+gb_dma takes commands through one register and a fetch waiting there for its
+engine would hold back every write-back and c read behind it. For the same
+reason the write-back is built ahead of the key b fetch. A key b part entering a pass reads that pass's key b base from the
+context's copy of the key directory, and the front reads the pass's Galois
+element from a second copy. While the front is a pass ahead, the back sees
+the key inner product count as complete, and gb_auto builds the c limbs of
+the pass behind ahead of the digit limbs of the pass ahead. While the back is
+a pass ahead, the tail sees every COMBINE and c read of its pass as complete.
+The Galois element of the front is passed to the back when the back
+advances.
 
-With one pair the three parts advance together: a pass ends when its last
+With one pair all five parts advance together: a pass ends when its last
 output limb is written, the context waits until every unit has reported
 every command, and all restart for the next pass with the next key set's
-Galois element and key b base from the context's copy of the key directory.
+Galois element and key b base.
 
-A read error in pass r leaves outputs 0 to r-1 written whole and r onward
-untouched, and ROTS_DONE is r. A read error stops every part that is at or
-ahead of the pass the read belongs to. A part behind it finishes its pass,
-and the job then ends with MEM_ERROR, so ROTS_DONE counts every pass written
-whole. A write error in pass r gives ROTS_DONE = r. An abort ends the job ABORTED between or during passes, with ROTS_DONE
-the number of outputs written whole. The record's DETAIL is the first error
-response in every case.
+A ROT job takes a key b ring of 32 limbs and a key a ring of 32 limbs, with
+the other rings eight limbs deep, when the footprint with these 96 ring limbs
+fits the free space under the half rule of the buffer plan and stays below
+512 limbs. The key b ring must cover the time in which the front waits for
+its pair, because the key ports are the busiest resource of a rotation job.
+Otherwise the ring choices of the buffer plan apply, with the key b ring as
+deep as the target ring.
+
+Every read error is charged to a pass. A key b fetch belongs to the pass it
+was fetched for, which the scoreboard keeps for every key b ring limb in
+flight, an input or c read to the back's pass, and a write to the tail's
+pass. The earliest such pass f stops every part that is at or past it, and
+no part enters pass f. Parts behind it finish their passes, so a read error
+in a key b limb that is only being prefetched leaves the passes before it to
+complete. The job ends with MEM_ERROR once the tail has written pass f-1,
+and ROTS_DONE is f. Outputs 0 to f-1 are written whole and f onward are
+untouched. A write error in pass r gives WRITE_ERROR with ROTS_DONE = r. An
+abort ends the job ABORTED between or during passes, with ROTS_DONE the
+number of outputs written whole, and the context drains every read still in
+flight, prefetched key b limbs included, before it frees the region. The
+record's DETAIL is the first error response in every case, which can belong
+to a later pass than f.
 
 Abort and error teardown
 ------------------------
@@ -537,7 +587,15 @@ write-back is issued while an input read of its context is outstanding or
 after one failed, that an automorphism command holds until taken, has an odd
 k and never has its source equal to its destination, and, in the builds with
 deep rings, that a region with kept digits has rings at least two limbs deep
-and a key a ring of at least 16 limbs (``a_kept_rings``). A testbench run
+and a key a ring of at least 16 limbs (``a_kept_rings``). For the parts of a
+rotation job it checks that no key b, key a or x limb is started more than a
+ring's depth ahead of the key inner products completed in the job
+(``a_kb_ring``, ``a_ka_ring``, ``a_x_ring``), that the pass numbers keep the
+order tail <= back <= front <= tail + 1 with neither key part behind the
+front (``a_pass_order``), and that after a read error no write-back is
+issued for the failed pass or a later one (``a_write_before_failed_pass``).
+A context issues DMA commands only while it runs or drains its job
+(``a_dma_in_job``). A testbench run
 with ``+case=NAME`` runs that case alone.
 
 .. list-table:: Cases of ``make test-seq``
@@ -568,6 +626,10 @@ with ``+case=NAME`` runs that case alone.
    * - abort_mid_job
      - abort of one queue mid-job while another queue runs, then a job on
        the aborted queue
+   * - abort_in_write_back
+     - abort of a job three cycles after its first write-back command, then
+       a job of the same shape on another queue, which must not issue a
+       write left over from the aborted one
    * - abort_at_launch
      - abort during the launch checks, with the IRQ flag checked on
        ``cpl_irq``
@@ -600,6 +662,12 @@ with ``+case=NAME`` runs that case alone.
      - KSR: SLVERR on a key b limb of the fifth rotation (ROTS_DONE 4),
        DECERR on c0, SLVERR on a write of the second output, each followed
        by a correct job
+   * - rot_key_error_ahead
+     - KSR: SLVERR and DECERR on the first two key b limbs of the fourth of
+       eight rotations (ROTS_DONE 3), then a correct job. With deep rings the
+       first error response must arrive before the second output is written
+       whole, so the failing limbs are prefetched while the second rotation
+       is still in its ModDown and write-back.
    * - rot_two_contexts, rot_abort_mid_rotation
      - KSR: two rotation jobs and a KS job on two queues, and an abort of an
        R = 8 job mid-job beside another queue's KS job
@@ -608,7 +676,7 @@ with ``+case=NAME`` runs that case alone.
        differing key sets and for a foreign alpha, BAD_LEVEL, OVERLAP with c0
        and with the input, TOO_LARGE, BAD_KEYSET, then an accepted R = 1 job
 
-The KS builds run the first 23 cases and the KSR builds all 34. The KS build
+The KS builds run the first 24 cases and the KSR builds all 36. The KS build
 with deeper rings runs them twice, with testbench seeds 12345 and 2718, and
 the KSR builds once each, with seeds 12345 (deep rings) and 2718 (one-limb
 rings).
@@ -623,7 +691,7 @@ Measured figures
      - value
      - measured by
    * - cases passed
-     - 23 of 23 in each of the three KS runs, 34 of 34 in each of the two
+     - 24 of 24 in each of the three KS runs, 36 of 36 in each of the two
        KSR runs
      - ``make test-seq``
    * - launch to first fetch of an accepted job
@@ -644,8 +712,9 @@ Measured figures
      - ``make test-seq-perf``
    * - use case 6 job alone (use case 2 parameters, R = 8, fused, digits
        kept, two accumulator pairs)
-     - 315,429 cycles, 58.0 % of eight back-to-back key switches
-       (8 x 68,024), against a target of 55 %
+     - 284,513 cycles, 52.3 % of eight back-to-back key switches
+       (8 x 68,024), against a target of 55 % (315,377 cycles and 58.0 %
+       before the key parts ran ahead)
      - ``make test-seq-perf``
    * - largest ROT job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), R = 1
      - 2,652,007 cycles, bit-exact
@@ -665,7 +734,202 @@ policy, not the datapath, and the top-level tests measure the targets of use
 cases 2 and 6. The run also checks every job's record and destination
 against the model. It builds the KSR configuration and takes a few minutes.
 The largest ROT job at R = 8 is not run here, because it takes about eight
-times as long as at R = 1.
+times as long as at R = 1. For a job that is alone and is a rotation job, the
+run also prints the busy cycles of every rotation, which the cause table
+below is taken from.
+
+Use case 6 by cause
+~~~~~~~~~~~~~~~~~~~
+
+The tables below split the use case 6 job of ``make test-seq-perf`` into
+rotations. A rotation's window runs from the last write-back completion of
+the rotation before it to its own last one, so the key traffic in a window
+belongs mostly to the next rotation. The columns are the window's cycles,
+the cycles in which each key port is busy (the mean of the two ports), the
+busy gb_kexp lanes (lane-cycles divided by 24), the cycles in which the
+butterflies hold a transform, the cycles in which the ciphertext write
+channel is busy, and the idle butterfly cycles by what is still running:
+the key inner product, a key b fetch, a key a expansion, the write-back. A
+rotation needs 27,648 key port cycles, 23,404 lane-cycles of gb_kexp,
+26,624 butterfly cycles (64 transforms) and 26,496 write cycles, and the
+ModUp of the first rotation another 39,936 butterfly cycles.
+
+Before the change, the key b fetch, key a expansion and automorphisms of a
+rotation started only when its accumulator pair was free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rotation
+     - cycles
+     - key ports
+     - gb_kexp
+     - butterflies
+     - write-back
+     - idle, key inner product
+     - idle, key b
+     - idle, key a
+     - idle, write-back
+   * - 0
+     - 79,753
+     - 55,296
+     - 46,808
+     - 70,724
+     - 26,496
+     - 3,570
+     - 3,927
+     - 1,438
+     - 0
+   * - 1
+     - 34,387
+     - 27,648
+     - 23,404
+     - 27,536
+     - 26,496
+     - 3,903
+     - 2,948
+     - 0
+     - 0
+   * - 2 to 6, each
+     - 33,539
+     - 27,648
+     - 23,404
+     - 26,688
+     - 26,496
+     - 3,903
+     - 2,948
+     - 0
+     - 0
+   * - 7
+     - 33,539
+     - 0
+     - 0
+     - 21,836
+     - 26,496
+     - 0
+     - 0
+     - 0
+     - 11,703
+
+With the key parts running ahead, a key b ring of 32 limbs and at most eight key
+b reads in flight per key port, and the write-back built ahead of the key b
+fetch:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rotation
+     - cycles
+     - key ports
+     - gb_kexp
+     - butterflies
+     - write-back
+     - idle, key inner product
+     - idle, key b
+     - idle, key a
+     - idle, write-back
+   * - 0
+     - 79,753
+     - 62,472
+     - 54,318
+     - 75,335
+     - 26,496
+     - 643
+     - 3,356
+     - 325
+     - 0
+   * - 1
+     - 31,981
+     - 28,496
+     - 23,639
+     - 28,550
+     - 26,496
+     - 3,429
+     - 2
+     - 0
+     - 0
+   * - 2 to 5
+     - 28,719 to 28,873
+     - 27,648
+     - 23,404
+     - 26,688
+     - 26,496
+     - 2,030 to 2,184
+     - 1
+     - 0
+     - 0
+   * - 6
+     - 28,719
+     - 19,623
+     - 15,657
+     - 26,688
+     - 26,496
+     - 2,030
+     - 1
+     - 0
+     - 0
+   * - 7
+     - 28,873
+     - 0
+     - 0
+     - 16,211
+     - 26,496
+     - 0
+     - 0
+     - 0
+     - 12,662
+
+Before the change each rotation after the first took about 33,500 cycles,
+because the key ports waited for a free pair in every rotation (2,948 idle
+butterfly cycles with only a key b fetch running). Now the key ports run
+27,648 of about 28,800 cycles, and the butterflies wait about 2,100 cycles
+per rotation for the key inner product, which starts only when the write-back
+two rotations back has freed its pair. The last window is the ModDown and
+write-back of the last rotation, which nothing overlaps.
+
+On the RTL, ``make test-top-uc6`` prints for each rotation the cycles of the
+window, the key port beats (the mean of the two ports), the butterfly-busy
+cycles from the NTT_BUSY counter and the write beats, with the same windows.
+Before the change the job took 393,824 cycles; it was not split by rotation.
+After it, with ``TOP_SEED`` = 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rotation
+     - cycles
+     - key port beats
+     - butterflies
+     - write beats
+     - first to last write beat
+   * - 0
+     - 101,619
+     - 64,512
+     - 86,390
+     - 26,496
+     - 38,851
+   * - 1 to 5
+     - 37,866 to 39,515
+     - 27,648
+     - 25,392 to 28,124
+     - 26,496
+     - 37,593 to 39,227
+   * - 6
+     - 40,403
+     - 18,432
+     - 27,590
+     - 26,496
+     - 40,118
+   * - 7
+     - 33,399
+     - 0
+     - 5,559
+     - 26,496
+     - 33,111
+
+The write channel is active over the whole window of every rotation, so the
+write-back, not the key traffic, sets the pace on the RTL. The butterflies
+are busy in about 70 % of each window.
 
 Synthesis
 ---------
@@ -673,8 +937,9 @@ Synthesis
 ``make synth-seq`` synthesizes gb_seq at full size, with ``KSR`` = 1 and
 ``SPAD_ROWS`` = 4,864, and times it at the slow corner against the 2,778 ps
 clock after pre-placement buffering, with ideal wires and clock. This run
-includes the second accumulator pair and the rotation overlap. No path
-misses, so no stage was added.
+includes the second accumulator pair and the rotation overlap, but predates
+gb_seq_pass and the key parts that run ahead. No path missed, so no stage was
+added.
 
 .. list-table::
    :header-rows: 1
@@ -708,11 +973,26 @@ Limitations
 -----------
 
 Use case 6 (eight hoisted rotations in at most 55 % of the cycles of eight
-separate key switches) is not met in ``make test-seq-perf``, and
-``make test-top-uc6`` has not been run on the overlapped rotations. A ROT
+separate key switches) is met with the functional unit models of
+``make test-seq-perf`` (52.3 %) but not on the RTL: ``make test-top-uc6``
+with ``TOP_SEED`` = 1 takes 368,369 cycles for the hoisted job, about 63 %
+of eight separate key switches. Its rotations after the first take 37,900 to
+40,400 cycles each, against 27,648 cycles of key traffic, and in every one
+of them the ciphertext write channel is active from the first to the last
+cycle at about 0.7 beats per cycle. The memory model of that test takes a
+write beat in 80 % of cycles, so the write-back of one rotation needs at
+least 33,120 cycles, and the eight write-backs alone need about 265,000
+cycles (45 % of the separate key switches) after the first rotation's ModUp,
+key inner product and ModDown, which nothing can overlap. The first
+version of the run-ahead took 87.4 %, because a prefetched key b read could
+wait in gb_dma's command register and hold back the write-back behind it.
+With the key b reads capped per key port and the write-back built first it
+took 63.6 %, and with two line reads in flight in the DMA write engine
+62.8 % (372,791 and 368,369 cycles). Where the remaining
+0.1 beats per cycle of write rate go has not been measured: the per-unit busy
+cycles of gb_kmac and gb_mdown are not visible to the top-level test. A ROT
 job that cannot keep its digits still runs its rotations one after another
-with one pair. The bound checker does not yet check the rotation ring
-handshakes beyond the ``auto_`` command hold, source-destination and odd-k
-rules, and it checks the write-back against input reads only, so the
-per-rotation read rule is checked end to end by the error cases of
-``make test-seq``.
+with one pair. The bound checker checks the write-back against input reads
+only, so the per-rotation read rule is checked end to end by the error cases
+of ``make test-seq`` and the top-level rotation tests. ``make synth-seq`` was
+not run again after the key parts were made to run ahead.

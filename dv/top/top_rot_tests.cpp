@@ -763,6 +763,50 @@ void rot_n16(Env& env, int rots) {
 [[maybe_unused]] void test_rot_n16_r8(Env& env) { rot_n16(env, 8); }
 
 // Use case 6: eight hoisted rotations against eight separate key switches
+// Run one rotation job and print, per rotation, the cycles in which the key ports, the
+// butterflies and the ciphertext write channel were busy; a rotation ends with its last write
+// beat
+[[maybe_unused]] void profile_rotations(Env& env, size_t n, int rots, int beats_per_rotation) {
+  std::vector<uint64_t> cycles(rots + 1), key(rots + 1), write(rots + 1), ntt(rots + 1);
+  std::vector<uint64_t> write_first(rots + 1, 0), write_last_cycle(rots + 1, 0);
+  uint64_t key_last = env.key0.read_beats + env.key1.read_beats;
+  uint64_t write_base = env.ct.write_beats, write_last = write_base;
+  uint64_t ntt_mark = read_counters(env).ntt_busy;
+  int pass = 0;
+  while (env.records.size() < n + 1) {
+    env.step();
+    uint64_t k = env.key0.read_beats + env.key1.read_beats;
+    uint64_t w = env.ct.write_beats;
+    cycles[pass]++;
+    key[pass] += k - key_last;
+    write[pass] += w - write_last;
+    if (w != write_last) {
+      if (write_first[pass] == 0) write_first[pass] = env.cycle;
+      write_last_cycle[pass] = env.cycle;
+    }
+    key_last = k;
+    write_last = w;
+    if (pass < rots && w - write_base >= uint64_t(pass + 1) * uint64_t(beats_per_rotation)) {
+      uint64_t b = read_counters(env).ntt_busy;
+      ntt[pass] = b - ntt_mark;
+      ntt_mark = b;
+      pass++;
+    }
+  }
+  const SeenRecord& s = env.records.back();
+  std::printf("  rotation job: status %u, ROTS_DONE %u, %llu cycles launch to record\n",
+              s.rec.status, s.rec.rots_done, (unsigned long long)(s.end - s.start));
+  std::printf("  per rotation: cycles, key port beats (mean of two), butterfly-busy cycles, "
+              "ciphertext write beats, cycles from the first to the last write beat\n");
+  for (int r = 0; r < rots; r++) {
+    std::printf("    rotation %d: %llu %llu %llu %llu %llu\n", r, (unsigned long long)cycles[r],
+                (unsigned long long)(key[r] / 2), (unsigned long long)ntt[r],
+                (unsigned long long)write[r],
+                (unsigned long long)(write_last_cycle[r] - write_first[r] + 1));
+  }
+  std::fflush(stdout);
+}
+
 [[maybe_unused]] void test_uc6(Env& env) {
   std::mt19937_64 rng(env.seed + 18);
   MemoryTiming timing(env);
@@ -793,7 +837,7 @@ void rot_n16(Env& env, int rots) {
   Counters before = read_counters(env);
   const uint64_t hoisted_bell = env.cycle;
   env.doorbell(0);
-  env.wait_records(n + 1);
+  profile_rotations(env, n, rots, 2 * l * int(gbm::limb_bytes(logn) / 64));
   const SeenRecord h = env.records.back();
   const uint64_t hoisted_cycles = h.cycle - hoisted_bell;
   Counters after = read_counters(env);

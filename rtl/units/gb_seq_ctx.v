@@ -136,19 +136,10 @@ module gb_seq_ctx #(
   reg [3:0] rots_reg;
   reg rots_ok_reg;
   reg [`GB_AXI_ADDR_W-1:0] stride_reg;
-  reg [2:0] front_pass_reg;
-  reg [2:0] back_pass_reg;
-  reg [2:0] tail_pass_reg;
   reg [3:0] rots_done_reg;
-  reg front_pulse_reg;
-  reg back_pulse_reg;
-  reg tail_pulse_reg;
   reg next_wait_reg;
-  reg [`GB_AXI_ADDR_W-1:0] dest_pass_reg;
-  reg [`GB_AXI_ADDR_W-1:0] bbase_pass_reg;
-  reg [`GB_GALOIS_W-1:0] galois_front_reg;
-  reg [`GB_GALOIS_W-1:0] galois_back_reg;
-  wire [`GB_KEY_INFO_W-1:0] key_info;
+  wire [`GB_BBASE_PAGE_W-1:0] key_info;
+  wire [`GB_GALOIS_W-1:0] galois_info;
   wire keys_differ;
 
   // Launch results
@@ -177,6 +168,8 @@ module gb_seq_ctx #(
   // Buffer plan
   reg [2:0] ring_mask_reg;
   reg [3:0] ring_depth_reg;
+  reg [4:0] kb_mask_reg;
+  reg [5:0] kb_depth_reg;
   reg [4:0] ka_mask_reg;
   reg [5:0] ka_depth_reg;
   reg [`GB_SLOT_W-1:0] base_reg;
@@ -217,13 +210,16 @@ module gb_seq_ctx #(
   wire [9:0] tr_ntt_done;
   wire [9:0] tr_use_done;
   wire [9:0] kmac_done;
+  wire [9:0] kmac_all;
+  wire [3:0] kb_flight0;
+  wire [3:0] kb_flight1;
   wire [9:0] md_intt_done;
   wire [9:0] md_ystep_done;
   wire [1:0] md_pass_done;
   wire [1:0] md_pre_done;
   wire [9:0] comb_done;
   wire [9:0] c_use_done;
-  wire [7:0] kb_full;
+  wire [31:0] kb_full;
   wire [31:0] ka_full;
   wire [7:0] c_full;
   wire [7:0] x_full;
@@ -234,51 +230,125 @@ module gb_seq_ctx #(
   wire [6:0] wr_done;
   wire rd_error;
   wire wr_error;
-  wire kb_bad;
-  wire ct_bad;
-  wire wr_bad;
+  wire [2:0] fail_pass;
+  wire kb_pass_done;
+  wire ka_pass_done;
   wire [31:0] error_detail;
   wire units_idle;
 
-  // With two accumulator pairs the front of a pass (key inner product and its rings), its back
-  // (ModUp, ModDown and the c rings) and its tail (write-back) advance separately, and the
-  // front runs at most one pass ahead of the tail
+  // Pass control of a rotation job
   wire running = (state_reg == ST_RUN) || (state_reg == ST_NEXT);
-  wire front_start = start_pulse_reg || front_pulse_reg;
-  wire back_start = start_pulse_reg || back_pulse_reg;
-  wire tail_start = start_pulse_reg || tail_pulse_reg;
-  wire gen_start = front_start || back_start || tail_start;
-  wire front_ahead = (front_pass_reg != back_pass_reg);
-  wire back_ahead = (back_pass_reg != tail_pass_reg);
   wire any_error = rd_error || wr_error;
+  wire [2:0] kb_pass;
+  wire [2:0] ka_pass;
+  wire [2:0] front_pass;
+  wire [2:0] back_pass;
+  wire [2:0] tail_pass;
+  wire kb_start;
+  wire ka_start;
+  wire front_start;
+  wire back_start;
+  wire tail_start;
+  wire gen_start;
+  wire stop_kb;
+  wire stop_ka;
+  wire stop_front;
+  wire stop_back;
+  wire stop_tail;
+  wire stop_load;
+  wire front_ahead;
+  wire back_ahead;
+  wire tail_fail;
+  wire tail_open;
+  wire skip_up;
+  wire skip_up_front;
+  wire [9:0] kmac_done_back;
+  wire [9:0] comb_done_tail;
+  wire [8:0] off_front0;
+  wire [8:0] off_front1;
+  wire [8:0] off_back0;
+  wire [8:0] off_back1;
+  wire [8:0] off_tail0;
+  wire [8:0] off_tail1;
+  wire [`GB_AXI_ADDR_W-1:0] dest_pass;
+  wire [`GB_AXI_ADDR_W-1:0] bbase_pass;
+  wire [`GB_GALOIS_W-1:0] galois_front;
+  wire [`GB_GALOIS_W-1:0] galois_back;
 
-  // An error stops the parts running its own pass and those ahead of it
-  wire back_fail = ct_bad || wr_bad || (kb_bad && !front_ahead);
-  wire tail_fail = wr_bad || (ct_bad && !back_ahead) || (kb_bad && (front_pass_reg == tail_pass_reg));
-  wire stop_front = !running || front_start || abort_reg || any_error;
-  wire stop_back = !running || back_start || abort_reg || back_fail;
-  wire stop_tail = !running || tail_start || abort_reg || tail_fail;
-  wire stop = !running || gen_start || abort_reg || any_error;
+  // Start the tail of the next rotation once its back has run, or with one pair the whole
+  // rotation once every unit has reported
+  wire next_go = (state_reg == ST_NEXT) && !abort_reg && tail_open;
+  wire tail_step = next_go && two_job_reg && back_ahead && !back_start;
+  wire restart = next_go && !two_job_reg && !next_wait_reg && units_idle && !any_cmd;
 
-  wire front_done = (kmac_done == kmac_total) && !front_start;
-  wire back_done = (comb_done == {3'd0, md_targets, 1'b0}) && !back_start;
-  wire [9:0] kmac_done_back = front_ahead ? kmac_total : kmac_done;
-  wire [9:0] comb_done_tail = back_ahead ? {3'd0, md_targets, 1'b0} : comb_done;
-  wire front_last = ({1'b0, front_pass_reg} == rots_reg - 4'd1);
-  wire front_next = two_job_reg && running && front_done && !front_ahead &&
-                    (front_pass_reg == tail_pass_reg) && !front_last && !abort_reg && !any_error;
-  wire back_next = two_job_reg && running && back_done && front_ahead && !back_ahead &&
-                   !front_start && !abort_reg && !any_error;
-  wire skip_up_front = keep_job_reg && (front_pass_reg != 3'd0);
-  wire [8:0] off_front0 = (two_job_reg && front_pass_reg[0]) ? off_pair_reg : off_acc0;
-  wire [8:0] off_front1 = (two_job_reg && front_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
-                                                               off_acc1;
-  wire [8:0] off_back0 = (two_job_reg && back_pass_reg[0]) ? off_pair_reg : off_acc0;
-  wire [8:0] off_back1 = (two_job_reg && back_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
-                                                             off_acc1;
-  wire [8:0] off_tail0 = (two_job_reg && tail_pass_reg[0]) ? off_pair_reg : off_acc0;
-  wire [8:0] off_tail1 = (two_job_reg && tail_pass_reg[0]) ? (off_pair_reg + off_acc1 - off_acc0) :
-                                                             off_acc1;
+  gb_seq_pass u_pass (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .grant         ((state_reg == ST_ALLOC) && !abort_reg && alloc_grant),
+      .start         (start_pulse_reg),
+      .running       (running),
+      .tail_step     (tail_step),
+      .restart       (restart),
+      .two           (two_job_reg),
+      .keep          (keep_job_reg),
+      .rots          (rots_reg),
+      .abort         (abort_reg),
+      .any_error     (any_error),
+      .fail_pass     (fail_pass),
+      .kmac_done     (kmac_done),
+      .kmac_total    (kmac_total),
+      .comb_done     (comb_done),
+      .md_targets    (md_targets),
+      .kb_pass_done  (kb_pass_done),
+      .ka_pass_done  (ka_pass_done),
+      .key_info      (key_info),
+      .galois_info   (galois_info),
+      .dest          (dest_reg),
+      .stride        (stride_reg),
+      .off_acc0      (off_acc0),
+      .off_acc1      (off_acc1),
+      .off_pair      (off_pair_reg),
+      .kb_pass       (kb_pass),
+      .ka_pass       (ka_pass),
+      .front_pass    (front_pass),
+      .back_pass     (back_pass),
+      .tail_pass     (tail_pass),
+      .kb_start      (kb_start),
+      .ka_start      (ka_start),
+      .front_start   (front_start),
+      .back_start    (back_start),
+      .tail_start    (tail_start),
+      .gen_start     (gen_start),
+      .stop_kb       (stop_kb),
+      .stop_ka       (stop_ka),
+      .stop_front    (stop_front),
+      .stop_back     (stop_back),
+      .stop_tail     (stop_tail),
+      .stop_load     (stop_load),
+      .front_ahead   (front_ahead),
+      .back_ahead    (back_ahead),
+      .tail_fail     (tail_fail),
+      .tail_open     (tail_open),
+      .skip_up       (skip_up),
+      .skip_up_front (skip_up_front),
+      .kmac_done_back(kmac_done_back),
+      .comb_done_tail(comb_done_tail),
+      .off_front0    (off_front0),
+      .off_front1    (off_front1),
+      .off_back0     (off_back0),
+      .off_back1     (off_back1),
+      .off_tail0     (off_tail0),
+      .off_tail1     (off_tail1),
+      .dest_pass     (dest_pass),
+      .bbase_pass    (bbase_pass),
+      .galois_front  (galois_front),
+      .galois_back   (galois_back)
+  );
+
+  // Only the ring limb of a key b fetch is taken from the tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GB_TAG_W-1:0] dma_cmd_tag = dma_cmd_data[`GB_DMC_TAG];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       any_cmd = ntt_cmd_valid || bconv_cmd_valid || kmac_cmd_valid ||
                                        mdown_cmd_valid || kexp_cmd_valid || dma_cmd_valid ||
                                        auto_cmd_valid;
@@ -287,13 +357,13 @@ module gb_seq_ctx #(
   reg [9:0] rd_total_pass_reg;
 
   always @(posedge clk) begin
-    rd_total_pass_reg <= (back_pass_reg != 3'd0) ? (rd_total - kmac_total - {4'd0, limbs}) :
+    rd_total_pass_reg <= (back_pass != 3'd0) ? (rd_total - kmac_total - {4'd0, limbs}) :
                                                    (rd_total - kmac_total);
   end
 
   // Key b reads of the pass are complete once its key inner product is, which every COMBINE
   // waits for, and its c reads once the back has moved on
-  wire last_pass = !rot_reg || ({1'b0, tail_pass_reg} == rots_reg - 4'd1);
+  wire last_pass = !rot_reg || ({1'b0, tail_pass} == rots_reg - 4'd1);
   wire                       write_ok = (back_ahead || ((rd_issued == rd_total_pass_reg) &&
                                                         (rd_done == rd_total_pass_reg))) &&
                                         !tail_fail && !order_block;
@@ -327,7 +397,6 @@ module gb_seq_ctx #(
   wire fit_two = fit_keep && (foot_two <= 10'd445) && (lines_two <= free_lines) &&
                  ((lines_two <= half_lines) || (lines_foot > half_lines));
   wire [8:0] foot_plan = two_reg ? foot_two[8:0] : keep_reg ? foot_keep : foot;
-  wire skip_up = keep_job_reg && (back_pass_reg != 3'd0);
 
   // Choose the deepest rings that fit, leaving room for a second job
   // unless the job alone takes more than half of the scratchpad
@@ -340,6 +409,13 @@ module gb_seq_ctx #(
   wire [18:0] lines_o4 = {10'd0, foot_plan + (rot_reg ? 9'd12 : 9'd10)} << shift;
   wire [18:0] lines_o5 = {10'd0, foot_plan + 9'd7} << shift;
   wire big_job = (lines_min > half_lines);
+  // A rotation job takes a key b ring of 32 limbs first, so that the key ports run ahead of the
+  // key inner product while it waits for an accumulator pair. The region's offsets stay
+  // within nine bits.
+  wire [9:0] foot_deep = {1'b0, foot_plan} + 10'd96;
+  wire [18:0] lines_od = {9'd0, foot_deep} << shift;
+  wire fit_od = deep_ok && rot_reg && !foot_deep[9] && (lines_od <= free_lines) &&
+                ((lines_od <= half_lines) || big_job);
   wire fit_o0 = deep_ok && (lines_o0 <= free_lines) && ((lines_o0 <= half_lines) || big_job);
   wire fit_o1 = deep_ok && (lines_o1 <= free_lines) && ((lines_o1 <= half_lines) || big_job);
   wire fit_o2 = deep_ok && (lines_o2 <= free_lines) && ((lines_o2 <= half_lines) || big_job);
@@ -349,14 +425,18 @@ module gb_seq_ctx #(
   wire fit_min = (lines_min <= free_lines);
   // A plan with kept digits waits for rings at least two limbs deep, because the other
   // context may have taken space since the plan was registered
-  wire fit_plan = (keep_reg && deep_ok) ? (fit_o0 || fit_o1 || fit_o2) : fit_min;
+  wire fit_plan = (keep_reg && deep_ok) ? (fit_od || fit_o0 || fit_o1 || fit_o2) : fit_min;
   reg [3:0] depth;
   reg [5:0] ka_depth;
   reg [18:0] lines_pick;
 
-  // Ring depths (target, key b and c; key a) in order of preference
+  // Ring depths (target, c and x; key b; key a) in order of preference
   always @(*) begin
-    if (fit_o0) begin
+    if (fit_od) begin
+      depth = 4'd8;
+      ka_depth = 6'd32;
+      lines_pick = lines_od;
+    end else if (fit_o0) begin
       depth = 4'd8;
       ka_depth = 6'd32;
       lines_pick = lines_o0;
@@ -387,6 +467,8 @@ module gb_seq_ctx #(
     end
   end
 
+  wire [5:0] kb_depth = fit_od ? 6'd32 : {2'd0, depth};
+
   // A region that fits holds at most 228 grains
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] grains_pick = lines_pick[18:8] + {10'd0, |lines_pick[7:0]};
@@ -410,19 +492,15 @@ module gb_seq_ctx #(
       add_c1_reg      <= 1'b0;
       ring_mask_reg   <= 3'd0;
       ring_depth_reg  <= 4'd1;
+      kb_mask_reg     <= 5'd0;
+      kb_depth_reg    <= 6'd1;
       ka_mask_reg     <= 5'd0;
       ka_depth_reg    <= 6'd1;
       base_reg        <= {`GB_SLOT_W{1'b0}};
       rot_reg         <= 1'b0;
       rots_reg        <= 4'd1;
       rots_ok_reg     <= 1'b0;
-      front_pass_reg  <= 3'd0;
-      back_pass_reg   <= 3'd0;
-      tail_pass_reg   <= 3'd0;
       rots_done_reg   <= 4'd0;
-      front_pulse_reg <= 1'b0;
-      back_pulse_reg  <= 1'b0;
-      tail_pulse_reg  <= 1'b0;
       next_wait_reg   <= 1'b0;
       keep_reg        <= 1'b0;
       keep_job_reg    <= 1'b0;
@@ -431,9 +509,6 @@ module gb_seq_ctx #(
       plan_wait_reg   <= 1'b1;
     end else begin
       start_pulse_reg <= 1'b0;
-      front_pulse_reg <= 1'b0;
-      back_pulse_reg  <= 1'b0;
-      tail_pulse_reg  <= 1'b0;
       if (abort_valid && (abort_queue == queue_reg) && !decided_reg && (state_reg != ST_IDLE)) begin
         abort_reg <= 1'b1;
       end
@@ -532,25 +607,21 @@ module gb_seq_ctx #(
             base_reg        <= alloc_base;
             ring_depth_reg  <= depth;
             ring_mask_reg   <= depth[2:0] - 3'd1;
+            kb_depth_reg    <= kb_depth;
+            kb_mask_reg     <= kb_depth[4:0] - 5'd1;
             ka_depth_reg    <= ka_depth;
             ka_mask_reg     <= ka_depth[4:0] - 5'd1;
             off_kb_reg      <= off_tr + {5'd0, depth};
-            off_ka_reg      <= off_tr + {4'd0, depth, 1'b0};
-            off_c_reg       <= off_tr + {4'd0, depth, 1'b0} + {3'd0, ka_depth};
-            off_x_reg       <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, ka_depth};
-            off_ac_reg      <= off_tr + {3'd0, depth, 2'b00} + {3'd0, ka_depth};
-            off_keep_reg    <= off_tr + {3'd0, depth, 2'b00} + {5'd0, depth} + {3'd0, ka_depth};
-            off_pair_reg    <= off_tr + {3'd0, depth, 2'b00} + {5'd0, depth} + {3'd0, ka_depth} +
+            off_ka_reg      <= off_tr + {5'd0, depth} + {3'd0, kb_depth};
+            off_c_reg       <= off_tr + {5'd0, depth} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_x_reg       <= off_tr + {4'd0, depth, 1'b0} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_ac_reg      <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, kb_depth} +
+                               {3'd0, ka_depth};
+            off_keep_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_pair_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth} +
                                foot_keep - foot;
             keep_job_reg    <= keep_reg;
             two_job_reg     <= two_reg;
-            front_pass_reg  <= 3'd0;
-            back_pass_reg   <= 3'd0;
-            tail_pass_reg   <= 3'd0;
-            dest_pass_reg   <= dest_reg;
-            bbase_pass_reg  <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
-            galois_back_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
             start_pulse_reg <= 1'b1;
             state_reg       <= ST_RUN;
           end
@@ -558,17 +629,6 @@ module gb_seq_ctx #(
 
         // Run until written, failed or aborted
         ST_RUN: begin
-          if (front_next) begin
-            front_pass_reg   <= front_pass_reg + 3'd1;
-            bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
-            front_pulse_reg  <= 1'b1;
-          end
-          if (back_next) begin
-            back_pass_reg   <= back_pass_reg + 3'd1;
-            galois_back_reg <= galois_front_reg;
-            back_pulse_reg  <= 1'b1;
-          end
           if (!gen_start) begin
             if (tail_fail) begin
               status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
@@ -591,49 +651,20 @@ module gb_seq_ctx #(
           end
         end
 
-        // Start the tail of the next rotation once its back has run, or with one pair, start
-        // the whole rotation once every unit has reported
+        // Wait for the next rotation
         // An error of a pass ahead ends the job here, after the pass behind it is written whole.
         ST_NEXT: begin
           next_wait_reg <= 1'b0;
-          if (front_next) begin
-            front_pass_reg   <= front_pass_reg + 3'd1;
-            bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
-            front_pulse_reg  <= 1'b1;
-          end
-          if (back_next) begin
-            back_pass_reg   <= back_pass_reg + 3'd1;
-            galois_back_reg <= galois_front_reg;
-            back_pulse_reg  <= 1'b1;
-          end
           if (abort_reg) begin
             status_reg  <= `GB_ST_ABORTED;
             decided_reg <= 1'b1;
             state_reg   <= ST_DRAIN;
-          end else if (rd_error || wr_error) begin
+          end else if (!tail_open) begin
             status_reg  <= rd_error ? `GB_ST_MEM_ERROR : `GB_ST_WRITE_ERROR;
             decided_reg <= 1'b1;
             state_reg   <= ST_DRAIN;
-          end else if (two_job_reg) begin
-            if (back_ahead && !back_start) begin
-              tail_pass_reg  <= tail_pass_reg + 3'd1;
-              dest_pass_reg  <= dest_pass_reg + stride_reg;
-              tail_pulse_reg <= 1'b1;
-              state_reg      <= ST_RUN;
-            end
-          end else if (!next_wait_reg && units_idle && !any_cmd) begin
-            front_pass_reg   <= front_pass_reg + 3'd1;
-            back_pass_reg    <= back_pass_reg + 3'd1;
-            tail_pass_reg    <= tail_pass_reg + 3'd1;
-            tail_pulse_reg   <= 1'b1;
-            dest_pass_reg    <= dest_pass_reg + stride_reg;
-            bbase_pass_reg   <= {key_info[`GB_KEY_INFO_W-`GB_GALOIS_W-1:0], 12'h000};
-            galois_front_reg <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
-            galois_back_reg  <= key_info[`GB_KEY_INFO_W-1:`GB_KEY_INFO_W-`GB_GALOIS_W];
-            front_pulse_reg  <= 1'b1;
-            back_pulse_reg   <= 1'b1;
-            state_reg        <= ST_RUN;
+          end else if (tail_step || restart) begin
+            state_reg <= ST_RUN;
           end
         end
 
@@ -710,7 +741,7 @@ module gb_seq_ctx #(
       .rst_n          (rst_n),
       .hdr_start      ((state_reg == ST_ACQ) && job_op && acq_ok),
       .load_start     (start_pulse_reg),
-      .stop           (stop),
+      .stop           (stop_load),
       .pslot          (pslot_reg),
       .pimage         ((state_reg == ST_ACQ) ? acq_image : image_reg),
       .keyset         (keyset_reg),
@@ -732,8 +763,10 @@ module gb_seq_ctx #(
       .hdr_data       (hdr_data),
       .keydir_data    (keydir_data),
       .keys_differ    (keys_differ),
-      .key_rd_index   (running ? (front_pass_reg + 3'd1) : 3'd0),
+      .key_rd_index   (running ? (kb_pass + 3'd1) : 3'd0),
       .key_rd_data    (key_info),
+      .galois_rd_index(running ? (front_pass + 3'd1) : 3'd0),
+      .galois_rd_data (galois_info),
       .const_ready    (const_ready),
       .quiet          (const_quiet),
       .lookup_req     (lookup_req),
@@ -788,10 +821,13 @@ module gb_seq_ctx #(
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (start_pulse_reg),
-      .front_start    (front_pulse_reg),
-      .back_start     (back_pulse_reg),
-      .tail_start     (tail_pulse_reg),
+      .front_start    (front_start),
+      .back_start     (back_start),
+      .tail_start     (tail_start),
       .rot            (rot_reg),
+      .kb_pass        (kb_pass),
+      .back_pass      (back_pass),
+      .tail_pass      (tail_pass),
       .ntt_issue      (ntt_issue),
       .bconv_issue    (bconv_issue),
       .kmac_issue     (kmac_issue),
@@ -802,6 +838,8 @@ module gb_seq_ctx #(
       .dma_issue      (dma_issue),
       .dma_issue_write(dma_cmd_data[`GB_DMC_OP] == `GB_DMOP_WRITE),
       .dma_issue_key  (dma_cmd_data[`GB_DMC_PORT] != `GB_PORT_CT),
+      .dma_issue_key1 (dma_cmd_data[`GB_DMC_PORT] == `GB_PORT_KEY1),
+      .dma_issue_slot (dma_cmd_tag[4:0]),
       .auto_issue     (auto_issue),
       .auto_issue_tag (auto_cmd_data[`GB_AUC_TAG]),
       .ntt_done       (ntt_done_valid),
@@ -827,6 +865,9 @@ module gb_seq_ctx #(
       .tr_ntt_done    (tr_ntt_done),
       .tr_use_done    (tr_use_done),
       .kmac_done      (kmac_done),
+      .kmac_all       (kmac_all),
+      .kb_flight0     (kb_flight0),
+      .kb_flight1     (kb_flight1),
       .md_intt_done   (md_intt_done),
       .md_ystep_done  (md_ystep_done),
       .md_pass_done   (md_pass_done),
@@ -844,9 +885,7 @@ module gb_seq_ctx #(
       .wr_done        (wr_done),
       .rd_error       (rd_error),
       .wr_error       (wr_error),
-      .kb_bad         (kb_bad),
-      .ct_bad         (ct_bad),
-      .wr_bad         (wr_bad),
+      .fail_pass      (fail_pass),
       .error_detail   (error_detail),
       .units_idle     (units_idle)
   );
@@ -983,6 +1022,7 @@ module gb_seq_ctx #(
   ) u_kmac_gen (
       .clk         (clk),
       .rst_n       (rst_n),
+      .job_start   (start_pulse_reg),
       .start       (front_start),
       .stop        (stop_front),
       .rot         (rot_reg),
@@ -995,6 +1035,7 @@ module gb_seq_ctx #(
       .digits      (digits),
       .alpha_last  (alpha_last),
       .ring_mask   (ring_mask_reg),
+      .kb_mask     (kb_mask_reg),
       .ka_mask     (ka_mask_reg),
       .off_acc0    (off_front0),
       .off_acc1    (off_front1),
@@ -1023,12 +1064,13 @@ module gb_seq_ctx #(
   ) u_kexp_gen (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (front_start),
-      .stop        (stop_front),
+      .job_start   (start_pulse_reg),
+      .start       (ka_start),
+      .stop        (stop_ka),
       .logn        (logn),
       .shift       (shift),
       .base        (base_reg),
-      .keyset      (keyset_reg + {1'b0, front_pass_reg}),
+      .keyset      (keyset_reg + {1'b0, ka_pass}),
       .limbs       (limbs),
       .specials    (specials),
       .alpha       (alpha),
@@ -1043,7 +1085,8 @@ module gb_seq_ctx #(
       .lookup_grant(lookup_grant[4]),
       .lookup_q    (lookup_data[35:0]),
       .lookup_seed (lookup_data[508:253]),
-      .kmac_done   (kmac_done),
+      .kmac_all    (kmac_all),
+      .pass_done   (ka_pass_done),
       .cmd_valid   (kexp_cmd_valid),
       .cmd_data    (kexp_cmd_data),
       .cmd_issue   (kexp_issue)
@@ -1055,11 +1098,11 @@ module gb_seq_ctx #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start_pulse_reg),
-      .front_start(front_pulse_reg),
-      .back_start(back_pulse_reg),
-      .stop_front(stop_front),
-      .stop_back(stop_back),
-      .tail_start(tail_pulse_reg),
+      .key_start (kb_start),
+      .back_start(back_start),
+      .stop_key  (stop_kb),
+      .stop_back (stop_back),
+      .tail_start(tail_start),
       .stop_tail(stop_tail),
       .logn      (logn),
       .shift     (shift),
@@ -1076,6 +1119,8 @@ module gb_seq_ctx #(
       .out_limbs (out_limbs),
       .ring_mask (ring_mask_reg),
       .ring_depth(ring_depth_reg),
+      .kb_mask   (kb_mask_reg),
+      .kb_depth  (kb_depth_reg),
       .off_acc0  (off_tail0),
       .off_acc1  (off_tail1),
       .off_kb    (off_kb_reg),
@@ -1083,15 +1128,18 @@ module gb_seq_ctx #(
       .addr_input(input_reg),
       .addr_c0   (c0_reg),
       .addr_c1   (c1_reg),
-      .addr_dest (dest_pass_reg),
-      .addr_bbase(bbase_pass_reg),
-      .kmac_done (kmac_done),
+      .addr_dest (dest_pass),
+      .addr_bbase(bbase_pass),
+      .kmac_all  (kmac_all),
+      .kb_flight0(kb_flight0),
+      .kb_flight1(kb_flight1),
       .c_use_done(c_use_done),
       .comb_done (comb_done_tail),
       .wr_done   (wr_done),
       .write_ok  (write_ok),
       .done_valid(dma_done_valid),
       .done_tag  (dma_done_tag),
+      .key_done  (kb_pass_done),
       .cmd_valid (dma_cmd_valid),
       .cmd_data  (dma_cmd_data),
       .cmd_issue (dma_issue)
@@ -1103,8 +1151,8 @@ module gb_seq_ctx #(
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (start_pulse_reg),
-      .front_start(front_pulse_reg),
-      .back_start (back_pulse_reg),
+      .front_start(front_start),
+      .back_start (back_start),
       .stop_front (stop_front),
       .stop_back  (stop_back),
       .x_ahead    (front_ahead),
@@ -1114,8 +1162,8 @@ module gb_seq_ctx #(
       .logn       (logn),
       .shift      (shift),
       .base       (base_reg),
-      .galois_x   (galois_front_reg),
-      .galois_c   (galois_back_reg),
+      .galois_x   (galois_front),
+      .galois_c   (galois_back),
       .limbs      (limbs),
       .specials   (specials),
       .alpha      (alpha),
@@ -1130,7 +1178,7 @@ module gb_seq_ctx #(
       .off_keep   (off_keep_reg),
       .in_ok      (in_ok),
       .tr_ntt_done(tr_ntt_done),
-      .kmac_done  (kmac_done),
+      .kmac_all   (kmac_all),
       .c_full     (c_full),
       .ac_use_done(ac_use_done),
       .cmd_valid  (auto_cmd_valid),
