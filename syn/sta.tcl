@@ -8,8 +8,9 @@ read_sdc $::env(STA_SDC)
 # Buffer high-fanout nets in place of the repair after placement
 repair_design -pre_placement
 
-# Report the worst paths, then the summary
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout} -digits 1
+# Report the worst paths, one per endpoint, then the summary
+report_checks -path_delay max -group_path_count $::env(STA_PATHS) -endpoint_path_count 1 \
+  -fields {fanout} -digits 1
 puts "violating endpoints [sta::endpoint_violation_count max]"
 report_worst_slack -max -digits 1
 report_tns -max -digits 1

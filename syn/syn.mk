@@ -11,30 +11,72 @@ SPAD_ROWS_PNR := 304
 SYN_SPAD_ROWS ?= $(SPAD_ROWS_FULL)
 SYN_PARAMS ?=
 
-.PHONY: synth pnr
+include syn/blocks.mk
 
-synth: synth-top
+# Model file of a block at this scratchpad depth
+SYN_MODELS = $(SYN_BUILD)/abstract
+syn_model = $(call gb_model,$(SYN_MODELS),gb_$(1),$(SYN_SPAD_ROWS)).lib
 
-# Synthesize one unit at full size and time it at the slow corner
-synth-%:
-	@mkdir -p $(SYN_BUILD)
+.PHONY: synth pnr syn-table
+
+# The full-size KSR build with the layout scratchpad, every unit linked as its model
+synth:
+	@$(MAKE) --no-print-directory synth-top SYN_SPAD_ROWS=$(SPAD_ROWS_PNR)
+	@$(PYTHON) syn/report.py paths $(SYN_BUILD)/gb_top.sta.log
+
+# Print the README's synthesis rows of the units given in SYN_TABLE
+SYN_TABLE ?= modmul cmd param seq dma auto ntt_bfly ntt_sched ntt_lead xpose twid ntt \
+	bconv_mac_group bconv_reduce_group bconv kmac_group kmac mdown_group mdown kexp_lane kexp \
+	spad_bank_group spad_slice spad top
+syn-table:
+	@$(PYTHON) syn/report.py table $(SYN_BUILD) $(SYN_TABLE)
+
+# Synthesize one unit, time it at the slow corner and fail on negative slack
+synth-%: model-%
+	@$(PYTHON) syn/report.py unit $(SYN_BUILD) $*
+	@grep -q "^worst slack max [0-9]" $(SYN_BUILD)/gb_$*.sta.log \
+	  || { echo "gb_$* fails timing, paths in $(SYN_BUILD)/gb_$*.sta.log"; exit 1; }
+
+# Synthesize and time one unit, then write its model for the parents that link it
+model-%:
+	@mkdir -p $(SYN_BUILD) $(SYN_MODELS)
 	@rm -rf $(foreach dir,results logs reports objects,$(SYN_BUILD)/$(dir)/asap7/gb_$*/synth)
 	@echo "synthesizing gb_$* $(SYN_PARAMS)"
 	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth SPAD_ROWS=$(SYN_SPAD_ROWS) GB_PARAMS="$(SYN_PARAMS)" synth \
 	  > $(SYN_BUILD)/gb_$*.synth.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.synth.log; exit 1; }
-	@grep -E "Chip area for module|cells$$" $(SYN_BUILD)/reports/asap7/gb_$*/synth/synth_stat.txt | head -2
-	@awk '$$3 ~ /DFF/ {flops += $$1} $$3 ~ /^fake/ {macros += $$1} END {print flops+0, "flip-flops,", macros+0, "RAM macros"}' \
-	  $(SYN_BUILD)/reports/asap7/gb_$*/synth/synth_stat.txt
 	@echo "timing gb_$* at the slow corner"
 	@STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
 	  STA_DB=$(SYN_RESULTS)/gb_$*/synth/1_synth.odb \
 	  STA_SDC=$(CURDIR)/syn/constraints.sdc \
+	  STA_PATHS=$(if $(filter top,$*),10,5) \
 	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/gb_$*.sta.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.sta.log; exit 1; }
-	@grep -E "^(violating endpoints|worst slack|tns)" $(SYN_BUILD)/gb_$*.sta.log
-	@grep -q "^worst slack max [0-9]" $(SYN_BUILD)/gb_$*.sta.log \
-	  || { echo "gb_$* fails timing, paths in $(SYN_BUILD)/gb_$*.sta.log"; exit 1; }
+	@$(if $(filter top,$*),true,$(MAKE) --no-print-directory abstract-$*)
+
+# Write a unit's slow-corner model, its outline and its port-only module
+abstract-%:
+	@echo "writing the timing model of gb_$*"
+	@model=$(basename $(call syn_model,$*)); \
+	STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
+	  MAKE_TRACKS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-MAKE_TRACKS | sed 's/^MAKE_TRACKS: *//')" \
+	  STA_DB=$(SYN_RESULTS)/gb_$*/synth/1_synth.odb \
+	  STA_SDC=$(CURDIR)/syn/constraints.sdc \
+	  ABSTRACT_CELL=gb_$* \
+	  ABSTRACT_LIB=$$model.lib \
+	  ABSTRACT_LEF=$$model.lef \
+	  openroad -no_init -no_splash -exit syn/abstract.tcl > $(SYN_BUILD)/gb_$*.abstract.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/gb_$*.abstract.log; exit 1; }; \
+	TMPDIR=/tmp yosys -q -p "read_liberty -lib $$model.lib; write_verilog -blackboxes $$model.ports.v" \
+	  && $(PYTHON) syn/stub.py $$model.ports.v $(wildcard rtl/units/gb_$*.v rtl/common/gb_$*.v) $$model
+
+# Build a missing model; make synth-UNIT refreshes an existing one
+$(SYN_MODELS)/gb_%.lib:
+	@$(MAKE) --no-print-directory model-$(firstword $(subst ., ,$*)) SYN_SPAD_ROWS=$(SYN_SPAD_ROWS)
+
+# Every parent links the models of its blocks
+$(foreach unit,$(patsubst GB_BLOCKS_gb_%,%,$(filter GB_BLOCKS_gb_%,$(.VARIABLES))), \
+  $(eval model-$(unit): $(foreach block,$(GB_BLOCKS_gb_$(unit)),$(call syn_model,$(block:gb_%=%)))))
 
 # Take units through the whole flow with the layout scratchpad
 pnr:

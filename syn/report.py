@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+"""Read the synthesis and timing reports of the flow into the figures of the README."""
+import os
+import re
+import sys
+
+COUNT_LINE = re.compile(r"^\s*(\d+)\s+(-|[0-9.]+(?:[eE][+-]?\d+)?)?\s*(\S+(?: \S+)*)\s*$")
+SKIPPED = [
+    re.compile(r"^\s*$"),
+    re.compile(r"^Found gzip magic"),
+    re.compile(r"^\d+\. Printing statistics\.$"),
+    re.compile(r"^=== .* ===$"),
+    re.compile(r"^\s*\+-+Local Count"),
+    re.compile(r"^\s*\|\s+\+-Local Area"),
+    re.compile(r"^\s*\|\s+\|\s*$"),
+    re.compile(r"^\s*of which used for sequential elements"),
+]
+SUMMARY_WORDS = {"wires", "wire bits", "public wires", "public wire bits", "ports", "port bits",
+                 "memories", "memory bits", "processes", "cells", "submodules"}
+
+
+def fail(message):
+    sys.exit(f"report.py: {message}")
+
+
+def read_stat(path):
+    """Cells, area, flip-flops, RAM macros and models of one synthesized unit."""
+    if not os.path.exists(path):
+        fail(f"missing report {path}")
+    result = {"cells": None, "area": None, "flops": 0, "macros": 0, "models": 0}
+    for number, line in enumerate(open(path, encoding="utf-8", errors="replace"), 1):
+        line = line.rstrip("\n")
+        if any(pattern.search(line) for pattern in SKIPPED):
+            continue
+        area = re.match(r"^\s*Chip area for module '\\?(\S+)': ([0-9.]+)\s*$", line)
+        if area:
+            result["area"] = float(area.group(2))
+            continue
+        match = COUNT_LINE.match(line)
+        if not match:
+            fail(f"{path}:{number}: unparsed line: {line.strip()}")
+        count, name = int(match.group(1)), match.group(3)
+        if name == "cells":
+            result["cells"] = count
+        elif name in SUMMARY_WORDS:
+            pass
+        elif "DFF" in name:
+            result["flops"] += count
+        elif name.startswith("fake"):
+            result["macros"] += count
+        elif name.startswith("gb_"):
+            result["models"] += count
+        elif not name.endswith("_ASAP7_75t_R"):
+            fail(f"{path}:{number}: unknown cell {name}")
+    if result["cells"] is None or result["area"] is None:
+        fail(f"{path}: no cell count or chip area")
+    return result
+
+
+def read_sta(path):
+    """Worst setup slack, total negative slack and violating endpoints of one unit."""
+    if not os.path.exists(path):
+        fail(f"missing report {path}")
+    text = open(path, encoding="utf-8", errors="replace").read()
+    found = {}
+    for key, pattern in (("slack", r"^worst slack max (-?[0-9.]+)$"),
+                         ("tns", r"^tns max (-?[0-9.]+)$"),
+                         ("violations", r"^violating endpoints (\d+)$")):
+        match = re.search(pattern, text, re.M)
+        if not match:
+            fail(f"{path}: no '{key}' line")
+        found[key] = float(match.group(1))
+    return found
+
+
+def unit_figures(build, unit):
+    stat = read_stat(os.path.join(build, "reports", "asap7", f"gb_{unit}", "synth", "synth_stat.txt"))
+    stat.update(read_sta(os.path.join(build, f"gb_{unit}.sta.log")))
+    return stat
+
+
+def grouped(value):
+    return f"{value:,.0f}"
+
+
+def show_unit(build, unit):
+    figures = unit_figures(build, unit)
+    models = f", {figures['models']} models" if figures["models"] else ""
+    print(f"gb_{unit}: {grouped(figures['cells'])} cells{models}, {grouped(figures['area'])} um2, "
+          f"{grouped(figures['flops'])} flip-flops, {figures['macros']} RAM macros")
+    print(f"gb_{unit}: worst slack {figures['slack']:+.1f} ps, tns {figures['tns']:.1f} ps, "
+          f"{figures['violations']:.0f} violating endpoints")
+
+
+def show_table(build, units):
+    print("| unit | models | cells | area (µm²) | flops | RAM macros | worst slack | make target |")
+    print("| --- | --- | --- | --- | --- | --- | --- | --- |")
+    for unit in units:
+        figures = unit_figures(build, unit)
+        target = "synth" if unit == "top" else f"synth-{unit}"
+        print(f"| gb_{unit} | {figures['models']} | {grouped(figures['cells'])} | {grouped(figures['area'])} "
+              f"| {grouped(figures['flops'])} | {figures['macros']} | {figures['slack']:+,.0f} ps | `{target}` |")
+
+
+def unit_of(point):
+    """Unit of a path point: the instance that the pin or flop sits in."""
+    name = point.split()[0]
+    if "/" not in name:
+        return "port"
+    first = name.split("/")[0]
+    return first[2:] if first.startswith("u_") else "gb_top"
+
+
+def show_paths(sta_log):
+    if not os.path.exists(sta_log):
+        fail(f"missing report {sta_log}")
+    paths = []
+    start = end = None
+    for line in open(sta_log, encoding="utf-8", errors="replace"):
+        if line.startswith("Startpoint: "):
+            start = line[len("Startpoint: "):].strip()
+        elif line.startswith("Endpoint: "):
+            end = line[len("Endpoint: "):].strip()
+        else:
+            match = re.match(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", line)
+            if match:
+                if start is None or end is None:
+                    fail(f"{sta_log}: slack line without start and end point")
+                paths.append((float(match.group(1)), start, end))
+                start = end = None
+    if len(paths) < 10:
+        fail(f"{sta_log}: {len(paths)} paths, expected 10")
+    print("| slack | start unit | end unit | start point | end point |")
+    print("| --- | --- | --- | --- | --- |")
+    for slack, start, end in sorted(paths)[:10]:
+        print(f"| {slack:+.1f} ps | {unit_of(start)} | {unit_of(end)} | {start.split()[0]} | {end.split()[0]} |")
+
+
+def main():
+    if len(sys.argv) >= 4 and sys.argv[1] == "unit":
+        show_unit(sys.argv[2], sys.argv[3])
+    elif len(sys.argv) >= 4 and sys.argv[1] == "table":
+        show_table(sys.argv[2], sys.argv[3:])
+    elif len(sys.argv) == 3 and sys.argv[1] == "paths":
+        show_paths(sys.argv[2])
+    else:
+        sys.exit("usage: report.py unit BUILD UNIT | table BUILD UNIT... | paths STA_LOG")
+
+
+if __name__ == "__main__":
+    main()
