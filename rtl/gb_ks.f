@@ -6,8 +6,10 @@ rtl/common/gb_ram_sp.v
 rtl/units/gb_bconv.v
 rtl/units/gb_bconv_const.v
 rtl/units/gb_bconv_mac.v
+rtl/units/gb_bconv_mac_group.v
 rtl/units/gb_bconv_out.v
 rtl/units/gb_bconv_reduce.v
+rtl/units/gb_bconv_reduce_group.v
 rtl/units/gb_cmd.v
 rtl/units/gb_cmd_queue.v
 rtl/units/gb_cmd_stat.v
@@ -27,7 +29,9 @@ rtl/units/gb_kexp_lane.v
 rtl/units/gb_kexp_rr.v
 rtl/units/gb_kexp_sampler.v
 rtl/units/gb_kmac.v
+rtl/units/gb_kmac_group.v
 rtl/units/gb_mdown.v
+rtl/units/gb_mdown_group.v
 rtl/units/gb_ntt.v
 rtl/units/gb_ntt_bfly.v
 rtl/units/gb_ntt_exp.v

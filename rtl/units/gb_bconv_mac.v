@@ -21,9 +21,6 @@ module gb_bconv_mac #(
 );
 
   localparam integer COEF_W = `GB_COEF_W;
-  localparam integer HALF_W = COEF_W / 2;
-  localparam integer PART_W = COEF_W + HALF_W;
-  localparam integer ACC_W = `GB_ACC_W;
   localparam integer QUARTER_LANES = LANES / 4;
   localparam integer LINE_QUARTER_LANES = `GB_LINE_COEFS / 4;
   localparam integer GROUP_OUT_LANES = 2;
@@ -73,95 +70,38 @@ module gb_bconv_mac #(
     end
   end
 
-  // Register the constant once per group of eight lanes, because one copy
-  // cannot drive the multipliers of all 256 lanes within the cycle
-  wire [GROUPS*COEF_W-1:0] group_const;
-
+  // Lane groups, each with two output lanes and their four quarters
   genvar group;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg [COEF_W-1:0] const_reg;
-
-      always @(posedge clk) begin
-        if (in_valid) begin
-          const_reg <= in_const;
-        end
-      end
-
-      assign group_const[group*COEF_W+:COEF_W] = const_reg;
-    end
-  endgenerate
-
-  // Lane j of every quarter shares one output mux
-  genvar out_lane;
   genvar quarter;
   generate
-    for (out_lane = 0; out_lane < QUARTER_LANES; out_lane = out_lane + 1) begin : g_out
-      wire [SUM_W-1:0] quarter_sum[0:3];
-      wire [COEF_W-1:0] lane_const = group_const[(out_lane/GROUP_OUT_LANES)*COEF_W+:COEF_W];
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam integer FIRST = group * GROUP_OUT_LANES;
+      localparam integer OUT_LANES = (QUARTER_LANES - FIRST < GROUP_OUT_LANES)
+          ? QUARTER_LANES - FIRST : GROUP_OUT_LANES;
 
+      wire [4*OUT_LANES*COEF_W-1:0] group_data;
+
+      // Gather the group's lanes of every quarter
       for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
-        localparam integer LANE = quarter * LINE_QUARTER_LANES + out_lane;
-
-        reg [COEF_W-1:0] operand_reg;
-        reg [PART_W-1:0] low_reg;
-        reg [PART_W-1:0] high_reg;
-        reg [ACC_W-1:0] acc_reg;
-        reg [SUM_W-1:0] hold_reg;
-        reg lane_valid_reg;
-        reg lane_first_reg;
-        reg lane_final_reg;
-
-        wire [PART_W-1:0] part_low = operand_reg * lane_const[HALF_W-1:0];
-        wire [PART_W-1:0] part_high = operand_reg * lane_const[COEF_W-1:HALF_W];
-        wire [ACC_W-1:0] base = lane_first_reg ? {ACC_W{1'b0}} : acc_reg;
-        wire [ ACC_W-1:0] sum = base
-            + {{(ACC_W - PART_W) {1'b0}}, low_reg}
-            + {{(ACC_W - PART_W - HALF_W) {1'b0}}, high_reg, {HALF_W{1'b0}}};
-
-        // Register the coefficient and split its product
-        always @(posedge clk) begin
-          if (in_valid) begin
-            operand_reg <= in_data[LANE*COEF_W+:COEF_W];
-          end
-          if (s1_valid_reg) begin
-            low_reg  <= part_low;
-            high_reg <= part_high;
-          end
-        end
-
-        // Copy the stage-2 controls into every lane, because one register
-        // cannot drive the accumulators of all 256 lanes within the cycle
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            lane_valid_reg <= 1'b0;
-          end else begin
-            lane_valid_reg <= s1_valid_reg;
-          end
-        end
-
-        always @(posedge clk) begin
-          if (s1_valid_reg) begin
-            lane_first_reg <= s1_first_reg;
-            lane_final_reg <= s1_final_reg;
-          end
-        end
-
-        // Accumulate, or move the finished sum to the hold line
-        always @(posedge clk) begin
-          if (lane_valid_reg) begin
-            if (lane_final_reg) begin
-              hold_reg <= sum[SUM_W-1:0];
-            end else begin
-              acc_reg <= sum;
-            end
-          end
-        end
-
-        assign quarter_sum[quarter] = hold_reg;
+        assign group_data[quarter*OUT_LANES*COEF_W+:OUT_LANES*COEF_W] =
+            in_data[(quarter*LINE_QUARTER_LANES+FIRST)*COEF_W+:OUT_LANES*COEF_W];
       end
 
-      assign out_sum[out_lane*SUM_W+:SUM_W] = quarter_sum[drain_reg];
+      gb_bconv_mac_group #(
+          .OUT_LANES(OUT_LANES),
+          .SUM_W    (SUM_W)
+      ) u_group (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .in_valid   (in_valid),
+          .in_data    (group_data),
+          .in_const   (in_const),
+          .stage_valid(s1_valid_reg),
+          .stage_first(s1_first_reg),
+          .stage_final(s1_final_reg),
+          .drain      (drain_reg),
+          .out_sum    (out_sum[FIRST*SUM_W+:OUT_LANES*SUM_W])
+      );
     end
   endgenerate
 

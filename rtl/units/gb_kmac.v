@@ -453,81 +453,42 @@ module gb_kmac #(
     end
   endgenerate
 
-  // Copy the prime and the selects once per group of four lanes, because one
-  // copy cannot drive the sums of all 64 lanes within the cycle
-  wire [       GROUPS-1:0] group_first;
-  wire [GROUPS*COEF_W-1:0] group_q;
-  wire [     GROUPS*2-1:0] group_quarter;
-
+  // Lane groups of four lanes, each with its own copy of the prime and selects
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg              first_reg;
-      reg [COEF_W-1:0] q_reg;
-      reg [       1:0] quarter_reg;
+      localparam integer FIRST = group * GROUP_LANES;
+      localparam integer GROUP_SIZE = (LANES - FIRST < GROUP_LANES) ? LANES - FIRST : GROUP_LANES;
+      localparam integer GROUP_W = GROUP_SIZE * COEF_W;
 
-      always @(posedge clk) begin
-        first_reg <= pre_side[SIDE_W-3];
-        q_reg <= pre_side[2*SLOT_W+1+:COEF_W];
-        quarter_reg <= pre_side[SIDE_W-1-:2];
+      wire [4*GROUP_W-1:0] acc0_line;
+      wire [4*GROUP_W-1:0] acc1_line;
+
+      // Gather the group's lanes of every accumulator quarter
+      for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
+        assign acc0_line[quarter*GROUP_W+:GROUP_W] = acc0_q[quarter][FIRST*COEF_W+:GROUP_W];
+        assign acc1_line[quarter*GROUP_W+:GROUP_W] = acc1_q[quarter][FIRST*COEF_W+:GROUP_W];
       end
 
-      assign group_first[group] = first_reg;
-      assign group_q[group*COEF_W+:COEF_W] = q_reg;
-      assign group_quarter[group*2+:2] = quarter_reg;
-    end
-  endgenerate
-
-  // Multiply and add, 64 lanes with two products each
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire              lane_first = group_first[lane/GROUP_LANES];
-      wire [COEF_W-1:0] lane_q = group_q[(lane/GROUP_LANES)*COEF_W+:COEF_W];
-      wire [       1:0] lane_quarter = group_quarter[(lane/GROUP_LANES)*2+:2];
-      wire [COEF_W-1:0] acc0_coef = acc0_q[lane_quarter][lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] acc1_coef = acc1_q[lane_quarter][lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] prod_b;
-      wire [COEF_W-1:0] prod_a;
-      // The side band carries the valid of both products
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire              prod_b_valid;
-      wire              prod_a_valid;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      gb_modmul u_mul_b (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (side_valid_reg[0]),
-          .in_a     (op_x_reg[lane*COEF_W+:COEF_W]),
-          .in_b     (op_b_reg[lane*COEF_W+:COEF_W]),
-          .in_q     (op_q_reg),
-          .in_mu    (op_mu_reg),
-          .out_valid(prod_b_valid),
-          .out_r    (prod_b)
+      gb_kmac_group #(
+          .LANES(GROUP_SIZE)
+      ) u_group (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .pre_first  (pre_side[SIDE_W-3]),
+          .pre_q      (pre_side[2*SLOT_W+1+:COEF_W]),
+          .pre_quarter(pre_side[SIDE_W-1-:2]),
+          .in_valid   (side_valid_reg[0]),
+          .in_x       (op_x_reg[FIRST*COEF_W+:GROUP_W]),
+          .in_b       (op_b_reg[FIRST*COEF_W+:GROUP_W]),
+          .in_a       (op_a_reg[FIRST*COEF_W+:GROUP_W]),
+          .in_q       (op_q_reg),
+          .in_mu      (op_mu_reg),
+          .acc0_line  (acc0_line),
+          .acc1_line  (acc1_line),
+          .res0       (res0_q[FIRST*COEF_W+:GROUP_W]),
+          .res1       (res1_q[FIRST*COEF_W+:GROUP_W])
       );
-
-      gb_modmul u_mul_a (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (side_valid_reg[0]),
-          .in_a     (op_x_reg[lane*COEF_W+:COEF_W]),
-          .in_b     (op_a_reg[lane*COEF_W+:COEF_W]),
-          .in_q     (op_q_reg),
-          .in_mu    (op_mu_reg),
-          .out_valid(prod_a_valid),
-          .out_r    (prod_a)
-      );
-
-      wire [COEF_W:0] sum0 = {1'b0, acc0_coef} + {1'b0, prod_b};
-      wire [COEF_W:0] sum1 = {1'b0, acc1_coef} + {1'b0, prod_a};
-      wire [COEF_W:0] red0 = sum0 - {1'b0, lane_q};
-      wire [COEF_W:0] red1 = sum1 - {1'b0, lane_q};
-
-      assign res0_q[lane*COEF_W+:COEF_W] = lane_first ? prod_b : (red0[COEF_W] ? sum0[COEF_W-1:0] : red0[COEF_W-1:0]);
-      assign res1_q[lane*COEF_W+:COEF_W] = lane_first ? prod_a : (red1[COEF_W] ? sum1[COEF_W-1:0] : red1[COEF_W-1:0]);
     end
   endgenerate
 

@@ -536,113 +536,43 @@ module gb_mdown #(
     end
   endgenerate
 
-  // Scale and add, 64 lanes with two products each
-  // Copy the scalars, primes and selects once per group of four lanes,
-  // because one copy cannot drive the arithmetic of all 64 lanes in the cycle
-  wire [       GROUPS-1:0] group_combine;
-  wire [GROUPS*COEF_W-1:0] group_q;
-  wire [GROUPS*COEF_W-1:0] group_s1;
-  wire [GROUPS*COEF_W-1:0] group_s2;
-  wire [       GROUPS-1:0] group_out_combine;
-  wire [GROUPS*COEF_W-1:0] group_out_q;
-  wire [     GROUPS*2-1:0] group_out_quarter;
-
+  // Scale and add in lane groups of four lanes, each with its own copy of
+  // the scalars, primes and selects
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg              combine_reg;
-      reg [COEF_W-1:0] q_reg;
-      reg [COEF_W-1:0] s1_reg;
-      reg [COEF_W-1:0] s2_reg;
-      reg              out_combine_reg;
-      reg [COEF_W-1:0] out_q_reg;
-      reg [       1:0] out_quarter_reg;
+      localparam integer FIRST = group * GROUP_LANES;
+      localparam integer GROUP_SIZE = (LANES - FIRST < GROUP_LANES) ? LANES - FIRST : GROUP_LANES;
+      localparam integer GROUP_W = GROUP_SIZE * COEF_W;
 
-      always @(posedge clk) begin
-        combine_reg <= issue_combine;
-        q_reg <= issue_q;
-        s1_reg <= sel_s1_reg;
-        s2_reg <= sel_s2_reg;
-        out_combine_reg <= pre_side[SIDE_W-3];
-        out_q_reg <= pre_side[SLOT_W+1+:COEF_W];
-        out_quarter_reg <= pre_side[SIDE_W-1-:2];
+      wire [4*GROUP_W-1:0] late_line;
+
+      // Gather the group's lanes of every pre-step quarter
+      for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
+        assign late_line[quarter*GROUP_W+:GROUP_W] = late_q[quarter][FIRST*COEF_W+:GROUP_W];
       end
 
-      assign group_combine[group] = combine_reg;
-      assign group_q[group*COEF_W+:COEF_W] = q_reg;
-      assign group_s1[group*COEF_W+:COEF_W] = s1_reg;
-      assign group_s2[group*COEF_W+:COEF_W] = s2_reg;
-      assign group_out_combine[group] = out_combine_reg;
-      assign group_out_q[group*COEF_W+:COEF_W] = out_q_reg;
-      assign group_out_quarter[group*2+:2] = out_quarter_reg;
-    end
-  endgenerate
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire              lane_combine = group_combine[lane/GROUP_LANES];
-      wire [COEF_W-1:0] lane_q = group_q[(lane/GROUP_LANES)*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] lane_s1 = group_s1[(lane/GROUP_LANES)*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] lane_s2 = group_s2[(lane/GROUP_LANES)*COEF_W+:COEF_W];
-      wire              lane_out_combine = group_out_combine[lane/GROUP_LANES];
-      wire [COEF_W-1:0] lane_out_q = group_out_q[(lane/GROUP_LANES)*COEF_W+:COEF_W];
-      wire [       1:0] lane_out_quarter = group_out_quarter[(lane/GROUP_LANES)*2+:2];
-      wire [COEF_W-1:0] late_coef = late_q[lane_out_quarter][lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] acc_coef = sel_acc_reg[lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] conv_coef = sel_conv_reg[lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] c_coef = sel_c_reg[lane*COEF_W+:COEF_W];
-      wire [  COEF_W:0] diff = {1'b0, acc_coef} - {1'b0, conv_coef};
-      wire [COEF_W-1:0] diff_mod = diff[COEF_W] ? diff[COEF_W-1:0] + lane_q : diff[COEF_W-1:0];
-      wire [COEF_W-1:0] first_a = lane_combine ? diff_mod : c_coef;
-      wire [COEF_W-1:0] second_a = lane_combine ? c_coef : {COEF_W{1'b0}};
-      reg  [COEF_W-1:0] first_a_reg;
-      reg  [COEF_W-1:0] second_a_reg;
-      wire [COEF_W-1:0] prod_first;
-      wire [COEF_W-1:0] prod_second;
-      // The side band carries the valid of both products
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire              prod_first_valid;
-      wire              prod_second_valid;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      // Register the operands, because the difference needs its own cycle
-      always @(posedge clk) begin
-        first_a_reg  <= first_a;
-        second_a_reg <= second_a;
-      end
-
-      gb_modmul u_mul_first (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (side_valid_reg[1]),
-          .in_a     (first_a_reg),
-          .in_b     (lane_s1),
-          .in_q     (op_q_reg),
-          .in_mu    (op_mu_reg),
-          .out_valid(prod_first_valid),
-          .out_r    (prod_first)
+      gb_mdown_group #(
+          .LANES(GROUP_SIZE)
+      ) u_group (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .issue_combine(issue_combine),
+          .issue_q      (issue_q),
+          .sel_s1       (sel_s1_reg),
+          .sel_s2       (sel_s2_reg),
+          .pre_combine  (pre_side[SIDE_W-3]),
+          .pre_q        (pre_side[SLOT_W+1+:COEF_W]),
+          .pre_quarter  (pre_side[SIDE_W-1-:2]),
+          .sel_acc      (sel_acc_reg[FIRST*COEF_W+:GROUP_W]),
+          .sel_conv     (sel_conv_reg[FIRST*COEF_W+:GROUP_W]),
+          .sel_c        (sel_c_reg[FIRST*COEF_W+:GROUP_W]),
+          .in_valid     (side_valid_reg[1]),
+          .in_q         (op_q_reg),
+          .in_mu        (op_mu_reg),
+          .late_line    (late_line),
+          .res          (res_q[FIRST*COEF_W+:GROUP_W])
       );
-
-      gb_modmul u_mul_second (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (side_valid_reg[1]),
-          .in_a     (second_a_reg),
-          .in_b     (lane_s2),
-          .in_q     (op_q_reg),
-          .in_mu    (op_mu_reg),
-          .out_valid(prod_second_valid),
-          .out_r    (prod_second)
-      );
-
-      wire [COEF_W-1:0] addend = lane_out_combine ? prod_second : late_coef;
-      wire [  COEF_W:0] sum = {1'b0, addend} + {1'b0, prod_first};
-      wire [  COEF_W:0] reduced = sum - {1'b0, lane_out_q};
-
-      assign res_q[lane*COEF_W+:COEF_W] = reduced[COEF_W] ? sum[COEF_W-1:0] : reduced[COEF_W-1:0];
     end
   endgenerate
 
