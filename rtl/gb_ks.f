@@ -62,6 +62,7 @@ rtl/units/gb_spad_arb.v
 rtl/units/gb_spad_bank_group.v
 rtl/units/gb_spad_group.v
 rtl/units/gb_spad_row.v
+rtl/units/gb_spad_slice.v
 rtl/units/gb_twid.v
 rtl/units/gb_twid_pow.v
 rtl/units/gb_xpose.v

@@ -13,7 +13,7 @@ module gb_spad #(
     input  wire [                                `GB_SPAD_NUM_REQ*`GB_SLOT_W-1:0] req_slot,
     input  wire [`GB_SPAD_NUM_REQ*`GB_SPAD_GROUP_BANKS*BANK_COEFS*`GB_COEF_W-1:0] req_wdata,
     output wire [                                           `GB_SPAD_NUM_REQ-1:0] rsp_valid,
-    output reg  [`GB_SPAD_NUM_REQ*`GB_SPAD_GROUP_BANKS*BANK_COEFS*`GB_COEF_W-1:0] rsp_data
+    output wire [`GB_SPAD_NUM_REQ*`GB_SPAD_GROUP_BANKS*BANK_COEFS*`GB_COEF_W-1:0] rsp_data
 );
 
   localparam integer NumReq = `GB_SPAD_NUM_REQ;
@@ -21,6 +21,10 @@ module gb_spad #(
   localparam integer LineW = `GB_SPAD_GROUP_BANKS * BANK_COEFS * `GB_COEF_W;
   localparam integer SlotW = `GB_SLOT_W;
   localparam integer RowW = $clog2(ROWS);
+  localparam integer Banks = `GB_SPAD_GROUP_BANKS;
+  localparam integer CoefW = `GB_COEF_W;
+  localparam integer BankW = BANK_COEFS * CoefW;
+  localparam integer SliceW = Banks * CoefW;
 
   wire [     NumReq*4-1:0] req_group;
   wire [NumReq*Groups-1:0] req_select;
@@ -32,13 +36,13 @@ module gb_spad #(
   reg  [     Groups*4-1:0] grant_index;
   wire [       Groups-1:0] grant_write;
   wire [  Groups*RowW-1:0] grant_row;
-  wire [ Groups*LineW-1:0] grant_wdata;
+  wire [       Groups-1:0] write_en;
 
   // Access stage
   reg  [       Groups-1:0] access_valid_reg;
   reg  [       Groups-1:0] access_write_reg;
   reg  [  Groups*RowW-1:0] access_row_reg;
-  reg  [ Groups*LineW-1:0] access_wdata_reg;
+  wire [ Groups*LineW-1:0] access_wdata;
   reg  [     Groups*4-1:0] access_owner_reg;
 
   // RAM output stage
@@ -53,7 +57,6 @@ module gb_spad #(
   reg  [       NumReq-1:0] rsp_valid_reg;
   reg  [       NumReq-1:0] rsp_hit;
   reg  [     NumReq*4-1:0] rsp_group;
-  wire [ NumReq*LineW-1:0] rsp_mux;
 
   gb_spad_arb u_arb (
       .clk      (clk),
@@ -110,7 +113,6 @@ module gb_spad #(
 
       assign grant_write[si] = req_write[index];
       assign grant_row[si*RowW+:RowW] = req_row[index*RowW+:RowW];
-      assign grant_wdata[si*LineW+:LineW] = req_wdata[index*LineW+:LineW];
     end
   endgenerate
 
@@ -132,11 +134,11 @@ module gb_spad #(
       if (grant_valid[g]) begin
         access_row_reg[g*RowW+:RowW] <= grant_row[g*RowW+:RowW];
       end
-      if (grant_valid[g] && grant_write[g]) begin
-        access_wdata_reg[g*LineW+:LineW] <= grant_wdata[g*LineW+:LineW];
-      end
     end
   end
+
+  // Capture write data only for a granted write
+  assign write_en = grant_valid & grant_write;
 
   // Access the bank groups
   genvar gi;
@@ -151,7 +153,7 @@ module gb_spad #(
           .en     (access_valid_reg[gi]),
           .write  (access_write_reg[gi]),
           .row    (access_row_reg[gi*RowW+:RowW]),
-          .wdata  (access_wdata_reg[gi*LineW+:LineW]),
+          .wdata  (access_wdata[gi*LineW+:LineW]),
           .capture(read_valid_reg[gi]),
           .rdata  (return_data[gi*LineW+:LineW])
       );
@@ -191,15 +193,6 @@ module gb_spad #(
     end
   end
 
-  genvar ti;
-  generate
-    for (ti = 0; ti < NumReq; ti = ti + 1) begin : g_return
-      wire [3:0] index = rsp_group[ti*4+:4];
-
-      assign rsp_mux[ti*LineW+:LineW] = return_data[index*LineW+:LineW];
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid_reg <= {NumReq{1'b0}};
@@ -211,14 +204,47 @@ module gb_spad #(
   // Hide responses while reset is asserted
   assign rsp_valid = rsp_valid_reg & {NumReq{rst_n}};
 
-  always @(posedge clk) begin : respond
-    integer r;
+  // Steer write data and read data in slices of one coefficient per bank
+  genvar ci;
+  genvar bi;
+  genvar pi;
+  generate
+    for (ci = 0; ci < BANK_COEFS; ci = ci + 1) begin : g_slice
+      wire [NumReq*SliceW-1:0] slice_req_wdata;
+      wire [Groups*SliceW-1:0] slice_access_wdata;
+      wire [Groups*SliceW-1:0] slice_return_data;
+      wire [NumReq*SliceW-1:0] slice_rsp_data;
 
-    for (r = 0; r < NumReq; r = r + 1) begin
-      if (rsp_hit[r]) begin
-        rsp_data[r*LineW+:LineW] <= rsp_mux[r*LineW+:LineW];
+      // Gather coefficient ci of every bank
+      for (bi = 0; bi < Banks; bi = bi + 1) begin : g_bank
+        localparam integer LineBit = bi * BankW + ci * CoefW;
+        localparam integer SliceBit = bi * CoefW;
+
+        for (pi = 0; pi < NumReq; pi = pi + 1) begin : g_req
+          assign slice_req_wdata[pi*SliceW+SliceBit+:CoefW] = req_wdata[pi*LineW+LineBit+:CoefW];
+          assign rsp_data[pi*LineW+LineBit+:CoefW] = slice_rsp_data[pi*SliceW+SliceBit+:CoefW];
+        end
+
+        for (pi = 0; pi < Groups; pi = pi + 1) begin : g_group
+          assign access_wdata[pi*LineW+LineBit+:CoefW] = slice_access_wdata[pi*SliceW+SliceBit+:CoefW];
+          assign slice_return_data[pi*SliceW+SliceBit+:CoefW] = return_data[pi*LineW+LineBit+:CoefW];
+        end
       end
+
+      gb_spad_slice #(
+          .SLICE_W(SliceW)
+      ) u_slice (
+          .clk         (clk),
+          .write_en    (write_en),
+          .grant_index (grant_index),
+          .req_wdata   (slice_req_wdata),
+          .access_wdata(slice_access_wdata),
+          .rsp_hit     (rsp_hit),
+          .rsp_group   (rsp_group),
+          .return_data (slice_return_data),
+          .rsp_data    (slice_rsp_data)
+      );
     end
-  end
+  endgenerate
 
 endmodule

@@ -2,7 +2,7 @@ UNIT_TESTS += spad
 FORMAL_TARGETS += formal-spad
 
 SPAD_RTL := rtl/common/gb_ram_sp.v rtl/units/gb_spad_group.v rtl/units/gb_spad_row.v \
-	rtl/units/gb_spad_arb.v rtl/units/gb_spad_bank_group.v rtl/units/gb_spad.v
+	rtl/units/gb_spad_arb.v rtl/units/gb_spad_bank_group.v rtl/units/gb_spad_slice.v rtl/units/gb_spad.v
 SPAD_TEST_ROWS ?= 4864
 
 .PHONY: test-spad spad-build formal-spad
