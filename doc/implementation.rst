@@ -6,9 +6,11 @@ a clock period of 2,778 ps. One flow configuration (``syn/config.mk``) and one
 set of constraints (``syn/constraints.sdc``) serve every unit, and the unit is
 chosen by a make variable. The full design is far above 40,000 cells, so
 layout runs unit by unit with the 4 MiB scratchpad (``SPAD_ROWS`` = 304).
-Synthesis and timing run at full size where the machine allows, and otherwise
-at a reduced lane count set through ``SYN_PARAMS``, which changes nothing but
-the number of identical lanes.
+Synthesis and timing run at full size and hierarchically. A block that
+repeats many times, such as a lane group, is synthesized on its own and
+written out as a slow-corner timing model, and its parent is synthesized with
+every instance of the block linked as that model. ``gb_top`` is synthesized
+the same way, with every unit linked as its model.
 
 Running the flow
 ----------------
@@ -23,22 +25,28 @@ The flow runs with three threads unless you set ``SYN_CORES``.
    * - command
      - what it does
    * - ``make synth-UNIT``
-     - synthesizes ``gb_UNIT`` at full size and times it at the slow corner
+     - synthesizes ``gb_UNIT`` at full size, times it at the slow corner and
+       writes its timing model
    * - ``make synth``
-     - the same for ``gb_top``, the full-size design
+     - synthesizes ``gb_top`` of the KSR build with ``SPAD_ROWS`` = 304, every
+       unit linked as its model, and lists its ten worst paths
+   * - ``make syn-table``
+     - prints the figures of the Results table from the reports in
+       ``build/syn/``
    * - ``make pnr-UNIT``
      - takes ``gb_UNIT`` through placement, clock tree, routing and
        extraction, then checks it at both corners
    * - ``make pnr``
      - runs ``pnr-UNIT`` for every unit in turn
 
-``UNIT`` is the unit name without its prefix: ``modmul``, ``cmd``, ``param``,
-``dma``, ``auto``, ``ntt``, ``xpose``, ``twid``, ``bconv``, ``kmac``,
-``mdown``, ``spad``, ``kexp`` or ``seq``. A unit is synthesized from the
-common cells and the files whose names begin with its own name (``gb_param``
-also takes ``gb_crc32``, ``gb_ntt`` takes ``gb_twid`` and ``gb_xpose``, and
-``gb_kexp`` takes the Keccak files). ``gb_seq`` is synthesized with
-``KSR`` = 1. ``gb_top`` is synthesized from the KS file list.
+``UNIT`` is the unit or block name without its prefix, for example
+``modmul``, ``bconv``, ``kmac_group`` or ``spad_slice``. A unit is
+synthesized from the common cells and the files whose names begin with its
+own name (``gb_param`` also takes ``gb_crc32``, ``gb_ntt`` takes ``gb_twid``
+and ``gb_xpose``, and ``gb_kexp`` and ``gb_kexp_lane`` take the Keccak and
+sampler files). ``gb_cmd`` and ``gb_seq`` are synthesized with ``KSR`` = 1,
+as the KSR build uses them. ``gb_top`` is synthesized from the KSR file list
+and the KS list that it includes.
 
 ``synth-UNIT`` runs Yosys with the slang front end and the slow-corner
 libraries. OpenROAD then buffers the high-fanout nets without placement
@@ -46,6 +54,60 @@ libraries. OpenROAD then buffers the high-fanout nets without placement
 after global placement, and reports the worst setup slack with ideal wires and
 an ideal clock. The target fails on negative slack, and
 the paths are in ``build/syn/gb_UNIT.sta.log``.
+
+Timing models
+-------------
+
+After timing a unit, ``synth-UNIT`` reduces its netlist, with the ports
+buffered as placement will buffer them, to a slow-corner timing model
+(OpenSTA's ``write_timing_model``: setup and hold at every input, clock to
+output at every output, and the combinational arcs from input to output)
+and a LEF outline, both for a cell named ``gb_UNIT_model``. ``syn/stub.py``
+then writes a wrapper module ``gb_UNIT`` with the block's parameters and
+ports, which instantiates the model cell. The files are written to
+``build/syn/abstract/``. A parent run reads the wrapper in place of the
+block's source and links the model, so the paths inside the block are timed
+in the block's own run and the paths between blocks, with the full fanout of
+the parent, in the parent run. The model cell has its own name because a
+parent passes parameters to the block, which a liberty cell cannot take and
+OpenROAD rejects in a netlist. They stay on the wrapper, which synthesis
+flattens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parent
+     - blocks linked as models
+   * - ``gb_twid``
+     - 174 ``gb_modmul``
+   * - ``gb_ntt``
+     - 128 ``gb_ntt_bfly``, ``gb_xpose``, ``gb_twid``
+   * - ``gb_bconv``
+     - 32 ``gb_bconv_mac_group`` (8 MAC lanes), 32 ``gb_bconv_reduce_group``
+       (2 reducers), the ``gb_modmul`` of the constant generator
+   * - ``gb_kmac_group``, ``gb_mdown_group``
+     - 8 ``gb_modmul`` (4 lanes with two products)
+   * - ``gb_kmac``
+     - 16 ``gb_kmac_group``
+   * - ``gb_mdown``
+     - 16 ``gb_mdown_group``, the ``gb_modmul`` of the scale step
+   * - ``gb_kexp``
+     - 24 ``gb_kexp_lane``
+   * - ``gb_spad``
+     - 12 ``gb_spad_bank_group``, 32 ``gb_spad_slice`` (one coefficient of
+       every bank on the write and return paths)
+   * - ``gb_top``
+     - ``gb_cmd``, ``gb_param``, ``gb_seq``, ``gb_dma``, ``gb_auto``,
+       ``gb_ntt``, ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_kexp``,
+       ``gb_spad``
+
+A parent run builds the model of a block that has none and reuses a model
+that exists, so you must run ``make synth-BLOCK`` again after changing a
+block. The models of ``gb_cmd``, ``gb_seq``, ``gb_spad`` and
+``gb_spad_bank_group`` carry the scratchpad depth in their file names
+(``gb_spad.304.lib``), and ``make synth`` builds them with ``SPAD_ROWS`` =
+304. The cells, area and flip-flops of a parent count each model as one cell
+of its block's area and none of its flip-flops.
 
 ``pnr-UNIT`` ends with ``syn/signoff.tcl``, which reads the routed database
 and its extracted parasitics and reports the worst setup and hold slack at

@@ -28,16 +28,15 @@ GB_TOP_FILES = $(addprefix $(GB_ROOT)/,$(shell grep -hv '^[+-]' $(GB_TOP_LISTS))
 GB_SOURCES = $(if $(filter gb_top,$(GB_UNIT)),$(GB_TOP_FILES), \
              $(sort $(wildcard $(GB_ROOT)/rtl/common/*.v)) $(GB_UNIT_FILES))
 
-# Link the blocks of a synthesis run as models, each with a port-only module in place of
-# its source, because slang would pass the source's local parameters to the model
+# Link the blocks of a synthesis run as models, each through a wrapper in place of its
+# source, because slang would pass the source's local parameters to the model
 GB_ABSTRACT_DIR = $(WORK_HOME)/abstract
 GB_ABSTRACTS = $(if $(filter synth,$(FLOW_VARIANT)),$(GB_BLOCKS_$(GB_UNIT)))
-export GB_ABSTRACT_BASES = $(foreach block,$(GB_ABSTRACTS),$(call gb_model,$(GB_ABSTRACT_DIR),$(block),$(SPAD_ROWS)))
-export SYNTH_CANONICALIZE_TCL = $(if $(GB_ABSTRACTS),$(GB_ROOT)/syn/unparam.tcl)
+GB_ABSTRACT_BASES = $(foreach block,$(GB_ABSTRACTS),$(call gb_model,$(GB_ABSTRACT_DIR),$(block),$(SPAD_ROWS)))
 
 export VERILOG_FILES = $(filter-out $(foreach block,$(GB_ABSTRACTS),%/rtl/common/$(block).v %/rtl/units/$(block).v), \
                         $(GB_SOURCES) $(sort $(wildcard $(GB_ROOT)/syn/fakeram/*.v))) \
-                        $(addsuffix .v,$(GB_ABSTRACT_BASES))
+                        $(foreach base,$(GB_ABSTRACT_BASES),$(base).v $(base).ports.v)
 export VERILOG_INCLUDE_DIRS = $(GB_ROOT)/rtl/include
 export SDC_FILE = $(GB_ROOT)/syn/constraints.sdc
 

@@ -54,7 +54,9 @@ model-%:
 	  || { tail -20 $(SYN_BUILD)/gb_$*.sta.log; exit 1; }
 	@$(if $(filter top,$*),true,$(MAKE) --no-print-directory abstract-$*)
 
-# Write a unit's slow-corner model, its outline and its port-only module
+# Write a unit's slow-corner model, its outline and the wrapper that a parent reads in
+# place of its source. The model cell is named gb_UNIT_model, so that the parameters a
+# parent passes stay on the wrapper, which synthesis flattens.
 abstract-%:
 	@echo "writing the timing model of gb_$*"
 	@model=$(basename $(call syn_model,$*)); \
@@ -62,13 +64,13 @@ abstract-%:
 	  MAKE_TRACKS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-MAKE_TRACKS | sed 's/^MAKE_TRACKS: *//')" \
 	  STA_DB=$(SYN_RESULTS)/gb_$*/synth/1_synth.odb \
 	  STA_SDC=$(CURDIR)/syn/constraints.sdc \
-	  ABSTRACT_CELL=gb_$* \
+	  ABSTRACT_CELL=gb_$*_model \
 	  ABSTRACT_LIB=$$model.lib \
 	  ABSTRACT_LEF=$$model.lef \
 	  openroad -no_init -no_splash -exit syn/abstract.tcl > $(SYN_BUILD)/gb_$*.abstract.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.abstract.log; exit 1; }; \
 	TMPDIR=/tmp yosys -q -p "read_liberty -lib $$model.lib; write_verilog -blackboxes $$model.ports.v" \
-	  && $(PYTHON) syn/stub.py $$model.ports.v $(wildcard rtl/units/gb_$*.v rtl/common/gb_$*.v) $$model
+	  && $(PYTHON) syn/stub.py $(wildcard rtl/units/gb_$*.v rtl/common/gb_$*.v) $$model gb_$*
 
 # Build a missing model; make synth-UNIT refreshes an existing one
 $(SYN_MODELS)/gb_%.lib:

@@ -10,14 +10,19 @@ These files run the stock OpenROAD flow for ASAP7 on one unit at a time. You nee
 | `signoff.tcl` | routed timing at both corners, router DRC count and unrouted-net count |
 | `fakeram/` | maps from the RAM wrappers onto the platform's fakeram and fakeregfile macros |
 | `syn.mk` | make targets, included by the top Makefile |
-| `ntt/` | timing models of the NTT blocks (`abstract.tcl`), which the `gb_twid` and `gb_ntt` runs link, and their targets |
+| `blocks.mk` | the blocks that each parent run links as timing models, read by `config.mk` and `syn.mk` |
+| `abstract.tcl` | slow-corner timing model and LEF outline of a synthesized unit |
+| `stub.py` | the wrapper that a parent reads in place of a block's source, instantiating the block's model |
+| `report.py` | reads the synthesis and timing reports into the figures of the README and the Implementation chapter; fails on a missing report or an unparsed line |
+| `ntt/` | the `syn-ntt-ctrl` target |
 
 | target | what it does |
 | --- | --- |
-| `make synth-UNIT` | synthesizes `gb_UNIT` at full size (`SYN_PARAMS` reduces its lane count) and times it at the slow corner; fails on negative slack |
+| `make synth-UNIT` | synthesizes `gb_UNIT` at full size with its blocks linked as models, times it at the slow corner and writes its own model; fails on negative slack |
 | `make syn-ntt-ctrl` | `synth-ntt_bfly`, `synth-ntt_sched` and `synth-ntt_lead` |
-| `make synth` | the same for `gb_top`, the full-size design |
+| `make synth` | `gb_top` of the KSR build with `SPAD_ROWS` = 304 and every unit linked as its model, with its ten worst paths by start and end unit |
+| `make syn-table` | prints the synthesis rows of the units in `SYN_TABLE` from the reports |
 | `make pnr-UNIT` | takes `gb_UNIT` through the whole flow with `SPAD_ROWS = 304` (4 MiB) and checks it at both corners |
 | `make pnr` | runs `pnr-UNIT` for every unit in turn |
 
-The full design is far beyond 40,000 cells, so `make pnr` lays out the design unit by unit with a 4 MiB scratchpad. `NUM_CORES` is 3 unless you set `SYN_CORES`. See the Implementation chapter of the user guide for the figures.
+The full design is far beyond 40,000 cells, so `make pnr` lays out the design unit by unit with a 4 MiB scratchpad. `NUM_CORES` is 3 unless you set `SYN_CORES`. A parent run builds a missing block model and reuses one that exists in `build/syn/abstract/`, so run `make synth-BLOCK` again after changing a block. See the Implementation chapter of the user guide for the figures.
