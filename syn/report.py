@@ -27,7 +27,7 @@ def read_stat(path):
     """Cells, area, flip-flops, RAM macros and models of one synthesized unit."""
     if not os.path.exists(path):
         fail(f"missing report {path}")
-    result = {"cells": None, "area": None, "flops": 0, "macros": 0, "models": 0}
+    result = {"cells": None, "area": None, "flops": 0, "macros": 0, "models": 0, "blocks": {}}
     for number, line in enumerate(open(path, encoding="utf-8", errors="replace"), 1):
         line = line.rstrip("\n")
         if any(pattern.search(line) for pattern in SKIPPED):
@@ -48,8 +48,9 @@ def read_stat(path):
             result["flops"] += count
         elif name.startswith("fake"):
             result["macros"] += count
-        elif name.startswith("gb_"):
+        elif name.startswith("gb_") and name.endswith("_model"):
             result["models"] += count
+            result["blocks"][name[3:-len("_model")]] = count
         elif not name.endswith("_ASAP7_75t_R"):
             fail(f"{path}:{number}: unknown cell {name}")
     if result["cells"] is None or result["area"] is None:
@@ -74,8 +75,15 @@ def read_sta(path):
 
 
 def unit_figures(build, unit):
+    """Figures of one unit, with the cells, flip-flops and macros inside its models added."""
     stat = read_stat(os.path.join(build, "reports", "asap7", f"gb_{unit}", "synth", "synth_stat.txt"))
     stat.update(read_sta(os.path.join(build, f"gb_{unit}.sta.log")))
+    for key in ("cells", "flops", "macros"):
+        stat["all_" + key] = stat[key] - (stat["models"] if key == "cells" else 0)
+    for block, count in stat["blocks"].items():
+        inner = unit_figures(build, block)
+        for key in ("cells", "flops", "macros"):
+            stat["all_" + key] += count * inner["all_" + key]
     return stat
 
 
@@ -85,9 +93,11 @@ def grouped(value):
 
 def show_unit(build, unit):
     figures = unit_figures(build, unit)
-    models = f", {figures['models']} models" if figures["models"] else ""
-    print(f"gb_{unit}: {grouped(figures['cells'])} cells{models}, {grouped(figures['area'])} um2, "
-          f"{grouped(figures['flops'])} flip-flops, {figures['macros']} RAM macros")
+    if figures["models"]:
+        print(f"gb_{unit}: {grouped(figures['cells'])} cells of which {figures['models']} models, "
+              f"{grouped(figures['flops'])} flip-flops and {figures['macros']} RAM macros outside them")
+    print(f"gb_{unit}: {grouped(figures['all_cells'])} cells, {grouped(figures['area'])} um2, "
+          f"{grouped(figures['all_flops'])} flip-flops, {figures['all_macros']} RAM macros")
     print(f"gb_{unit}: worst slack {figures['slack']:+.1f} ps, tns {figures['tns']:.1f} ps, "
           f"{figures['violations']:.0f} violating endpoints")
 
@@ -98,17 +108,17 @@ def show_table(build, units):
     for unit in units:
         figures = unit_figures(build, unit)
         target = "synth" if unit == "top" else f"synth-{unit}"
-        print(f"| gb_{unit} | {figures['models']} | {grouped(figures['cells'])} | {grouped(figures['area'])} "
-              f"| {grouped(figures['flops'])} | {figures['macros']} | {figures['slack']:+,.0f} ps | `{target}` |")
+        print(f"| gb_{unit} | {figures['models']} | {grouped(figures['all_cells'])} | {grouped(figures['area'])} "
+              f"| {grouped(figures['all_flops'])} | {figures['all_macros']} | {figures['slack']:+,.0f} ps "
+              f"| `{target}` |")
 
 
 def unit_of(point):
     """Unit of a path point: the instance that the pin or flop sits in."""
-    name = point.split()[0]
-    if "/" not in name:
+    if "input port" in point or "output port" in point:
         return "port"
-    first = name.split("/")[0]
-    return first[2:] if first.startswith("u_") else "gb_top"
+    first = re.split(r"[./]", point.split()[0])[0]
+    return "gb_" + first[2:] if first.startswith("u_") else "gb_top"
 
 
 def show_paths(sta_log):
