@@ -229,95 +229,141 @@ first cycle after reset is accepted.
 Synthesis
 ---------
 
-At full width the three units hold 256 MAC lanes with 64 reducers
-(gb_bconv) and 128 Barrett multipliers (gb_kmac and gb_mdown), several
-million cells each, which one ``make synth-UNIT`` run on the shared build
-machine does not finish in 40 minutes. They are synthesized with fewer
-lanes through their ``LANES`` parameter, which removes whole lanes and
-changes nothing else. You run a reduced synthesis with, for example,
-``make synth-bconv SYN_PARAMS="LANES 8"``. The target prints the cell
-count, area, flip-flops and RAM macros of the netlist and the worst setup
-slack at the slow corner against the 2,778 ps clock, after the
-pre-placement buffering of the flow.
+The three units are synthesized at full width and hierarchically, with the
+one configuration and set of constraints of the Implementation guide, and
+timed at the slow corner against the 2,778 ps clock after the pre-placement
+buffering of the flow. At full width they hold 256 MAC lanes with 64
+reducers (gb_bconv) and 128 Barrett multipliers each (gb_kmac and
+gb_mdown), about three million cells each when flattened.
 
 Lanes that share a constant or a select take it from a register of their
-own group: eight MAC lanes and two reducers in gb_bconv, four lanes in
-gb_kmac and gb_mdown. Every group register loads in the same cycle as the
-shared register that it copies, so the groups add no latency. The reduced
-runs below hold exactly one group, so they time every lane path with the
-fanout that it has at full size. They do not time the distribution of the
-command fields, the read response and its valid to the 32 or 16 group
-registers and to the full number of lane registers, which is a register
-to register fanout with no logic behind it.
+own group, and each group is a module of its own:
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - lanes
+   * - module
+     - contents
+     - instances
+   * - ``gb_bconv_mac_group``
+     - two output lanes of every quarter (8 MAC lanes), the constant copy
+       and the output mux over the quarters
+     - 32 in ``gb_bconv_mac``
+   * - ``gb_bconv_reduce_group``
+     - two reducers with their copies of ``m``, ``q`` and ``2q``
+     - 32 in ``gb_bconv_reduce``
+   * - ``gb_kmac_group``
+     - four lanes (8 ``gb_modmul``), the prime, first flag and quarter copies
+       and the accumulator quarter mux
+     - 16 in ``gb_kmac``
+   * - ``gb_mdown_group``
+     - four lanes (8 ``gb_modmul``), the scalar, prime and select copies and
+       the pre-step quarter mux
+     - 16 in ``gb_mdown``
+
+Every group register loads in the same cycle as the shared register that it
+copies, so the groups add no latency. A group is synthesized alone and
+written out as a timing model, and the unit is synthesized with every group
+linked as that model, so the distribution of the command fields, the read
+response and its valid and the shared selects to all groups is timed with
+its real load. ``gb_kmac_group`` and ``gb_mdown_group`` link their
+multipliers as ``gb_modmul`` models in turn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - models linked
      - cells
      - area (µm²)
      - flip-flops
      - RAM macros
      - slack (ps)
-     - make target
+   * - gb_bconv_mac_group
+     - none
+     - 73,299
+     - 8,981
+     - 2,407
+     - 0
+     - +721.1
+   * - gb_bconv_reduce_group
+     - none
+     - 27,231
+     - 3,508
+     - 1,033
+     - 0
+     - +856.3
    * - gb_bconv
-     - 8 of 256 (2 reducers)
-     - 172,924
-     - 22,118
-     - 13,695
+     - 32 + 32 groups, 1 ``gb_modmul``
+     - 3,274,277
+     - 427,558
+     - 117,792
+     - 204
+     - +866.3
+   * - gb_kmac_group
+     - 8 ``gb_modmul``
+     - 197,038
+     - 24,659
+     - 8,191
      - 0
-     - +418.0
-     - ``make synth-bconv SYN_PARAMS="LANES 8"``
+     - -483.5 (ports, see below)
    * - gb_kmac
-     - 4 of 64
-     - 242,800
-     - 31,890
-     - 21,453
+     - 16 groups
+     - 3,324,301
+     - 489,159
+     - 167,798
+     - 816
+     - +808.1
+   * - gb_mdown_group
+     - 8 ``gb_modmul``
+     - 197,071
+     - 24,770
+     - 8,588
      - 0
-     - +359.8
-     - ``make synth-kmac SYN_PARAMS="LANES 4"``
+     - -311.9 (ports, see below)
    * - gb_mdown
-     - 4 of 64
-     - 253,207
-     - 33,107
-     - 20,214
-     - 0
-     - +447.9
-     - ``make synth-mdown SYN_PARAMS="LANES 4"``
+     - 16 groups, 1 ``gb_modmul``
+     - not measured
+     -
+     -
+     -
+     - see below
 
-The gb_mdown run used this revision. The gb_bconv and gb_kmac runs were
-made before their group registers were added. At these sizes each of the
-two units holds one group, and its group registers take the place of
-shared registers that drove the same lanes, so the lane paths of those
-runs are the ones of this revision. The runs took 13, 28 and 34 minutes on
-the loaded build machine and at most 1.1 GB of memory.
+Each row is measured by ``make synth-BLOCK`` (for example ``make
+synth-kmac_group``), and ``make synth-kmac`` builds any group model that is
+missing. Cells, flip-flops and RAM macros include those inside the linked
+models. Yosys merges the per-lane copies of the stage-2 flags in the MAC
+group, because they load the same value, and buffers the merged register.
 
-The output and accumulator RAMs hold 72 or 144 bits per word at these
-sizes and stay in flops, while the full units tile them from register-file
-macros. The worst path of gb_bconv is the 80-bit accumulation, from the
-first flag of a lane through the sum into its accumulator. In gb_kmac and
-gb_mdown it is the sum of the four partial products in the second stage of
-a ``gb_modmul``.
+The group runs of gb_kmac and gb_mdown miss only on paths from an input
+port to an output port: the accumulator or pre-step quarter enters the
+group, passes the quarter mux, the sum with the product and the reduction,
+and leaves as the result that the unit writes into its output RAM. Against
+the port budgets of a unit such a path has 1,111 ps, and it takes about
+1,600 ps inside the group. These budgets describe a neighbouring unit and
+do not apply inside one. The unit run times the same paths from the
+register-file macro of the accumulator or pre-step line to the output
+macro through the model's input-to-output arcs. In gb_kmac the worst of
+them has +808.1 ps, and it is the worst path of the unit.
 
-Earlier runs at 8 lanes of gb_bconv and 2 lanes of gb_kmac and gb_mdown
-missed the clock by 265, 98 and 27 ps. Every failing path started at a read
-response valid (``prd_rsp_valid`` in gb_bconv's constant generator,
-``spad_rd_rsp_valid`` in gb_kmac and gb_mdown), which arrives 833 ps into
-the cycle, selected the operands of every lane and fed the first multiplier
-stage (gb_bconv, gb_kmac) or the difference ``acc - conv`` (gb_mdown) in
-the same cycle. Each unit now registers the selected operands first. This
-adds one cycle to the product pipe of gb_bconv's constant generator, so a
-SETUP or the first TARGET of a source set completes up to 11 cycles later
-(see Measured cycles), and one cycle to the side band of gb_kmac and
-gb_mdown. The line rates are unchanged.
+The gb_mdown run of this revision linked a group model that had been
+written while the ``gb_modmul`` model was being renamed, so the model lost
+the arcs through its multipliers and its area. Its result (+922.5 ps) is
+not valid and is not given. ``make synth-mdown_group`` followed by ``make
+synth-mdown`` measures it.
 
-The groups replace single registers that drove every lane. At 8 lanes the
-constant register of gb_bconv's MAC array reached the multipliers through
-1.3 ns of buffers, and at 4 lanes the quarter select of gb_kmac's side band
-reached the accumulator sums through 0.75 ns. At full size these nets would
-drive 32 and 16 times as many gates. In the MAC array, the valid, first and
-final flags of stage 2 were already registered in every lane.
+At full width the output and accumulator RAMs are tiled from register-file
+macros. Earlier runs at 8 lanes of gb_bconv and 2 lanes of gb_kmac and
+gb_mdown missed the clock by 265, 98 and 27 ps. Every failing path started
+at a read response valid (``prd_rsp_valid`` in gb_bconv's constant
+generator, ``spad_rd_rsp_valid`` in gb_kmac and gb_mdown), which arrives
+833 ps into the cycle, selected the operands of every lane and fed the
+first multiplier stage (gb_bconv, gb_kmac) or the difference ``acc - conv``
+(gb_mdown) in the same cycle. Each unit now registers the selected operands
+first. This adds one cycle to the product pipe of gb_bconv's constant
+generator, so a SETUP or the first TARGET of a source set completes up to
+11 cycles later (see Measured cycles), and one cycle to the side band of
+gb_kmac and gb_mdown. The line rates are unchanged.
 
 Verification
 ------------

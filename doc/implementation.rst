@@ -186,10 +186,9 @@ single timing corner, which is used at both corners.
 Results
 -------
 
-Every unit meets the 2,778 ps clock at the slow corner after pre-placement
-buffering, with ideal wires and clock. The slack is the worst setup slack.
-A parent run that links timing models counts each model as one cell of its
-block's area and none of its flip-flops (NTT chapter, Synthesis timing).
+Every unit in the table meets the 2,778 ps clock at the slow corner after
+pre-placement buffering, with ideal wires and clock, except the two lane
+groups marked below. The slack is the worst setup slack.
 
 .. list-table::
    :header-rows: 1
@@ -298,64 +297,119 @@ block's area and none of its flip-flops (NTT chapter, Synthesis timing).
      - 4,488
      - 144 (in ``gb_xpose``)
      - 954.7
+   * - ``gb_bconv_mac_group``
+     - full, 8 MAC lanes
+     - ``make synth-bconv_mac_group``
+     - 73,299
+     - 8,981
+     - 2,407
+     - 0
+     - 721.1
+   * - ``gb_bconv_reduce_group``
+     - full, 2 reducers
+     - ``make synth-bconv_reduce_group``
+     - 27,231
+     - 3,508
+     - 1,033
+     - 0
+     - 856.3
    * - ``gb_bconv``
-     - 8 of 256 lanes
-     - ``make synth-bconv SYN_PARAMS="LANES 8"``
-     - 172,924
-     - 22,118
-     - 13,695
+     - full, 64 group models and 1 ``gb_modmul`` model
+     - ``make synth-bconv``
+     - 3,274,277
+     - 427,558
+     - 117,792
+     - 204
+     - 866.3
+   * - ``gb_kmac_group``
+     - full, 4 lanes, 8 ``gb_modmul`` models
+     - ``make synth-kmac_group``
+     - 197,038
+     - 24,659
+     - 8,191
      - 0
-     - 418.0
+     - -483.5, input to output port only
    * - ``gb_kmac``
-     - 4 of 64 lanes
-     - ``make synth-kmac SYN_PARAMS="LANES 4"``
-     - 242,800
-     - 31,890
-     - 21,453
+     - full, 16 group models
+     - ``make synth-kmac``
+     - 3,324,301
+     - 489,159
+     - 167,798
+     - 816
+     - 808.1
+   * - ``gb_mdown_group``
+     - full, 4 lanes, 8 ``gb_modmul`` models
+     - ``make synth-mdown_group``
+     - 197,071
+     - 24,770
+     - 8,588
      - 0
-     - 359.8
+     - -311.9, input to output port only
    * - ``gb_mdown``
-     - 4 of 64 lanes
-     - ``make synth-mdown SYN_PARAMS="LANES 4"``
-     - 253,207
-     - 33,107
-     - 20,214
+     - full, 16 group models and 1 ``gb_modmul`` model
+     - ``make synth-mdown``
+     - not measured
+     -
+     -
+     -
+     - see Not yet run
+   * - ``gb_kexp_lane``
+     - full
+     - ``make synth-kexp_lane``
+     - 32,660
+     - 4,669
+     - 4,407
      - 0
-     - 447.9
+     - 759.3
    * - ``gb_kexp``
-     - 8 of 24 lanes
-     - ``make synth-kexp SYN_PARAMS="LANES 8"``
-     - 333,554
-     - 60,124
-     - 37,651
-     - 208
-     - 849.1
+     - full, 24 lane models
+     - ``make synth-kexp``
+     - 860,812
+     - 161,570
+     - 108,231
+     - 144
+     - 244.8
+   * - ``gb_spad_bank_group``
+     - full, 304 rows
+     - ``make synth-spad_bank_group SYN_SPAD_ROWS=304``
+     - 59,481
+     - 227,732
+     - 9,217
+     - 80
+     - 80.7
+   * - ``gb_spad_slice``
+     - full
+     - ``make synth-spad_slice``
+     - 179,302
+     - 18,813
+     - 7,200
+     - 0
+     - 1,485.9
    * - ``gb_spad``
-     - 304 rows, 1 of 32 coefficients per bank
-     - ``make synth-spad SYN_SPAD_ROWS=304 SYN_PARAMS="BANK_COEFS 1"``
-     - 229,911
-     - 552,343
-     - 11,046
-     - 192
-     - 315.8
+     - full, 304 rows, 12 bank group and 32 slice models
+     - ``make synth-spad SYN_SPAD_ROWS=304``
+     - not finished
+     -
+     -
+     -
+     -
 
 Most of the area of ``gb_param`` is its 492 register-file macros (about
 117,000 µm²), 488 of them in the eight parameter slots. ``gb_dma`` keeps its
 line buffers in 64 register-file macros and has 36,864 of its flops in four
 line registers. ``gb_auto``'s line buffer is 201 register-file macros.
 
-Units that do not fit this machine at full size were synthesized with fewer
-identical lanes through ``SYN_PARAMS``. ``gb_bconv``, ``gb_kmac`` and
-``gb_mdown`` give their lanes the shared constants and selects from a copy
-register per lane group (8 MAC lanes and 2 reducers, 4 lanes and 4 lanes),
-and each reduced run holds exactly one group, so every lane path is timed at
-its full-size fanout. The distribution of command fields and read responses
-to all group registers is not timed at full size. ``gb_bconv`` and
-``gb_kmac`` were synthesized before their lane groups were added, when one
-group was the whole reduced unit, and were not run again. The NTT engine
-is timed through slow-corner models of its blocks, because ``gb_twid``
-alone holds 174 Barrett multipliers and the line width fixes the transpose
-buffer at full size.
+In the rows of the datapath units and their blocks, cells, flip-flops and
+RAM macros include those inside the linked models. The group runs of
+``gb_kmac`` and ``gb_mdown`` miss only on paths from an input port to an
+output port, the accumulator or pre-step quarter through the sum and the
+reduction to the result, which take about 1,600 ps against the 1,111 ps
+that the port budgets leave. The unit runs time these paths between the
+register-file macros on either side and meet the clock (chapter on basis
+conversion, key inner product and ModDown, Synthesis). The NTT engine was
+timed the same way through models of its blocks, because ``gb_twid`` alone
+holds 174 Barrett multipliers and the line width fixes the transpose buffer
+at full size.
 
 ``gb_modmul`` was taken through the whole flow with ``make pnr-modmul``.
 
@@ -397,12 +451,17 @@ same cycle.
 Not yet run
 -----------
 
-- ``make synth`` (``gb_top`` at full size). Its 128 butterflies and the 174
-  multipliers of ``gb_twid`` alone come to about seven million cells when
-  flattened.
-- ``make pnr`` for every unit other than ``gb_modmul``. The NTT block models
+- ``make synth`` (``gb_top`` of the KSR build with every unit linked as its
+  model). The models of ``gb_bconv``, ``gb_kmac``, ``gb_kexp`` and
+  ``gb_spad`` exist. Those of ``gb_cmd``, ``gb_param``, ``gb_seq``,
+  ``gb_dma``, ``gb_auto`` and the NTT engine still have to be built, about
+  1.4 million cells of synthesis.
+- A valid ``make synth-mdown``. The run of this revision linked a group
+  model that had lost the arcs through its multipliers, because it was
+  written while the ``gb_modmul`` model was renamed. Run ``make
+  synth-mdown_group`` and then ``make synth-mdown``.
+- ``gb_spad`` at the full depth of 4,864 rows. Only its bank groups depend
+  on the depth.
+- ``make pnr`` for every unit other than ``gb_modmul``. The block models
   are slow-corner only and have not been placed.
-- Full-size runs of ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_spad`` and
-  ``gb_kexp``. ``gb_kexp`` at 24 lanes spends well over 40 minutes in ABC
-  technology mapping.
 - The gate-level test of a synthesized netlist in Icarus Verilog.

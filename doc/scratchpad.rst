@@ -263,62 +263,84 @@ the scratchpad checker during every simulation of the full-size unit.
 Synthesis
 ~~~~~~~~~
 
-Both units were synthesized with ``make synth-UNIT`` and timed at the slow
-corner against the 2,778 ps clock. Neither finishes at full size in the 40
-minutes that one unit run may take on the shared build machine, so each was
-synthesized through a parameter that narrows it and changes nothing else.
+Both units are synthesized at full size and hierarchically with ``make
+synth-UNIT`` and timed at the slow corner against the 2,778 ps clock. The
+repeated blocks are synthesized alone and linked into the unit run as
+slow-corner timing models (Implementation guide, Timing models):
 
-gb_spad was synthesized with the 4 MiB depth (``SPAD_ROWS`` = 304) and one
-coefficient per bank (``BANK_COEFS`` = 1) instead of 32, so a line is 288
-bits wide. Every bit of the request and response crossbars is identical,
-so this times the slot decoders, the arbiter and the crossbar structure,
-but the selects of the full unit drive 32 times as many bits.
+- gb_kexp links its 24 ``gb_kexp_lane`` (Keccak permutation, sampler and
+  line context).
+- gb_spad links its 12 ``gb_spad_bank_group`` (eight banks and the output
+  register) and 32 ``gb_spad_slice``. A slice carries one coefficient of
+  every bank, 288 bits of each line, through the write steering from the 13
+  requesters to the 12 groups and the return mux from the 12 groups to the
+  13 requesters, with the access and response registers of those bits.
+  gb_spad keeps the decoders, the arbiter, the grant encoding and the
+  row, owner and valid registers, and drives the grant and return selects
+  of all 32 slices.
 
-gb_kexp does not finish at 24 lanes. Yosys flattens the unit and ABC maps
-it as one network. Alone, one Keccak round (8,064 gates before mapping)
-took 81 s to map and one sampler (7,363 gates) 60 s, and eight lanes took
-26 minutes of synthesis and 1.4 GB of memory on the loaded build machine,
-so 24 lanes take well over 40 minutes. gb_kexp was synthesized with 8 lanes
-(``LANES`` = 8). This times the Keccak round, the sampler and the line
-buffer, while the lane arbitration is 8-way instead of 24-way.
+gb_spad was synthesized with the 4 MiB depth (``SPAD_ROWS`` = 304), the
+depth that ``make synth`` uses, with ``make synth-spad SYN_SPAD_ROWS=304``.
+Only the bank groups depend on the depth.
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - size
+   * - block
+     - models linked
      - cells
      - area (µm²)
      - flip-flops
      - RAM macros
      - slack (ps)
-   * - gb_spad
-     - 304 rows, 1 of 32 coefficients per bank
-     - 229,911
-     - 552,343
-     - 11,046
-     - 192 ``fakeram7_256x256``
-     - +315.8
+   * - gb_kexp_lane
+     - none
+     - 32,660
+     - 4,669
+     - 4,407
+     - 0
+     - +759.3
    * - gb_kexp
-     - 8 of 24 lanes
-     - 333,554
-     - 60,124
-     - 37,651
-     - 208 ``fakeregfile_32x46``
-     - +849.1
+     - 24 lanes
+     - 860,812
+     - 161,570
+     - 108,231
+     - 144 ``fakeregfile_64x64``
+     - +244.8
+   * - gb_spad_bank_group, 304 rows
+     - none
+     - 59,481
+     - 227,732
+     - 9,217
+     - 80 ``fakeram7_256x256``
+     - +80.7
+   * - gb_spad_slice
+     - none
+     - 179,302
+     - 18,813
+     - 7,200
+     - 0
+     - +1,485.9
+   * - gb_spad, 304 rows
+     - 12 bank groups, 32 slices
+     - not finished
+     -
+     -
+     -
+     -
 
-You run these with ``make synth-spad SYN_SPAD_ROWS=304
-SYN_PARAMS="BANK_COEFS 1"`` and ``make synth-kexp SYN_PARAMS="LANES 8"``.
-At 8 lanes the assembly RAMs are 16 words deep and use ``fakeregfile_32x46``,
-where the full unit uses ``fakeregfile_64x64``.
+Cells, flip-flops and RAM macros include those inside the linked models.
+The worst path of gb_kexp runs from a lane's segment request through the
+segment arbiters to the grant of all 24 lanes. The gb_kexp run with 24 lane
+models took under 10 minutes on the loaded build machine, where 8 flattened
+lanes had taken 26 minutes.
 
 Before the register of free lanes was added, the worst path of gb_kexp ran
 from a sampler's segment count through the segment arbiters of all lanes
 and the idle flags to ``cmd_ready``. The path lengthens with the lane
 count, and its slack fell from +699.3 ps at 4 lanes to +267.3 ps at 8
 lanes. ``cmd_ready`` and the lane choice now come from that register (see
-Rate), which ends the path at a flop, and the run in the table was made
-with it.
+Rate), which ends the path at a flop.
 
 The longest path of gb_spad runs from a request slot through the group
 decoder and the arbiter to ``req_ready``. It is combinational from input to

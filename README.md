@@ -145,16 +145,21 @@ state of the design than this revision, the row says so.
 | CI (`bash .ci/run`) on a loaded shared machine | 18 minutes on eight cores (186 checks, 0 failed); 56 minutes on two cores with `taskset` (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
-buffering. Units marked reduced were synthesized with fewer identical lanes
-through `SYN_PARAMS`, because full size does not fit this machine's memory or
-time. The NTT engine was timed hierarchically: each block is synthesized on
-its own and written out as a slow-corner timing model, which the parent run
-links, and a parent's cells count each model as one cell.
+buffering. Every unit is synthesized at full size. Repeated blocks (lane
+groups, lanes, bank groups, line slices, butterflies, multipliers) are
+synthesized on their own and written out as slow-corner timing models, which
+the parent run links, so every path between a parent and its blocks is timed
+with its full fanout (Implementation chapter, Timing models). In the rows of
+gb_bconv, gb_kmac, gb_mdown, gb_kexp and gb_spad, cells, flip-flops and RAM
+macros include those inside the models (`make syn-table` prints them). The
+NTT rows count each model as one cell and none of its flip-flops. A block run
+that misses only between an input and an output port, which a parent's real
+arrival times replace, is marked so.
 
 | unit | size | cells | area (µm²) | flops | RAM macros | worst slack | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +446 ps | `synth-modmul` |
-| gb_cmd | full | 28,542 | 3,898 | 4,666 | 0 | +369 ps | `synth-cmd` |
+| gb_cmd | full, run with KSR = 0 before the flow set KSR = 1 | 28,542 | 3,898 | 4,666 | 0 | +369 ps | `synth-cmd` |
 | gb_param | full | 126,102 | 130,370 | 3,877 | 492 | +517 ps | `synth-param` |
 | gb_seq, KSR = 1 | full | 72,271 | 13,524 | 10,055 | 16 | +522 ps | `synth-seq` |
 | gb_dma | full | 191,130 | 44,805 | 45,829 | 64 | +726 ps | `synth-dma` |
@@ -164,11 +169,16 @@ links, and a parent's cells count each model as one cell.
 | gb_xpose | full | 486,755 | 272,254 | 18,461 | 144 | +1,240 ps | `synth-xpose` |
 | gb_twid | full, 174 multiplier models | 157,360 | 542,498 | 33,371 | 0 | +1,042 ps | `synth-twid` |
 | gb_ntt | full, 128 butterfly models and the gb_xpose and gb_twid models | 25,563 | 1,272,282 | 4,488 | in gb_xpose | +955 ps | `synth-ntt` |
-| gb_bconv | reduced, 8 of 256 lanes | 172,924 | 22,118 | 13,695 | 0 | +418 ps (before the lane groups) | `synth-bconv` |
-| gb_kmac | reduced, 4 of 64 lanes | 242,800 | 31,890 | 21,453 | 0 | +360 ps (before the lane groups) | `synth-kmac` |
-| gb_mdown | reduced, 4 of 64 lanes | 253,207 | 33,107 | 20,214 | 0 | +448 ps | `synth-mdown` |
-| gb_kexp | reduced, 8 of 24 lanes | 333,554 | 60,124 | 37,651 | 208 | +849 ps | `synth-kexp` |
-| gb_spad | reduced, 304 rows, 1 of 32 coefficients per bank | 229,911 | 552,343 | 11,046 | 192 | +316 ps | `synth-spad` |
+| gb_bconv_mac_group, gb_bconv_reduce_group | full (8 MAC lanes, 2 reducers) | 73,299 / 27,231 | 8,981 / 3,508 | 2,407 / 1,033 | 0 | +721 / +856 ps | `synth-bconv_mac_group`, `synth-bconv_reduce_group` |
+| gb_bconv | full, 32 + 32 group models and the constant generator's multiplier model | 3,274,277 | 427,558 | 117,792 | 204 | +866 ps | `synth-bconv` |
+| gb_kmac_group | full (4 lanes), 8 multiplier models | 197,038 | 24,659 | 8,191 | 0 | -484 ps (input to output port only) | `synth-kmac_group` |
+| gb_kmac | full, 16 group models | 3,324,301 | 489,159 | 167,798 | 816 | +808 ps | `synth-kmac` |
+| gb_mdown_group | full (4 lanes), 8 multiplier models | 197,071 | 24,770 | 8,588 | 0 | -312 ps (input to output port only) | `synth-mdown_group` |
+| gb_mdown | full, 16 group models and the scale multiplier model | not measured: the run linked a group model without its multiplier arcs (see Known issues) | | | | | `synth-mdown` |
+| gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +759 ps | `synth-kexp_lane` |
+| gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +245 ps | `synth-kexp` |
+| gb_spad_bank_group, gb_spad_slice | full, 304 rows | 59,481 / 179,302 | 227,732 / 18,813 | 9,217 / 7,200 | 80 / 0 | +81 / +1,486 ps | `synth-spad_bank_group SYN_SPAD_ROWS=304`, `synth-spad_slice` |
+| gb_spad | full coefficients, 304 rows (the depth of `make synth`), 12 bank group and 32 slice models | run started, not finished in this revision | | | | | `synth-spad SYN_SPAD_ROWS=304` |
 
 The proofs that were run:
 
@@ -183,7 +193,9 @@ last fixes in gb_cmd and gb_seq: `test-top-rings`, `test-top-corners`,
 `test-top-long-rules`, `test-top-uc3`, the one-limb-ring and KSR parts of
 `test-top-long`, `top_rot_n16_r1` of `test-top-rot-long`, `test-ntt-long`,
 `test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `formal-spad`,
-`syn-ntt-ctrl` and every `synth-UNIT` run in the table. `test-top-uc1-13`
+`syn-ntt-ctrl` and every `synth-UNIT` run in the table (the rows of
+gb_bconv, gb_kmac, gb_kexp, gb_spad and their blocks on this revision's
+RTL). `test-top-uc1-13`
 and the use-case-1 sweep of `test-top-long` were stopped part-way (see Known
 issues). `test-top-perf`, `test-top-uc6`, `test-top-uc45`,
 `test-top-commit-race`, `test-model-long`, `test-auto-long` and
@@ -217,19 +229,23 @@ report these without failing CI.
   cycles) was started on this revision and stopped after 3.7 million cycles
   of it, and the rotations on the one-limb-ring build in
   `test-top-rot-long` have not been run. `top_rot_n16_r1` passed.
-- Timing: every unit meets 2,778 ps at the slow corner, but the datapath
-  units only at reduced lane counts (gb_bconv 8 of 256, gb_kmac and gb_mdown
-  4 of 64, gb_kexp 8 of 24, gb_spad one coefficient per bank). Their lanes
-  take shared constants from a register per lane group and each reduced run
-  holds one group, but the distribution of command fields and read responses
-  to every group is not timed at full size. gb_bconv and gb_kmac were not
-  synthesized again after the lane groups were added. The NTT engine is
-  timed through slow-corner models of its blocks and has not been placed.
-  gb_seq was not synthesized again after the ring-depth rule of its buffer
-  plan changed (one constant adder and one multiplexer level added) and
-  after the bank of a waiting gb_bconv offer was registered.
-- `make synth` for the full-size gb_top, `make pnr` beyond gb_modmul and the
-  gate-level check of a synthesized netlist in Icarus have not been run.
+- Timing: gb_bconv, gb_kmac and gb_kexp meet 2,778 ps at full size, timed
+  hierarchically with their lane groups or lanes as models. The full-size gb_spad run (304 rows, 32 slice and 12 bank group models) was started but has not finished. The
+  gb_mdown unit run of this revision is not valid, because it linked a group
+  model that lost its multiplier arcs, and must be repeated (`synth-mdown_group`,
+  then `synth-mdown`). The group runs of gb_kmac and gb_mdown miss by 484 and
+  312 ps, but only from an input port to an output port, on a path that the
+  unit run times between its RAM macros. The NTT engine is timed through
+  models of its blocks and has not been placed. gb_cmd (KSR = 1), gb_seq,
+  gb_param, gb_dma, gb_auto and the NTT blocks were not synthesized again, and
+  gb_seq not after the ring-depth rule of its buffer plan changed and the
+  bank of a waiting gb_bconv offer was registered.
+- `make synth` (gb_top of the KSR build with every unit as its model) has
+  not completed: the models of gb_cmd, gb_param, gb_seq, gb_dma, gb_auto and
+  the NTT engine, about 1.4 million flattened cells of synthesis, do not fit
+  the time of this revision on the shared machine. `make pnr` beyond
+  gb_modmul and the gate-level check of a synthesized netlist in Icarus have
+  not been run.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only; M30
   (gb_keccak_round) makes the simulator stop on a combinational loop, which
   is not a kill. Both waivers are used, for M07 (gb_cmd) and M16 (gb_kmac),
