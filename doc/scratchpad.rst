@@ -342,13 +342,15 @@ count, and its slack fell from +699.3 ps at 4 lanes to +267.3 ps at 8
 lanes. ``cmd_ready`` and the lane choice now come from that register (see
 Rate), which ends the path at a flop.
 
-The longest path of gb_spad runs from a request slot through the group
+In the earlier run at one coefficient per bank (``make synth-spad
+SYN_SPAD_ROWS=304 SYN_PARAMS="BANK_COEFS 1"``, 229,911 cells, +315.8 ps),
+the longest path of gb_spad ran from a request slot through the group
 decoder and the arbiter to ``req_ready``. It is combinational from input to
-output and has 1,111 ps between the port delays, of which it takes 795 ps.
+output and has 1,111 ps between the port delays, of which it took 795 ps.
 The one-hot residue tree, the pairwise arbiter and the grants formed after
 ``req_ready`` (see Arbitration and the grant bound) keep it short. A pick
 per group with the steering selects taken from the picks missed by 113 ps.
 A pick per group fed by the one-hot selects missed by 0.4 ps, because
 synthesis merged its per-group terms with the steering selects and put their
 buffer tree on the path.
-The gb_spad synthesis took 20 minutes and 1.0 GB of memory.
+That reduced synthesis took 20 minutes and 1.0 GB of memory.

@@ -46,7 +46,7 @@ model-%:
 	  > $(SYN_BUILD)/gb_$*.synth.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.synth.log; exit 1; }
 	@echo "timing gb_$* at the slow corner"
-	@STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
+	@STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth SPAD_ROWS=$(SYN_SPAD_ROWS) -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
 	  STA_DB=$(SYN_RESULTS)/gb_$*/synth/1_synth.odb \
 	  STA_SDC=$(CURDIR)/syn/constraints.sdc \
 	  STA_PATHS=$(if $(filter top,$*),10,5) \
@@ -60,8 +60,8 @@ model-%:
 abstract-%:
 	@echo "writing the timing model of gb_$*"
 	@model=$(basename $(call syn_model,$*)); \
-	STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
-	  MAKE_TRACKS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth -s print-MAKE_TRACKS | sed 's/^MAKE_TRACKS: *//')" \
+	STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth SPAD_ROWS=$(SYN_SPAD_ROWS) -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
+	  MAKE_TRACKS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth SPAD_ROWS=$(SYN_SPAD_ROWS) -s print-MAKE_TRACKS | sed 's/^MAKE_TRACKS: *//')" \
 	  STA_DB=$(SYN_RESULTS)/gb_$*/synth/1_synth.odb \
 	  STA_SDC=$(CURDIR)/syn/constraints.sdc \
 	  ABSTRACT_CELL=gb_$*_model \
