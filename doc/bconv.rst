@@ -316,18 +316,18 @@ multipliers as ``gb_modmul`` models in turn.
      - +808.1
    * - gb_mdown_group
      - 8 ``gb_modmul``
-     - 197,071
-     - 24,770
+     - 196,878
+     - 24,750
      - 8,588
      - 0
-     - -311.9 (ports, see below)
+     - -296.9 (ports, see below)
    * - gb_mdown
      - 16 groups, 1 ``gb_modmul``
-     - not measured
-     -
-     -
-     -
-     - see below
+     - 3,333,706
+     - 458,732
+     - 176,007
+     - 408
+     - +889.8
 
 Each row is measured by ``make synth-BLOCK`` (for example ``make
 synth-kmac_group``), and ``make synth-kmac`` builds any group model that is
@@ -345,12 +345,6 @@ do not apply inside one. The unit run times the same paths from the
 register-file macro of the accumulator or pre-step line to the output
 macro through the model's input-to-output arcs. In gb_kmac the worst of
 them has +808.1 ps, and it is the worst path of the unit.
-
-The gb_mdown run of this revision linked a group model that had been
-written while the ``gb_modmul`` model was being renamed, so the model lost
-the arcs through its multipliers and its area. Its result (+922.5 ps) is
-not valid and is not given. ``make synth-mdown_group`` followed by ``make
-synth-mdown`` measures it.
 
 At full width the output and accumulator RAMs are tiled from register-file
 macros. Earlier runs at 8 lanes of gb_bconv and 2 lanes of gb_kmac and

@@ -340,19 +340,19 @@ groups marked below. The slack is the worst setup slack.
    * - ``gb_mdown_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
      - ``make synth-mdown_group``
-     - 197,071
-     - 24,770
+     - 196,878
+     - 24,750
      - 8,588
      - 0
-     - -311.9, input to output port only
+     - -296.9, input to output port only
    * - ``gb_mdown``
      - full, 16 group models and 1 ``gb_modmul`` model
      - ``make synth-mdown``
-     - not measured
-     -
-     -
-     -
-     - see Not yet run
+     - 3,333,706
+     - 458,732
+     - 176,007
+     - 408
+     - 889.8
    * - ``gb_kexp_lane``
      - full
      - ``make synth-kexp_lane``
@@ -456,10 +456,6 @@ Not yet run
   ``gb_spad`` exist. Those of ``gb_cmd``, ``gb_param``, ``gb_seq``,
   ``gb_dma``, ``gb_auto`` and the NTT engine still have to be built, about
   1.4 million cells of synthesis.
-- A valid ``make synth-mdown``. The run of this revision linked a group
-  model that had lost the arcs through its multipliers, because it was
-  written while the ``gb_modmul`` model was renamed. Run ``make
-  synth-mdown_group`` and then ``make synth-mdown``.
 - ``gb_spad`` at the full depth of 4,864 rows. Only its bank groups depend
   on the depth.
 - ``make pnr`` for every unit other than ``gb_modmul``. The block models

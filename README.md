@@ -173,8 +173,8 @@ arrival times replace, is marked so.
 | gb_bconv | full, 32 + 32 group models and the constant generator's multiplier model | 3,274,277 | 427,558 | 117,792 | 204 | +866 ps | `synth-bconv` |
 | gb_kmac_group | full (4 lanes), 8 multiplier models | 197,038 | 24,659 | 8,191 | 0 | -484 ps (input to output port only) | `synth-kmac_group` |
 | gb_kmac | full, 16 group models | 3,324,301 | 489,159 | 167,798 | 816 | +808 ps | `synth-kmac` |
-| gb_mdown_group | full (4 lanes), 8 multiplier models | 197,071 | 24,770 | 8,588 | 0 | -312 ps (input to output port only) | `synth-mdown_group` |
-| gb_mdown | full, 16 group models and the scale multiplier model | not measured: the run linked a group model without its multiplier arcs (see Known issues) | | | | | `synth-mdown` |
+| gb_mdown_group | full (4 lanes), 8 multiplier models | 196,878 | 24,750 | 8,588 | 0 | -297 ps (input to output port only) | `synth-mdown_group` |
+| gb_mdown | full, 16 group models and the scale multiplier model | 3,333,706 | 458,732 | 176,007 | 408 | +890 ps | `synth-mdown` |
 | gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +759 ps | `synth-kexp_lane` |
 | gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +245 ps | `synth-kexp` |
 | gb_spad_bank_group, gb_spad_slice | full, 304 rows | 59,481 / 179,302 | 227,732 / 18,813 | 9,217 / 7,200 | 80 / 0 | +81 / +1,486 ps | `synth-spad_bank_group SYN_SPAD_ROWS=304`, `synth-spad_slice` |
@@ -194,7 +194,7 @@ last fixes in gb_cmd and gb_seq: `test-top-rings`, `test-top-corners`,
 `test-top-long`, `top_rot_n16_r1` of `test-top-rot-long`, `test-ntt-long`,
 `test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `formal-spad`,
 `syn-ntt-ctrl` and every `synth-UNIT` run in the table (the rows of
-gb_bconv, gb_kmac, gb_kexp, gb_spad and their blocks on this revision's
+gb_bconv, gb_kmac, gb_mdown, gb_kexp, the gb_spad blocks and their blocks on this revision's
 RTL). `test-top-uc1-13`
 and the use-case-1 sweep of `test-top-long` were stopped part-way (see Known
 issues). `test-top-perf`, `test-top-uc6`, `test-top-uc45`,
@@ -229,17 +229,17 @@ report these without failing CI.
   cycles) was started on this revision and stopped after 3.7 million cycles
   of it, and the rotations on the one-limb-ring build in
   `test-top-rot-long` have not been run. `top_rot_n16_r1` passed.
-- Timing: gb_bconv, gb_kmac and gb_kexp meet 2,778 ps at full size, timed
-  hierarchically with their lane groups or lanes as models. The full-size gb_spad run (304 rows, 32 slice and 12 bank group models) was started but has not finished. The
-  gb_mdown unit run of this revision is not valid, because it linked a group
-  model that lost its multiplier arcs, and must be repeated (`synth-mdown_group`,
-  then `synth-mdown`). The group runs of gb_kmac and gb_mdown miss by 484 and
-  312 ps, but only from an input port to an output port, on a path that the
-  unit run times between its RAM macros. The NTT engine is timed through
-  models of its blocks and has not been placed. gb_cmd (KSR = 1), gb_seq,
-  gb_param, gb_dma, gb_auto and the NTT blocks were not synthesized again, and
-  gb_seq not after the ring-depth rule of its buffer plan changed and the
-  bank of a waiting gb_bconv offer was registered.
+- Timing: gb_bconv, gb_kmac, gb_mdown and gb_kexp meet 2,778 ps at full
+  size, timed hierarchically with their lane groups or lanes as models. The
+  full-size gb_spad run (304 rows, 32 slice and 12 bank group models) was
+  synthesized, but its timing had not finished in this revision, and the
+  4,864-row depth has not been run. The group runs of gb_kmac and gb_mdown
+  miss by 484 and 297 ps, but only from an input port to an output port, on
+  a path that the unit run times between its RAM macros. The NTT engine is
+  timed through models of its blocks and has not been placed. gb_cmd
+  (KSR = 1), gb_seq, gb_param, gb_dma, gb_auto and the NTT blocks were not
+  synthesized again, and gb_seq not after the ring-depth rule of its buffer
+  plan changed and the bank of a waiting gb_bconv offer was registered.
 - `make synth` (gb_top of the KSR build with every unit as its model) has
   not completed: the models of gb_cmd, gb_param, gb_seq, gb_dma, gb_auto and
   the NTT engine, about 1.4 million flattened cells of synthesis, do not fit
