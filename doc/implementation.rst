@@ -6,9 +6,11 @@ a clock period of 2,778 ps. One flow configuration (``syn/config.mk``) and one
 set of constraints (``syn/constraints.sdc``) serve every unit, and the unit is
 chosen by a make variable. The full design is far above 40,000 cells, so
 layout runs unit by unit with the 4 MiB scratchpad (``SPAD_ROWS`` = 304).
-Synthesis and timing run at full size where the machine allows, and otherwise
-at a reduced lane count set through ``SYN_PARAMS``, which changes nothing but
-the number of identical lanes.
+Synthesis and timing run at full size and hierarchically. A block that
+repeats many times, such as a lane group, is synthesized on its own and
+written out as a slow-corner timing model, and its parent is synthesized with
+every instance of the block linked as that model. ``gb_top`` is synthesized
+the same way, with every unit linked as its model.
 
 Running the flow
 ----------------
@@ -23,22 +25,28 @@ The flow runs with three threads unless you set ``SYN_CORES``.
    * - command
      - what it does
    * - ``make synth-UNIT``
-     - synthesizes ``gb_UNIT`` at full size and times it at the slow corner
+     - synthesizes ``gb_UNIT`` at full size, times it at the slow corner and
+       writes its timing model
    * - ``make synth``
-     - the same for ``gb_top``, the full-size design
+     - synthesizes ``gb_top`` of the KSR build with ``SPAD_ROWS`` = 304, every
+       unit linked as its model, and lists its ten worst paths
+   * - ``make syn-table``
+     - prints the figures of the Results table from the reports in
+       ``build/syn/``
    * - ``make pnr-UNIT``
      - takes ``gb_UNIT`` through placement, clock tree, routing and
        extraction, then checks it at both corners
    * - ``make pnr``
      - runs ``pnr-UNIT`` for every unit in turn
 
-``UNIT`` is the unit name without its prefix: ``modmul``, ``cmd``, ``param``,
-``dma``, ``auto``, ``ntt``, ``xpose``, ``twid``, ``bconv``, ``kmac``,
-``mdown``, ``spad``, ``kexp`` or ``seq``. A unit is synthesized from the
-common cells and the files whose names begin with its own name (``gb_param``
-also takes ``gb_crc32``, ``gb_ntt`` takes ``gb_twid`` and ``gb_xpose``, and
-``gb_kexp`` takes the Keccak files). ``gb_seq`` is synthesized with
-``KSR`` = 1. ``gb_top`` is synthesized from the KS file list.
+``UNIT`` is the unit or block name without its prefix, for example
+``modmul``, ``bconv``, ``kmac_group`` or ``spad_slice``. A unit is
+synthesized from the common cells and the files whose names begin with its
+own name (``gb_param`` also takes ``gb_crc32``, ``gb_ntt`` takes ``gb_twid``
+and ``gb_xpose``, and ``gb_kexp`` and ``gb_kexp_lane`` take the Keccak and
+sampler files). ``gb_cmd`` and ``gb_seq`` are synthesized with ``KSR`` = 1,
+as the KSR build uses them. ``gb_top`` is synthesized from the KSR file list
+and the KS list that it includes.
 
 ``synth-UNIT`` runs Yosys with the slang front end and the slow-corner
 libraries. OpenROAD then buffers the high-fanout nets without placement
@@ -46,6 +54,60 @@ libraries. OpenROAD then buffers the high-fanout nets without placement
 after global placement, and reports the worst setup slack with ideal wires and
 an ideal clock. The target fails on negative slack, and
 the paths are in ``build/syn/gb_UNIT.sta.log``.
+
+Timing models
+-------------
+
+After timing a unit, ``synth-UNIT`` reduces its netlist, with the ports
+buffered as placement will buffer them, to a slow-corner timing model
+(OpenSTA's ``write_timing_model``: setup and hold at every input, clock to
+output at every output, and the combinational arcs from input to output)
+and a LEF outline, both for a cell named ``gb_UNIT_model``. ``syn/stub.py``
+then writes a wrapper module ``gb_UNIT`` with the block's parameters and
+ports, which instantiates the model cell. The files are written to
+``build/syn/abstract/``. A parent run reads the wrapper in place of the
+block's source and links the model, so the paths inside the block are timed
+in the block's own run and the paths between blocks, with the full fanout of
+the parent, in the parent run. The model cell has its own name because a
+parent passes parameters to the block, which a liberty cell cannot take and
+OpenROAD rejects in a netlist. They stay on the wrapper, which synthesis
+flattens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parent
+     - blocks linked as models
+   * - ``gb_twid``
+     - 174 ``gb_modmul``
+   * - ``gb_ntt``
+     - 128 ``gb_ntt_bfly``, ``gb_xpose``, ``gb_twid``
+   * - ``gb_bconv``
+     - 32 ``gb_bconv_mac_group`` (8 MAC lanes), 32 ``gb_bconv_reduce_group``
+       (2 reducers), the ``gb_modmul`` of the constant generator
+   * - ``gb_kmac_group``, ``gb_mdown_group``
+     - 8 ``gb_modmul`` (4 lanes with two products)
+   * - ``gb_kmac``
+     - 16 ``gb_kmac_group``
+   * - ``gb_mdown``
+     - 16 ``gb_mdown_group``, the ``gb_modmul`` of the scale step
+   * - ``gb_kexp``
+     - 24 ``gb_kexp_lane``
+   * - ``gb_spad``
+     - 12 ``gb_spad_bank_group``, 32 ``gb_spad_slice`` (one coefficient of
+       every bank on the write and return paths)
+   * - ``gb_top``
+     - ``gb_cmd``, ``gb_param``, ``gb_seq``, ``gb_dma``, ``gb_auto``,
+       ``gb_ntt``, ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_kexp``,
+       ``gb_spad``
+
+A parent run builds the model of a block that has none and reuses a model
+that exists, so you must run ``make synth-BLOCK`` again after changing a
+block. The models of ``gb_cmd``, ``gb_seq``, ``gb_spad`` and
+``gb_spad_bank_group`` carry the scratchpad depth in their file names
+(``gb_spad.304.lib``), and ``make synth`` builds them with ``SPAD_ROWS`` =
+304. The cells, area and flip-flops of a parent count each model as one cell
+of its block's area and none of its flip-flops.
 
 ``pnr-UNIT`` ends with ``syn/signoff.tcl``, which reads the routed database
 and its extracted parasitics and reports the worst setup and hold slack at
@@ -124,10 +186,9 @@ single timing corner, which is used at both corners.
 Results
 -------
 
-Every unit meets the 2,778 ps clock at the slow corner after pre-placement
-buffering, with ideal wires and clock. The slack is the worst setup slack.
-A parent run that links timing models counts each model as one cell of its
-block's area and none of its flip-flops (NTT chapter, Synthesis timing).
+Every unit in the table meets the 2,778 ps clock at the slow corner after
+pre-placement buffering, with ideal wires and clock, except the two lane
+groups marked below. The slack is the worst setup slack.
 
 .. list-table::
    :header-rows: 1
@@ -236,64 +297,119 @@ block's area and none of its flip-flops (NTT chapter, Synthesis timing).
      - 4,488
      - 144 (in ``gb_xpose``)
      - 954.7
+   * - ``gb_bconv_mac_group``
+     - full, 8 MAC lanes
+     - ``make synth-bconv_mac_group``
+     - 73,299
+     - 8,981
+     - 2,407
+     - 0
+     - 721.1
+   * - ``gb_bconv_reduce_group``
+     - full, 2 reducers
+     - ``make synth-bconv_reduce_group``
+     - 27,231
+     - 3,508
+     - 1,033
+     - 0
+     - 856.3
    * - ``gb_bconv``
-     - 8 of 256 lanes
-     - ``make synth-bconv SYN_PARAMS="LANES 8"``
-     - 172,924
-     - 22,118
-     - 13,695
+     - full, 64 group models and 1 ``gb_modmul`` model
+     - ``make synth-bconv``
+     - 3,274,277
+     - 427,558
+     - 117,792
+     - 204
+     - 866.3
+   * - ``gb_kmac_group``
+     - full, 4 lanes, 8 ``gb_modmul`` models
+     - ``make synth-kmac_group``
+     - 197,038
+     - 24,659
+     - 8,191
      - 0
-     - 418.0
+     - -483.5, input to output port only
    * - ``gb_kmac``
-     - 4 of 64 lanes
-     - ``make synth-kmac SYN_PARAMS="LANES 4"``
-     - 242,800
-     - 31,890
-     - 21,453
+     - full, 16 group models
+     - ``make synth-kmac``
+     - 3,324,301
+     - 489,159
+     - 167,798
+     - 816
+     - 808.1
+   * - ``gb_mdown_group``
+     - full, 4 lanes, 8 ``gb_modmul`` models
+     - ``make synth-mdown_group``
+     - 196,878
+     - 24,750
+     - 8,588
      - 0
-     - 359.8
+     - -296.9, input to output port only
    * - ``gb_mdown``
-     - 4 of 64 lanes
-     - ``make synth-mdown SYN_PARAMS="LANES 4"``
-     - 253,207
-     - 33,107
-     - 20,214
+     - full, 16 group models and 1 ``gb_modmul`` model
+     - ``make synth-mdown``
+     - 3,333,706
+     - 458,732
+     - 176,007
+     - 408
+     - 889.8
+   * - ``gb_kexp_lane``
+     - full
+     - ``make synth-kexp_lane``
+     - 32,660
+     - 4,669
+     - 4,407
      - 0
-     - 447.9
+     - 759.3
    * - ``gb_kexp``
-     - 8 of 24 lanes
-     - ``make synth-kexp SYN_PARAMS="LANES 8"``
-     - 333,554
-     - 60,124
-     - 37,651
-     - 208
-     - 849.1
+     - full, 24 lane models
+     - ``make synth-kexp``
+     - 860,812
+     - 161,570
+     - 108,231
+     - 144
+     - 244.8
+   * - ``gb_spad_bank_group``
+     - full, 304 rows
+     - ``make synth-spad_bank_group SYN_SPAD_ROWS=304``
+     - 59,481
+     - 227,732
+     - 9,217
+     - 80
+     - 80.7
+   * - ``gb_spad_slice``
+     - full
+     - ``make synth-spad_slice``
+     - 179,302
+     - 18,813
+     - 7,200
+     - 0
+     - 1,485.9
    * - ``gb_spad``
-     - 304 rows, 1 of 32 coefficients per bank
-     - ``make synth-spad SYN_SPAD_ROWS=304 SYN_PARAMS="BANK_COEFS 1"``
-     - 229,911
-     - 552,343
-     - 11,046
-     - 192
-     - 315.8
+     - full, 304 rows, 12 bank group and 32 slice models
+     - ``make synth-spad SYN_SPAD_ROWS=304``
+     - not finished
+     -
+     -
+     -
+     -
 
 Most of the area of ``gb_param`` is its 492 register-file macros (about
 117,000 µm²), 488 of them in the eight parameter slots. ``gb_dma`` keeps its
 line buffers in 64 register-file macros and has 36,864 of its flops in four
 line registers. ``gb_auto``'s line buffer is 201 register-file macros.
 
-Units that do not fit this machine at full size were synthesized with fewer
-identical lanes through ``SYN_PARAMS``. ``gb_bconv``, ``gb_kmac`` and
-``gb_mdown`` give their lanes the shared constants and selects from a copy
-register per lane group (8 MAC lanes and 2 reducers, 4 lanes and 4 lanes),
-and each reduced run holds exactly one group, so every lane path is timed at
-its full-size fanout. The distribution of command fields and read responses
-to all group registers is not timed at full size. ``gb_bconv`` and
-``gb_kmac`` were synthesized before their lane groups were added, when one
-group was the whole reduced unit, and were not run again. The NTT engine
-is timed through slow-corner models of its blocks, because ``gb_twid``
-alone holds 174 Barrett multipliers and the line width fixes the transpose
-buffer at full size.
+In the rows of the datapath units and their blocks, cells, flip-flops and
+RAM macros include those inside the linked models. The group runs of
+``gb_kmac`` and ``gb_mdown`` miss only on paths from an input port to an
+output port, the accumulator or pre-step quarter through the sum and the
+reduction to the result, which take about 1,600 ps against the 1,111 ps
+that the port budgets leave. The unit runs time these paths between the
+register-file macros on either side and meet the clock (chapter on basis
+conversion, key inner product and ModDown, Synthesis). The NTT engine was
+timed the same way through models of its blocks, because ``gb_twid`` alone
+holds 174 Barrett multipliers and the line width fixes the transpose buffer
+at full size.
 
 ``gb_modmul`` was taken through the whole flow with ``make pnr-modmul``.
 
@@ -397,13 +513,14 @@ mismatch.
 Not yet run
 -----------
 
-- ``make synth`` (``gb_top`` at full size). Its 128 butterflies and the 174
-  multipliers of ``gb_twid`` alone come to about seven million cells when
-  flattened.
-- ``make pnr`` for every unit other than ``gb_modmul``. The NTT block models
+- ``make synth`` (``gb_top`` of the KSR build with every unit linked as its
+  model). The models of ``gb_bconv``, ``gb_kmac``, ``gb_kexp`` and
+  ``gb_spad`` exist. Those of ``gb_cmd``, ``gb_param``, ``gb_seq``,
+  ``gb_dma``, ``gb_auto`` and the NTT engine still have to be built, about
+  1.4 million cells of synthesis.
+- ``gb_spad`` at the full depth of 4,864 rows. Only its bank groups depend
+  on the depth.
+- ``make pnr`` for every unit other than ``gb_modmul``. The block models
   are slow-corner only and have not been placed.
-- Full-size runs of ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_spad`` and
-  ``gb_kexp``. ``gb_kexp`` at 24 lanes spends well over 40 minutes in ABC
-  technology mapping.
 - A top-level test on a synthesized netlist, and the gate-level checks of
   every unit other than ``gb_modmul`` and ``gb_cmd``.
