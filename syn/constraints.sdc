@@ -17,15 +17,20 @@ set data_inputs [all_inputs -no_clocks]
 # Time ports against a register clock pin
 # The port flops of neighbouring units hang on the same clock tree, so their
 # launch and capture follow its insertion delay. Before the tree is built the pin
-# sees the ideal edge, and afterwards its propagated latency at each corner.
+# sees the ideal edge, and afterwards its propagated latency at each corner. A
+# block without registers keeps the clock edge itself.
 set port_reference [lindex [all_registers -clock_pins] 0]
+set reference_args {}
+if {$port_reference ne ""} {
+  set reference_args [list -reference_pin $port_reference]
+}
 
 # Drive and load every port like a neighbouring unit
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
 
 # Apply port delays
-set_input_delay -max $input_delay_max -clock core_clock -reference_pin $port_reference $data_inputs
-set_input_delay -min $input_delay_min -clock core_clock -reference_pin $port_reference $data_inputs
-set_output_delay -max $output_delay_max -clock core_clock -reference_pin $port_reference [all_outputs]
-set_output_delay -min $output_delay_min -clock core_clock -reference_pin $port_reference [all_outputs]
+set_input_delay -max $input_delay_max -clock core_clock {*}$reference_args $data_inputs
+set_input_delay -min $input_delay_min -clock core_clock {*}$reference_args $data_inputs
+set_output_delay -max $output_delay_max -clock core_clock {*}$reference_args [all_outputs]
+set_output_delay -min $output_delay_min -clock core_clock {*}$reference_args [all_outputs]
