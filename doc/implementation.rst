@@ -140,6 +140,20 @@ model a neighbouring flop at the fast corner.
    * - output load
      - 2 fF
 
+The port delays are taken relative to the clock pin of one register of the
+unit (``-reference_pin``), not to the clock port. Before clock tree synthesis
+that pin sees the ideal edge, so synthesis timing is unchanged. Once the
+clock is propagated, the ports follow the tree's insertion delay at each
+corner, as the flops of a neighbouring unit on the same tree would. Timed
+against the ideal edge, every input of a routed unit misses hold by its whole
+insertion delay. For ``gb_cmd`` (4,885 clock sinks) that is about 260 to
+320 ps at the slow corner, and the hold repair reached its buffer limit
+after 6,201 buffers with 3,595 endpoints still failing. The reference register
+is an arbitrary one of the unit, so the model is exact only to within the
+unit's own clock skew (about 50 to 60 ps for ``gb_cmd``), which the
+sign-off's reg-to-reg checks already cover. A unit without registers keeps
+the clock port as its reference.
+
 There are no false paths or multicycle paths. The reset is synchronous and is
 timed like any other input, because the pre-placement buffering in
 ``synth-UNIT`` and the placement repair in ``pnr-UNIT`` both buffer its net.
