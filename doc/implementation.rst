@@ -150,9 +150,9 @@ insertion delay. For ``gb_cmd`` (4,885 clock sinks) that is about 260 to
 320 ps at the slow corner, and the hold repair reached its buffer limit
 after 6,201 buffers with 3,595 endpoints still failing. The reference register
 is an arbitrary one of the unit, so the model is exact only to within the
-unit's own clock skew (about 50 to 60 ps for ``gb_cmd``), which the
-sign-off's reg-to-reg checks already cover. A unit without registers keeps
-the clock port as its reference.
+unit's own clock skew, about 50 ps at the fast and 60 ps at the slow corner
+for ``gb_cmd``. A unit without registers keeps the clock port as its
+reference.
 
 There are no false paths or multicycle paths. The reset is synchronous and is
 timed like any other input, because the pre-placement buffering in
