@@ -275,6 +275,9 @@ module gb_seq_ctx #(
   wire [`GB_GALOIS_W-1:0] galois_front;
   wire [`GB_GALOIS_W-1:0] galois_back;
 
+  wire any_cmd = ntt_cmd_valid || bconv_cmd_valid || kmac_cmd_valid || mdown_cmd_valid ||
+                 kexp_cmd_valid || dma_cmd_valid || auto_cmd_valid;
+
   // Start the tail of the next rotation once its back has run, or with one pair the whole
   // rotation once every unit has reported
   wire next_go = (state_reg == ST_NEXT) && !abort_reg && tail_open;
@@ -349,9 +352,6 @@ module gb_seq_ctx #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GB_TAG_W-1:0] dma_cmd_tag = dma_cmd_data[`GB_DMC_TAG];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                       any_cmd = ntt_cmd_valid || bconv_cmd_valid || kmac_cmd_valid ||
-                                       mdown_cmd_valid || kexp_cmd_valid || dma_cmd_valid ||
-                                       auto_cmd_valid;
 
   // Later passes of a rotation job do not fetch the input again
   reg [9:0] rd_total_pass_reg;
