@@ -295,7 +295,7 @@ module gb_seq_ctx #(
       .two           (two_job_reg),
       .keep          (keep_job_reg),
       .rots          (rots_reg),
-      .abort         (abort_reg),
+      .job_abort     (abort_reg),
       .any_error     (any_error),
       .fail_pass     (fail_pass),
       .kmac_done     (kmac_done),

@@ -12,7 +12,7 @@ module gb_seq_pass (
     input  wire                        two,
     input  wire                        keep,
     input  wire [                 3:0] rots,
-    input  wire                        abort,
+    input  wire                        job_abort,
     input  wire                        any_error,
     input  wire [                 2:0] fail_pass,
     input  wire [                 9:0] kmac_done,
@@ -87,12 +87,12 @@ module gb_seq_pass (
   wire back_fail = any_error && (back_pass >= fail_pass);
   assign tail_fail = any_error && (tail_pass >= fail_pass);
 
-  assign stop_kb = !running || kb_start || abort || kb_fail;
-  assign stop_ka = !running || ka_start || abort || ka_fail;
-  assign stop_front = !running || front_start || abort || front_fail;
-  assign stop_back = !running || back_start || abort || back_fail;
-  assign stop_tail = !running || tail_start || abort || tail_fail;
-  assign stop_load = !running || gen_start || abort || (any_error && (fail_pass == 3'd0));
+  assign stop_kb = !running || kb_start || job_abort || kb_fail;
+  assign stop_ka = !running || ka_start || job_abort || ka_fail;
+  assign stop_front = !running || front_start || job_abort || front_fail;
+  assign stop_back = !running || back_start || job_abort || back_fail;
+  assign stop_tail = !running || tail_start || job_abort || tail_fail;
+  assign stop_load = !running || gen_start || job_abort || (any_error && (fail_pass == 3'd0));
 
   // Enter a pass only while no error has stopped it
   wire [3:0] fail_wide = {1'b0, fail_pass};
@@ -108,15 +108,15 @@ module gb_seq_pass (
   wire back_done = (comb_done == comb_total) && !back_start;
   wire front_last = ({1'b0, front_pass} == rots - 4'd1);
   wire front_next = two && running && front_done && !front_ahead && (front_pass == tail_pass) &&
-                    !front_last && !abort && front_open;
+                    !front_last && !job_abort && front_open;
   wire back_next = two && running && back_done && front_ahead && !back_ahead && !front_start &&
-                   !abort && back_open;
+                   !job_abort && back_open;
 
   // The key streams move on once the last command of their pass has left
   wire kb_next = two && running && kb_pass_done && !kb_start &&
-                 ({1'b0, kb_pass} != rots - 4'd1) && !abort && kb_open;
+                 ({1'b0, kb_pass} != rots - 4'd1) && !job_abort && kb_open;
   wire ka_next = two && running && ka_pass_done && !ka_start &&
-                 ({1'b0, ka_pass} != rots - 4'd1) && !abort && ka_open;
+                 ({1'b0, ka_pass} != rots - 4'd1) && !job_abort && ka_open;
 
   assign kmac_done_back = front_ahead ? kmac_total : kmac_done;
   assign comb_done_tail = back_ahead ? comb_total : comb_done;
