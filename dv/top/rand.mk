@@ -1,5 +1,5 @@
 # Constrained-random soak of the top level
-.PHONY: test-top-rand test-top-rand-long top-rand-build
+.PHONY: test-top-rand test-top-rand-long test-top-rand-ksr107 top-rand-build
 
 # The short soak runs in make test
 UNIT_TESTS += top-rand
@@ -33,3 +33,7 @@ test-top-rand: top-rand-build
 
 test-top-rand-long: top-rand-build
 	@$(call rand_run,$(RAND_LONG_SEEDS),$(RAND_LONG_JOBS))
+
+# KSR seed 107 alone, which hangs on a lost DESC_ERROR record; a 30,000-cycle stall limit ends it early
+test-top-rand-ksr107: top-rand-build
+	@$(BUILD)/top/rand_ksr/Vtb_top +verilator+rand+reset+2 +seed=107 +jobs=100 +stall=30000
