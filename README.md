@@ -123,7 +123,7 @@ state of the design than this revision, the row says so.
 | key switches at N = 2^14, 2^15, 2^16; largest KS job (N = 2^16, l+1 = 48, K = 12, fused) | bit-exact; 2,409,639 cycles from doorbell to record for the largest | bit-exact | `test-top-rings` |
 | corner cases: dnum = 1, short last digit, rescale at level 1, every input at q-1 under primes just below 2^36 | bit-exact | bit-exact | `test-top-corners` |
 | random soak: four queues of KS, relinearization and ROT jobs, loads, pauses, drains, aborts, overlapping outputs and injected AXI errors, under random latency and backpressure | seeds 1 and 2 on both builds, 112 descriptors, every record and output as the model gives; while it was written, about 30 seeds and 1,068 descriptors, whose failures led to the fixes F-1, F-2 and F-4 of the review table | | `test-top-rand` |
-| random soak, long run at the 4 MiB scratchpad, on commit a03b269 | seeds 101 to 112 on the KS build (1,248 descriptors) all pass; seeds 101 to 108 on the KSR build (832 descriptors) pass except seed 107, which hangs on a lost DESC_ERROR record (see Known issues); 7 to 29 minutes per seed on a loaded machine | | `test-top-rand-long` |
+| random soak, long run at the 4 MiB scratchpad, on commit a03b269 | seeds 101 to 114 on the KS build (1,456 descriptors) all pass; seeds 101 to 110 on the KSR build (1,040 descriptors) pass except seed 107, which hangs on a lost DESC_ERROR record (see Known issues); 3 to 29 minutes per seed on a loaded machine | | `test-top-rand-long` |
 | launch limits, rotation output ranges, record write errors, a full ring during an abort | 5 of 5 as specified; jobs that fill the scratchpad exactly bit-exact | | `test-top-long-rules` |
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
 | use case 2, back-to-back KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory | 78,724 cycles per job, NTT utilization 78.4 %, 10 of 10 bit-exact (utilization target missed) | at most 80,000 cycles, at least 85 % | `test-top-perf` |
@@ -251,8 +251,8 @@ report these without failing CI.
   kept. No directed test of it exists; the checker watches the handshake in
   every simulation.
 - `test-top-rand-long` (24 seeds of 100 descriptors) has been run only in
-  part, on commit a03b269: seeds 101 to 112 on the KS build and 101 to 108
-  on the KSR build. Seeds 113 to 124 (KS) and 109 to 124 (KSR) were not run.
+  part, on commit a03b269: seeds 101 to 114 on the KS build and 101 to 110
+  on the KSR build. Seeds 115 to 124 (KS) and 111 to 124 (KSR) were not run.
   The soak never reaches TOO_LARGE and does not write to status records with
   errors; `test-top-long-rules` covers both.
 - KSR seed 107 of the soak fails (`test-top-rand-ksr107`). Queue 3 holds a
