@@ -724,8 +724,10 @@ void test_uc2_perf(Env& env) {
   timing.fixed_latency(300);
   standard_setup(env, 6, 4);
   const int logn = 13, nq = 24, np = 8, dnum = 3, l = nq - 1;
-  // The window runs from record 4 to record 12, with four jobs still behind it
-  const int jobs = 16, window_first = 4, window_last = 12;
+  // The window runs from record 4 to record 22, with two jobs still behind it. The record
+  // intervals repeat in a pattern of three jobs, so the window spans six of them, and its
+  // length keeps the partial work at its two ends well inside the 0.5-point cross-check
+  const int jobs = 24, window_first = 4, window_last = 22;
   const int window_jobs = window_last - window_first;
   int alpha = (l + dnum) / dnum;
   if (gbm::too_large(false, l, alpha, np, 0, logn, env.spad_rows)) {
