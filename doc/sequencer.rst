@@ -812,8 +812,8 @@ rotation started only when its accumulator pair was free.
      - 11,703
 
 With the key parts running ahead, a key b ring of 32 limbs and at most eight key
-b reads in flight per key port, and the write-back built ahead of the key b
-fetch:
+b reads in flight per key port (later two, see Limitations), and the
+write-back built ahead of the key b fetch:
 
 .. list-table::
    :header-rows: 1
@@ -974,23 +974,21 @@ Limitations
 
 Use case 6 (eight hoisted rotations in at most 55 % of the cycles of eight
 separate key switches) is met with the functional unit models of
-``make test-seq-perf`` (52.3 %) but not on the RTL: ``make test-top-uc6``
-with ``TOP_SEED`` = 1 takes 368,369 cycles for the hoisted job, about 63 %
-of eight separate key switches. Its rotations after the first take 37,900 to
-40,400 cycles each, against 27,648 cycles of key traffic, and in every one
-of them the ciphertext write channel is active from the first to the last
-cycle at about 0.7 beats per cycle. The memory model of that test takes a
-write beat in 80 % of cycles, so the write-back of one rotation needs at
-least 33,120 cycles, and the eight write-backs alone need about 265,000
-cycles (45 % of the separate key switches) after the first rotation's ModUp,
-key inner product and ModDown, which nothing can overlap. The first
-version of the run-ahead took 87.4 %, because a prefetched key b read could
-wait in gb_dma's command register and hold back the write-back behind it.
-With the key b reads capped per key port and the write-back built first it
-took 63.6 %, and with two line reads in flight in the DMA write engine
-62.8 % (372,791 and 368,369 cycles). Where the remaining
-0.1 beats per cycle of write rate go has not been measured: the per-unit busy
-cycles of gb_kmac and gb_mdown are not visible to the top-level test. A ROT
+``make test-seq-perf`` but not on the RTL. The first version of the
+run-ahead took 87.4 % in ``make test-top-uc6`` (``TOP_SEED`` = 1), because a
+prefetched key b read could wait in gb_dma's command register and hold back
+the write-back behind it. With the key b reads capped at eight per key port
+and the write-back built first it took 63.6 %, and with two line reads in
+flight in the DMA write engine 62.8 % (372,791 and 368,369 cycles). The
+limit of two open reads per port and context, taken from use case 2 (see
+Scoreboard), keeps every read that gb_seq offers within the four limbs an
+engine queues, so no read waits in the command register at all. With it the
+hoisted job takes 326,247 cycles against 581,446 for eight separate key
+switches, 56.1 %. The key ports then run back to back from the job's first
+cycles to cycle 280,738, each carrying its 221,184 key b beats at about 0.8
+beats per cycle under the memory model's random backpressure, and the last
+rotation's ModDown and write-back add about 45,000 cycles. The key b traffic
+is therefore what remains between the figure and the target. A ROT
 job that cannot keep its digits still runs its rotations one after another
 with one pair. The bound checker checks the write-back against input reads
 only, so the per-rotation read rule is checked end to end by the error cases

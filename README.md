@@ -135,7 +135,7 @@ state of the design than this revision, the row says so.
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
-| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory | 368,369 against 586,640 cycles, 62.8 % (target missed), bit-exact, `TOP_SEED=1`; 393,824 against 586,346 cycles (67.2 %) before the key traffic ran ahead | at most 55 % | `test-top-uc6` |
+| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 326,247 against 581,446 cycles, 56.1 % on `TOP_SEED=1` (target missed), bit-exact; the input read once and 608 transforms; 62.8 % with the key traffic running ahead but without the per-port read limit of use case 2, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
 | use case 6 with functional unit models (not the RTL datapath) | 284,513 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (431 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
@@ -149,6 +149,7 @@ state of the design than this revision, the row says so.
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
+| gb_ntt_bfly layout (25,113 cells, core 8,552 µm², 41 % utilization): routed, router DRC, setup and hold slack at the slow / fast corner | 0 unrouted nets, 0 DRC, setup +841.7 / +1,876.7 ps, hold +13.5 / +13.4 ps | no violation, no negative slack | `pnr-ntt_bfly` |
 | CI (`bash .ci/run`) on a loaded shared machine | 18 minutes on eight cores (186 checks, 0 failed); 56 minutes on two cores with `taskset` (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
@@ -220,17 +221,19 @@ check. Failing tests and unkilled mutants are also listed in
 `dv/known_failures.txt`, which the test and mutant runners read so that they
 report these without failing CI.
 
-- Use case 6 misses its target on the RTL: eight hoisted rotations take
-  62.8 % of eight separate key switches against 55 % (`test-top-uc6`,
-  `TOP_SEED=1`), after 110.1 %, 67.2 % and, with the key traffic running
-  ahead across rotations, 63.6 %. With functional unit models the target is
-  met (52.3 %, `test-seq-perf`). On the RTL every rotation after the first
-  takes about 38,000 cycles, and the ciphertext write channel is active over
-  all of them at about 0.7 beats per cycle; the test's memory model takes a
-  write beat in 80 % of cycles, so the eight write-backs alone need about
-  265,000 cycles. The sequencer chapter (Limitations) gives the figures. The
-  run with `TOP_SEED=2` has not been made. A rotation job that cannot keep
-  its digits runs its rotations one after another on one pair.
+- Use case 6 misses its target after its attempts: eight hoisted rotations
+  take 56.1 % of eight separate key switches against 55 % (`test-top-uc6`,
+  `TOP_SEED=1`, 326,247 against 581,446 cycles), after 110.1 %, 67.2 % and,
+  with the key traffic running ahead across rotations, 62.8 %. The run with
+  `TOP_SEED=2` has not been made on this revision. The key ports now run back
+  to back from the job's start: each carries its 221,184 key b beats in
+  about 280,000 cycles, at about 0.8 beats per cycle under the memory model's
+  random backpressure. The ModDown and write-back of the last rotation (about
+  45,000 cycles) follow, so the job cannot end much before 325,000 cycles
+  under this memory model while eight separate key switches take about
+  72,700 each. The remaining cause is therefore the key b traffic itself.
+  A rotation job that cannot keep its digits runs its rotations one after
+  another on one pair.
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
   cycles) was started on this revision and stopped after 3.7 million cycles
   of it. `top_rot_n16_r1` passed, and so did the rotations on the
@@ -257,6 +260,27 @@ report these without failing CI.
   Icarus) has been made only on the gb_modmul and gb_cmd netlists, each with
   its unit test in place of a top-level test and without its bound checkers
   (`gate-modmul`, `gate-cmd`).
+- Layout: `pnr-ntt_bfly` is routed and signed off at both corners, like
+  `pnr-modmul`. `pnr-cmd` missed twice. The first run stopped in clock tree
+  synthesis, where hold repair hit its buffer limit (6,201 buffers, 3,595
+  input endpoints still at up to -252 ps) because the ports were timed
+  against the ideal clock edge; the ports are now timed against a register
+  clock pin (Implementation chapter, Constraints), after which gb_cmd had no
+  hold or setup violation after clock tree synthesis. The second run was
+  killed by the kernel's out-of-memory handler in detailed routing (8.1 GB,
+  with synthesis and simulations sharing the machine). `pnr-ntt_lead` was
+  started after `pnr-ntt_bfly` and had not finished when this revision was
+  made. The lane groups of gb_bconv, gb_kmac and gb_mdown (73,000 to 197,000
+  cells each), a gb_kexp lane, gb_seq and the units too large for this
+  machine have not been laid out.
+- gb_seq, gb_twid and gb_dma changed after their last synthesis (the
+  run-ahead of rotation key traffic, the per-port read limits, two lane
+  seeds per cycle and two line reads in the write engine) and were not
+  synthesized again.
+- The interface specification does not yet state four outcomes that a user
+  can meet: a DRAIN while Q_SIZE or S_SIZE is zero, a doorbell (Q_PROD write)
+  while a queue is aborting, an S_CONS written ahead of S_PROD, and a control
+  port access in flight when rst_n falls. No test fixes a behaviour for them.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
   did not finish partitioning gb_spad, even at two rows and one coefficient
   per bank, and the sby miter in `dv/mutants/eqy/M27.sby` (run with
