@@ -277,6 +277,9 @@ report these without failing CI.
   run-ahead of rotation key traffic, the per-port read limits, two lane
   seeds per cycle and two line reads in the write engine) and were not
   synthesized again.
+- The run-ahead of rotation key traffic across passes and the per-port read
+  limits of gb_seq changed the sequencer's organization after the design
+  review and have not had a review of their own.
 - The interface specification does not yet state four outcomes that a user
   can meet: a DRAIN while Q_SIZE or S_SIZE is zero, a doorbell (Q_PROD write)
   while a queue is aborting, an S_CONS written ahead of S_PROD, and a control
