@@ -196,23 +196,25 @@ The proofs that were run:
 | gb_cmd: per-queue record order, nothing lost or duplicated, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
-Besides CI, these longer targets were run on this revision, some before its
-last fixes in gb_cmd and gb_seq: `test-top-rings`, `test-top-corners`,
-`test-top-long-rules`, `test-top-uc3`, the one-limb-ring and KSR parts of
-`test-top-long`, `top_rot_n16_r1` of `test-top-rot-long`, `test-ntt-long`,
-`test-seq-perf`, `coverage`, `formal-param`, `formal-cmd`, `formal-spad`,
-`syn-ntt-ctrl` and every `synth-UNIT` run in the table (the rows of
-gb_bconv, gb_kmac, gb_mdown, gb_kexp, the gb_spad blocks and their blocks on this revision's
-RTL). `test-top-uc1-13`
-and the use-case-1 sweep of `test-top-long` were stopped part-way (see Known
-issues). `test-top-perf` ran with TOP_SEED 1, 2 and 3 after the use-case-2
-changes to gb_seq and gb_twid, and `test-top-uc6` on seeds 1 and 2 before them.
-`test-top-uc45`, `test-top-commit-race`, `test-model-long`,
-`test-auto-long` and `test-dma-seeds` ran on the previous revision, before the changes to gb_cmd,
-gb_seq, gb_spad, the datapath lane groups and the NTT blocks. `make synth`,
-the full `make pnr` and a top-level test on a synthesized netlist have not
-been run. The gate-level checks exist for gb_modmul and gb_cmd only and ran on
-this revision (`gate-modmul`, `gate-cmd`).
+Besides CI, these longer targets were run. On this revision's RTL:
+`test-top-uc6` (`TOP_SEED=1`), `test-top-perf` (`TOP_SEED=1`),
+`test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, and `test-seq`,
+`test-top-ks` and `test-top-ksr` beside CI. On the branches merged into it,
+each before the merge: `test-top-perf` with `TOP_SEED` 1, 2 and 3 (with the
+use-case-2 changes, before the rotation run-ahead), `gate-modmul`,
+`gate-cmd`, `mutants-eqy`, the full-size `synth-UNIT` runs of gb_bconv,
+gb_kmac, gb_mdown, gb_kexp and the gb_spad blocks, `test-top-commit-race`,
+`test-top-long-rules` and `test-top-corners` (with coverage), and 24 seeds
+of `test-top-rand-long` on commit a03b269. On earlier revisions, before the
+changes to gb_seq, gb_dma, gb_twid and the datapath lane groups:
+`test-top-rings`, `test-top-uc3`, the one-limb-ring and KSR parts of
+`test-top-long`, `top_rot_n16_r1`, `test-ntt-long`, `test-top-uc45`,
+`test-model-long`, `test-auto-long`, `test-dma-seeds`, `formal-param`,
+`formal-cmd`, `syn-ntt-ctrl` and the other `synth-UNIT` rows of the table.
+`make synth`, `test-top-uc1-13` and the use-case-1 sweep of `test-top-long`
+as a whole, the rest of `test-top-rand-long`, `top_rot_n16_r8`, the full
+`make pnr` and a top-level test on a synthesized netlist have not been run
+(see Known issues).
 
 ## Known issues
 
