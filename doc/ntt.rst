@@ -184,7 +184,7 @@ which the butterflies take operands of a valid block.
      - 416
    * - cycles per limb, back-to-back limbs
      - 192
-     - 431
+     - 432
    * - butterfly utilization, back-to-back limbs
      - 100.0 %
      - 96.3 %
