@@ -712,7 +712,7 @@ Measured figures
      - ``make test-seq-perf``
    * - use case 6 job alone (use case 2 parameters, R = 8, fused, digits
        kept, two accumulator pairs)
-     - 284,513 cycles, 52.3 % of eight back-to-back key switches
+     - 284,565 cycles, 52.3 % of eight back-to-back key switches
        (8 x 68,024), against a target of 55 % (315,377 cycles and 58.0 %
        before the key parts ran ahead)
      - ``make test-seq-perf``

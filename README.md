@@ -136,7 +136,7 @@ state of the design than this revision, the row says so.
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
 | use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 326,247 against 581,446 cycles, 56.1 % on `TOP_SEED=1` (target missed), bit-exact; the input read once and 608 transforms; 62.8 % with the key traffic running ahead but without the per-port read limit of use case 2, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
-| use case 6 with functional unit models (not the RTL datapath) | 284,513 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
+| use case 6 with functional unit models (not the RTL datapath) | 284,565 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (432 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
 | DMA write rate at 500 cycles of latency | 0.978 beats per cycle | | `test-dma` |
