@@ -320,6 +320,14 @@ and 93.8 % and 93.9 % (NTT_BUSY). The lone-block, window and finishing
 losses are mostly the idle window of each resident limb (16 cycles of 432),
 which no stream can fill.
 
+The tables were made with the sixteen-job test. The test now runs
+twenty-four jobs and measures from record 4 to record 22, because over eight
+jobs the partial work at the two ends of the window put its two utilization
+figures up to 0.54 points apart, beyond the test's 0.5-point check. On the
+sequencer with the rotation run-ahead merged, ``make test-top-perf`` with
+TOP_SEED = 1 gives 70,969 cycles per job, 93.9 % by NTT_BUSY and 93.8 % by
+66,560 busy cycles per job.
+
 Waits behind an empty engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
