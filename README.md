@@ -282,6 +282,11 @@ report these without failing CI.
 - The run-ahead of rotation key traffic across passes and the per-port read
   limits of gb_seq changed the sequencer's organization after the design
   review and have not had a review of their own.
+- gb_seq keeps at most two reads open per port and context because each
+  gb_dma read engine queues four limbs behind gb_dma's single command
+  register. The two numbers are separate constants in gb_seq_dma_gen and
+  gb_dma_rd, and no assertion ties them together, so a change to one can
+  bring back the head-of-line blocking without a failing check.
 - The interface specification does not yet state four outcomes that a user
   can meet: a DRAIN while Q_SIZE or S_SIZE is zero, a doorbell (Q_PROD write)
   while a queue is aborting, an S_CONS written ahead of S_PROD, and a control
