@@ -308,9 +308,9 @@ report these without failing CI.
   `top_long_rot_ranges` of `test-top-long-rules`, which killed both (an
   overlapping output range accepted with status OK).
   M34 to M37, drawn for the key streams and the pass control of gb_seq's
-  rotation jobs, were run by hand against the KSR configuration of
-  `test-seq` only: M34, M35 and M37 are killed and M36 survives (listed in
-  `dv/known_failures.txt`).
+  rotation jobs, run in `make mutants` against `test-seq`, which kills all
+  four on this revision (M36 survived on the branch before the per-port read
+  limits were merged).
 - The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) was
   reproduced only with an earlier revision of the random soak, which is not
   kept. No directed test of it exists; the checker watches the handshake in
