@@ -150,7 +150,7 @@ state of the design than this revision, the row says so.
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
 | gb_ntt_bfly layout (25,113 cells, core 8,552 µm², 41 % utilization): routed, router DRC, setup and hold slack at the slow / fast corner | 0 unrouted nets, 0 DRC, setup +841.7 / +1,876.7 ps, hold +13.5 / +13.4 ps | no violation, no negative slack | `pnr-ntt_bfly` |
-| CI (`bash .ci/run`) on a loaded shared machine | 18 minutes on eight cores (186 checks, 0 failed); 56 minutes on two cores with `taskset` (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
+| CI (`bash .ci/run`) on a loaded shared machine | 23 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures); 56 minutes on two cores with `taskset` on an earlier revision (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
 buffering. Every unit is synthesized at full size. Repeated blocks (lane
@@ -359,13 +359,10 @@ report these without failing CI.
   points (every ModDown-phase error, DECERR on the key ports and in the
   ciphertext port's key inner product phase, SLVERR on key port 1 in ModUp).
   The Verification chapter gives the reason for each.
-- CI was timed only on a machine loaded by other builds. The two-core run
-  was made on the code before this revision's last fixes, when the soak
-  still waited out its 400,000-cycle stall limit on a then-listed failure
-  (20 of its 56 minutes went to the soak). It has not been timed on an idle
-  two-core machine.
-- The NTT engine's resident-limb organization and the DMA buffer organization
-  changed after the design review and have not had a review of their own.
+- CI was timed only on a machine loaded by other builds: 23 minutes on
+  eight cores on this revision's code, against an aim of about 15. The
+  two-core run (56 minutes) was made on an earlier revision, and CI has not
+  been timed on an idle two-core machine.
 - gb_ntt.v holds about 630 lines of logic, slightly over the 600-line split
   guideline.
 
