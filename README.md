@@ -345,8 +345,9 @@ report these without failing CI.
 - The DMA write engine keeps two scratchpad line reads in flight, so
   write-back holds one beat per cycle while reads are granted within about
   20 cycles on average (0.978 at 60 % grants in `test-dma`). At the top level
-  use case 6 writes at about 0.7 beats per cycle against the memory model's
-  0.8 (`test-top-uc6`); with one read in flight it was the same within 2 %.
+  each rotation of use case 6 writes its 26,496 beats in about 33,100 cycles,
+  0.8 beats per cycle, the rate the memory model's write backpressure allows
+  (`test-top-uc6`, this revision).
 - Legality checks do not test primality, so a composite q that passes the
   table and root checks is accepted.
 - `make coverage` is not in CI. Its last run covered only `test-top-ks`,
