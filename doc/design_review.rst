@@ -102,8 +102,10 @@ are named with the make target that runs them.
        fifth of eight rotations, four outputs exact, the rest untouched,
        ROTS_DONE = 4). ``make synth-seq`` times gb_seq with both pairs and the
        rotation overlap (+522 ps). Use case 6 (``make test-top-uc6``) runs bit-exact but
-       misses its target at 67.2 % of eight separate key switches, a known
-       issue
+       misses its target at 56.1 % of eight separate key switches, a known
+       issue. The rotation error and abort cases with the key traffic running
+       ahead (top_rot_key_error_ahead, top_rot_abort_ahead) are in
+       ``make test-top-ksr``
    * - DR-7
      - The four-step INTT ran the column stages first, but Gentleman-Sande
        from bit-reversed input strides 1 to N/2, so at N = 2^13 its last
@@ -144,7 +146,8 @@ are named with the make target that runs them.
      - 24 lanes with one Keccak round per cycle each. The hoisted job is then
        bound by its 608 transforms.
      - test-kexp's rate check (167.91 bytes per cycle over 24 lanes) and
-       ``make test-top-uc6`` (67.2 %, target missed)
+       ``make test-top-uc6`` (56.1 %, target missed, bound by the key b
+       traffic on the key ports)
    * - DR-11
      - A PARAM_LOAD waiting for its image to drain held a job context, so
        other queues could not launch and the datapath idled far beyond 1,500
