@@ -324,9 +324,9 @@ The tables were made with the sixteen-job test. The test now runs
 twenty-four jobs and measures from record 4 to record 22, because over eight
 jobs the partial work at the two ends of the window put its two utilization
 figures up to 0.54 points apart, beyond the test's 0.5-point check. On the
-sequencer with the rotation run-ahead merged, ``make test-top-perf`` with
-TOP_SEED = 1 gives 70,969 cycles per job, 93.9 % by NTT_BUSY and 93.8 % by
-66,560 busy cycles per job.
+sequencer with the rotation run-ahead merged, ``make test-top-perf`` gives
+70,969, 71,033 and 70,881 cycles per job with TOP_SEED = 1, 2 and 3, and
+93.9 % by NTT_BUSY on each.
 
 Waits behind an empty engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

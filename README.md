@@ -129,7 +129,7 @@ state of the design than this revision, the row says so.
 | random soak, long run at the 4 MiB scratchpad, on commit a03b269 | seeds 101 to 114 on the KS build (1,456 descriptors) all pass; seeds 101 to 110 on the KSR build (1,040 descriptors) pass except seed 107, which hangs on a lost DESC_ERROR record (see Known issues); 3 to 29 minutes per seed on a loaded machine | | `test-top-rand-long` |
 | launch limits, rotation output ranges, record write errors, a full ring during an abort | 5 of 5 as specified; jobs that fill the scratchpad exactly bit-exact | | `test-top-long-rules` |
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
-| use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 22 of 24 | 70,969 cycles per job, NTT utilization 93.9 % (93.8 % by 66,560 busy cycles per job), 24 of 24 bit-exact, `TOP_SEED=1`; with the earlier window of records 4 to 12 of 16, before the rotation run-ahead was merged, 71,436 / 71,124 / 71,278 cycles per job and 93.7 % / 93.8 % / 93.9 % with `TOP_SEED` 1 / 2 / 3 | at most 80,000 cycles, at least 85 % | `test-top-perf` |
+| use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 22 of 24 | 70,969 / 71,033 / 70,881 cycles per job, NTT utilization 93.9 % / 93.9 % / 93.9 % by NTT_BUSY (93.8 % / 93.7 % / 93.9 % by 66,560 busy cycles per job) with `TOP_SEED` 1 / 2 / 3, 24 of 24 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` |
 | use case 2 with functional unit models (not the RTL datapath) | 68,024 cycles per job, NTT busy 99.7 % | | `test-seq-perf` |
 | use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation, no commit lost, illegal images rejected; at most 17 extra idle cycles per slot change | at most 1,500 | `test-top-uc3` |
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact | | `test-top-ks`, `test-top-uc45` |
@@ -197,7 +197,7 @@ The proofs that were run:
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
 Besides CI, these longer targets were run. On this revision's RTL:
-`test-top-uc6` (`TOP_SEED=1`), `test-top-perf` (`TOP_SEED=1`),
+`test-top-uc6` (`TOP_SEED=1`), `test-top-perf` (`TOP_SEED` 1, 2 and 3),
 `test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, and `test-seq`,
 `test-top-ks` and `test-top-ksr` beside CI. On the branches merged into it,
 each before the merge: `test-top-perf` with `TOP_SEED` 1, 2 and 3 (with the
