@@ -8,8 +8,11 @@ GB_BLOCKS_gb_mdown_group = gb_modmul
 GB_BLOCKS_gb_mdown = gb_mdown_group gb_modmul
 GB_BLOCKS_gb_kexp = gb_kexp_lane
 GB_BLOCKS_gb_spad = gb_spad_bank_group gb_spad_slice
+# gb_top takes the scratchpad's own logic flat and links its blocks, because OpenSTA
+# cannot time or model gb_spad alone: it seeds one tag per constrained port bit and
+# sweeps every endpoint per input bit, and gb_spad has 239,878 port bits.
 GB_BLOCKS_gb_top = gb_cmd gb_param gb_seq gb_dma gb_auto gb_ntt gb_bconv gb_kmac gb_mdown \
-                   gb_kexp gb_spad
+                   gb_kexp gb_spad_bank_group gb_spad_slice
 
 # Units whose model depends on the scratchpad depth
 GB_ROWS_UNITS = gb_cmd gb_seq gb_top gb_spad gb_spad_bank_group

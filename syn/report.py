@@ -15,6 +15,8 @@ SKIPPED = [
     re.compile(r"^\s*\|\s+\|\s*$"),
     re.compile(r"^\s*of which used for sequential elements"),
 ]
+# Units whose paths are timed inside gb_top, where their ports are nets (syn/blocks.mk)
+TOP_TIMED = {"spad"}
 SUMMARY_WORDS = {"wires", "wire bits", "public wires", "public wire bits", "ports", "port bits",
                  "memories", "memory bits", "processes", "cells", "submodules"}
 
@@ -74,10 +76,21 @@ def read_sta(path):
     return found
 
 
+def read_top_sta(build, unit):
+    """Worst setup slack of the listed gb_top paths that start or end in a unit timed there."""
+    paths = read_paths(os.path.join(build, "gb_top.sta.log"))
+    touching = [slack for slack, start, end in paths if f"gb_{unit}" in (unit_of(start), unit_of(end))]
+    return {"slack": min(touching) if touching else None, "floor": paths[-1][0],
+            "tns": None, "violations": None}
+
+
 def unit_figures(build, unit):
     """Figures of one unit, with the cells, flip-flops and macros inside its models added."""
     stat = read_stat(os.path.join(build, "reports", "asap7", f"gb_{unit}", "synth", "synth_stat.txt"))
-    stat.update(read_sta(os.path.join(build, f"gb_{unit}.sta.log")))
+    if unit in TOP_TIMED:
+        stat.update(read_top_sta(build, unit))
+    else:
+        stat.update(read_sta(os.path.join(build, f"gb_{unit}.sta.log")))
     for key in ("cells", "flops", "macros"):
         stat["all_" + key] = stat[key] - (stat["models"] if key == "cells" else 0)
     for block, count in stat["blocks"].items():
@@ -91,6 +104,13 @@ def grouped(value):
     return f"{value:,.0f}"
 
 
+def slack_text(figures, digits):
+    """Worst slack, or for a unit timed in gb_top the bound that the listed paths give."""
+    if figures["slack"] is not None:
+        return f"{figures['slack']:+,.{digits}f} ps"
+    return f"above {figures['floor']:+,.{digits}f} ps"
+
+
 def show_unit(build, unit):
     figures = unit_figures(build, unit)
     if figures["models"]:
@@ -98,8 +118,11 @@ def show_unit(build, unit):
               f"{grouped(figures['flops'])} flip-flops and {figures['macros']} RAM macros outside them")
     print(f"gb_{unit}: {grouped(figures['all_cells'])} cells, {grouped(figures['area'])} um2, "
           f"{grouped(figures['all_flops'])} flip-flops, {figures['all_macros']} RAM macros")
-    print(f"gb_{unit}: worst slack {figures['slack']:+.1f} ps, tns {figures['tns']:.1f} ps, "
-          f"{figures['violations']:.0f} violating endpoints")
+    if unit in TOP_TIMED:
+        print(f"gb_{unit}: worst slack {slack_text(figures, 1)} on the listed paths of gb_top")
+    else:
+        print(f"gb_{unit}: worst slack {figures['slack']:+.1f} ps, tns {figures['tns']:.1f} ps, "
+              f"{figures['violations']:.0f} violating endpoints")
 
 
 def show_table(build, units):
@@ -108,8 +131,10 @@ def show_table(build, units):
     for unit in units:
         figures = unit_figures(build, unit)
         target = "synth" if unit == "top" else f"synth-{unit}"
+        if unit in TOP_TIMED:
+            target += "`, `synth"
         print(f"| gb_{unit} | {figures['models']} | {grouped(figures['all_cells'])} | {grouped(figures['area'])} "
-              f"| {grouped(figures['all_flops'])} | {figures['all_macros']} | {figures['slack']:+,.0f} ps "
+              f"| {grouped(figures['all_flops'])} | {figures['all_macros']} | {slack_text(figures, 0)} "
               f"| `{target}` |")
 
 
@@ -117,11 +142,12 @@ def unit_of(point):
     """Unit of a path point: the instance that the pin or flop sits in."""
     if "input port" in point or "output port" in point:
         return "port"
-    first = re.split(r"[./]", point.split()[0])[0]
+    first = re.split(r"[./]", point.split()[0].lstrip("\\"))[0].rstrip("\\")
     return "gb_" + first[2:] if first.startswith("u_") else "gb_top"
 
 
-def show_paths(sta_log):
+def read_paths(sta_log):
+    """Slack, start point and end point of every path in a timing report, worst first."""
     if not os.path.exists(sta_log):
         fail(f"missing report {sta_log}")
     paths = []
@@ -139,11 +165,26 @@ def show_paths(sta_log):
                 paths.append((float(match.group(1)), start, end))
                 start = end = None
     if len(paths) < 10:
-        fail(f"{sta_log}: {len(paths)} paths, expected 10")
+        fail(f"{sta_log}: {len(paths)} paths, expected at least 10")
+    return sorted(paths)
+
+
+def show_paths(sta_log):
+    paths = read_paths(sta_log)
     print("| slack | start unit | end unit | start point | end point |")
     print("| --- | --- | --- | --- | --- |")
-    for slack, start, end in sorted(paths)[:10]:
+    for slack, start, end in paths[:10]:
         print(f"| {slack:+.1f} ps | {unit_of(start)} | {unit_of(end)} | {start.split()[0]} | {end.split()[0]} |")
+
+    # Summarize the listed paths by the pair of units they join
+    print(f"\n{len(paths)} paths listed, one per endpoint, down to {paths[-1][0]:+.1f} ps")
+    print("| start unit | end unit | paths | worst slack |")
+    print("| --- | --- | --- | --- |")
+    pairs = {}
+    for slack, start, end in paths:
+        pairs.setdefault((unit_of(start), unit_of(end)), []).append(slack)
+    for (start, end), slacks in sorted(pairs.items(), key=lambda item: min(item[1])):
+        print(f"| {start} | {end} | {len(slacks)} | {min(slacks):+.1f} ps |")
 
 
 def main():

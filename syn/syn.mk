@@ -13,6 +13,11 @@ SYN_PARAMS ?=
 
 include syn/blocks.mk
 
+# Units that gb_top takes flat and times with its own paths (syn/blocks.mk)
+SYN_TOP_TIMED := spad
+# Units that no parent links as a model
+SYN_UNLINKED := top $(SYN_TOP_TIMED)
+
 # Model file of a block at this scratchpad depth
 SYN_MODELS = $(SYN_BUILD)/abstract
 syn_model = $(call gb_model,$(SYN_MODELS),gb_$(1),$(SYN_SPAD_ROWS)).lib
@@ -31,11 +36,25 @@ SYN_TABLE ?= modmul cmd param seq dma auto ntt_bfly ntt_sched ntt_lead xpose twi
 syn-table:
 	@$(PYTHON) syn/report.py table $(SYN_BUILD) $(SYN_TABLE)
 
-# Synthesize one unit, time it at the slow corner and fail on negative slack
+# Synthesize one unit, time it at the slow corner and fail on negative slack. A unit
+# timed inside gb_top takes its slack from the last make synth.
 synth-%: model-%
 	@$(PYTHON) syn/report.py unit $(SYN_BUILD) $*
-	@grep -q "^worst slack max [0-9]" $(SYN_BUILD)/gb_$*.sta.log \
-	  || { echo "gb_$* fails timing, paths in $(SYN_BUILD)/gb_$*.sta.log"; exit 1; }
+	@$(if $(filter $*,$(SYN_TOP_TIMED)), \
+	  $(PYTHON) syn/report.py unit $(SYN_BUILD) $* | grep -q "worst slack [+]", \
+	  grep -q "^worst slack max [0-9]" $(SYN_BUILD)/gb_$*.sta.log) \
+	  || { echo "gb_$* fails timing, paths in $(SYN_BUILD)/gb_$(if $(filter $*,$(SYN_TOP_TIMED)),top,$*).sta.log"; exit 1; }
+
+# Time a synthesized unit at the slow corner
+define syn_sta
+echo "timing gb_$(1) at the slow corner"; \
+	STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$(1) FLOW_VARIANT=synth SPAD_ROWS=$(SYN_SPAD_ROWS) -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
+	  STA_DB=$(SYN_RESULTS)/gb_$(1)/synth/1_synth.odb \
+	  STA_SDC=$(CURDIR)/syn/constraints.sdc \
+	  STA_PATHS=$(if $(filter top,$(1)),1000,5) \
+	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/gb_$(1).sta.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/gb_$(1).sta.log; exit 1; }
+endef
 
 # Synthesize and time one unit, then write its model for the parents that link it
 model-%:
@@ -45,14 +64,8 @@ model-%:
 	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth SPAD_ROWS=$(SYN_SPAD_ROWS) GB_PARAMS="$(SYN_PARAMS)" synth \
 	  > $(SYN_BUILD)/gb_$*.synth.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.synth.log; exit 1; }
-	@echo "timing gb_$* at the slow corner"
-	@STA_LIBS="$$($(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=synth SPAD_ROWS=$(SYN_SPAD_ROWS) -s print-LIB_FILES | sed 's/^LIB_FILES: *//')" \
-	  STA_DB=$(SYN_RESULTS)/gb_$*/synth/1_synth.odb \
-	  STA_SDC=$(CURDIR)/syn/constraints.sdc \
-	  STA_PATHS=$(if $(filter top,$*),10,5) \
-	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/gb_$*.sta.log 2>&1 \
-	  || { tail -20 $(SYN_BUILD)/gb_$*.sta.log; exit 1; }
-	@$(if $(filter top,$*),true,$(MAKE) --no-print-directory abstract-$*)
+	@$(if $(filter $*,$(SYN_TOP_TIMED)),echo "gb_$* is timed inside gb_top by make synth",$(call syn_sta,$*))
+	@$(if $(filter $*,$(SYN_UNLINKED)),true,$(MAKE) --no-print-directory abstract-$*)
 
 # Write a unit's slow-corner model, its outline and the wrapper that a parent reads in
 # place of its source. The model cell is named gb_UNIT_model, so that the parameters a
