@@ -29,7 +29,9 @@ The flow runs with three threads unless you set ``SYN_CORES``.
        writes its timing model
    * - ``make synth``
      - synthesizes ``gb_top`` of the KSR build with ``SPAD_ROWS`` = 304, every
-       unit linked as its model, and lists its ten worst paths
+       unit linked as its model, reports the worst path of each of 1,000
+       endpoints and lists the ten worst paths and the worst slack between
+       each pair of units
    * - ``make syn-table``
      - prints the figures of the Results table from the reports in
        ``build/syn/``
@@ -98,16 +100,31 @@ flattens.
        every bank on the write and return paths)
    * - ``gb_top``
      - ``gb_cmd``, ``gb_param``, ``gb_seq``, ``gb_dma``, ``gb_auto``,
-       ``gb_ntt``, ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_kexp``,
-       ``gb_spad``
+       ``gb_ntt``, ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_kexp``, and
+       the 12 ``gb_spad_bank_group`` and 32 ``gb_spad_slice`` of ``gb_spad``
+
+``gb_spad`` is the one unit that is not linked as a model. Its own logic
+(the arbiter, the grant and return steering, about 18,000 cells) is
+synthesized flat inside ``gb_top``, and only its bank groups and slices are
+models. OpenSTA cannot time ``gb_spad`` alone in useful time because of its
+239,878 port bits. Seeding the arrivals of the port delays had not finished
+after 25 minutes on a loaded machine, with the time spent comparing tags,
+because every constrained port bit gets a tag of its own. Writing a model
+would then visit every endpoint once for each input bit. Inside ``gb_top``
+these ports are nets, so the paths between the requesters and the scratchpad
+are timed with their real arrivals and loads instead of port budgets.
+``synth-spad`` therefore synthesizes the unit for its figures and takes its
+worst slack from the last ``make synth``, and it fails if that report is
+missing.
 
 A parent run builds the model of a block that has none and reuses a model
 that exists, so you must run ``make synth-BLOCK`` again after changing a
-block. The models of ``gb_cmd``, ``gb_seq``, ``gb_spad`` and
-``gb_spad_bank_group`` carry the scratchpad depth in their file names
-(``gb_spad.304.lib``), and ``make synth`` builds them with ``SPAD_ROWS`` =
-304. The cells, area and flip-flops of a parent count each model as one cell
-of its block's area and none of its flip-flops.
+block. The models of ``gb_cmd``, ``gb_seq`` and ``gb_spad_bank_group``
+carry the scratchpad depth in their file names (``gb_cmd.304.lib``), and
+``make synth`` builds them with ``SPAD_ROWS`` = 304. In the synthesis
+report of a parent each model is one cell with its block's area and no
+flip-flops, and ``make syn-table`` adds the cells, flip-flops and RAM macros
+inside the models.
 
 ``pnr-UNIT`` ends with ``syn/signoff.tcl``, which reads the routed database
 and its extracted parasitics and reports the worst setup and hold slack at
@@ -200,9 +217,10 @@ single timing corner, which is used at both corners.
 Results
 -------
 
-Every unit in the table meets the 2,778 ps clock at the slow corner after
-pre-placement buffering, with ideal wires and clock, except the two lane
-groups marked below. The slack is the worst setup slack.
+Every unit in the table that was timed meets the 2,778 ps clock at the slow
+corner after pre-placement buffering, with ideal wires and clock, except the
+two lane groups marked below. The slack is the worst setup slack. The rows
+marked as an earlier revision were not run again on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -223,14 +241,14 @@ groups marked below. The slack is the worst setup slack.
      - 1,019
      - 0
      - 445.7
-   * - ``gb_cmd``
-     - full
+   * - ``gb_cmd``, ``KSR`` = 1
+     - full, 304 rows
      - ``make synth-cmd``
-     - 28,542
-     - 3,898
+     - 28,604
+     - 3,900
      - 4,666
      - 0
-     - 369.3
+     - 402.0
    * - ``gb_param``
      - full
      - ``make synth-param``
@@ -240,23 +258,23 @@ groups marked below. The slack is the worst setup slack.
      - 492
      - 517.1
    * - ``gb_seq``, ``KSR`` = 1
-     - full
+     - full, 304 rows
      - ``make synth-seq``
-     - 72,271
-     - 13,524
-     - 10,055
+     - 74,965
+     - 13,876
+     - 10,384
      - 16
-     - 522.0
+     - 634.7
    * - ``gb_dma``
      - full
      - ``make synth-dma``
-     - 191,130
-     - 44,805
-     - 45,829
+     - 242,342
+     - 51,942
+     - 55,050
      - 64
-     - 725.6
+     - 723.1
    * - ``gb_auto``
-     - full
+     - full, earlier revision
      - ``make synth-auto``
      - 357,041
      - 54,287
@@ -272,7 +290,7 @@ groups marked below. The slack is the worst setup slack.
      - 0
      - 899.4
    * - ``gb_ntt_sched``
-     - full
+     - full, earlier revision
      - ``make synth-ntt_sched``
      - 935
      - 110
@@ -280,7 +298,7 @@ groups marked below. The slack is the worst setup slack.
      - 0
      - 403.3
    * - ``gb_ntt_lead``
-     - full
+     - full, earlier revision
      - ``make synth-ntt_lead``
      - 17,456
      - 2,327
@@ -288,7 +306,7 @@ groups marked below. The slack is the worst setup slack.
      - 0
      - 555.1
    * - ``gb_xpose``
-     - full
+     - full, earlier revision
      - ``make synth-xpose``
      - 486,755
      - 272,254
@@ -296,15 +314,16 @@ groups marked below. The slack is the worst setup slack.
      - 144
      - 1,239.9
    * - ``gb_twid``
-     - full, 174 ``gb_modmul`` models
+     - full, 173 ``gb_modmul`` models
      - ``make synth-twid``
-     - 157,360
-     - 542,498
-     - 33,371
+     - 4,279,348
+     - 540,614
+     - 208,992
      - 0
      - 1,041.8
    * - ``gb_ntt``
-     - full, 128 ``gb_ntt_bfly`` models and the ``gb_xpose`` and ``gb_twid`` models
+     - full, earlier revision, 128 ``gb_ntt_bfly`` models and the ``gb_xpose``
+       and ``gb_twid`` models, each counted as one cell
      - ``make synth-ntt``
      - 25,563
      - 1,272,282
@@ -402,19 +421,19 @@ groups marked below. The slack is the worst setup slack.
    * - ``gb_spad``
      - full, 304 rows, 12 bank group and 32 slice models
      - ``make synth-spad SYN_SPAD_ROWS=304``
-     - not finished
-     -
-     -
-     -
-     -
+     - 6,469,759
+     - 3,428,191
+     - 341,382
+     - 960
+     - timed inside ``gb_top``, not yet run
 
 Most of the area of ``gb_param`` is its 492 register-file macros (about
 117,000 µm²), 488 of them in the eight parameter slots. ``gb_dma`` keeps its
-line buffers in 64 register-file macros and has 36,864 of its flops in four
-line registers. ``gb_auto``'s line buffer is 201 register-file macros.
+line buffers in 64 register-file macros and has 46,080 of its flops in five
+line registers, two of them the capture registers of its write engine. ``gb_auto``'s line buffer is 201 register-file macros.
 
-In the rows of the datapath units and their blocks, cells, flip-flops and
-RAM macros include those inside the linked models. The group runs of
+In the rows of the datapath units, ``gb_twid``, ``gb_spad`` and their blocks,
+cells, flip-flops and RAM macros include those inside the linked models. The group runs of
 ``gb_kmac`` and ``gb_mdown`` miss only on paths from an input port to an
 output port, the accumulator or pre-step quarter through the sum and the
 reduction to the result, which take about 1,600 ps against the 1,111 ps
@@ -443,8 +462,8 @@ at full size.
    * - hold slack, WC and BC
      - 88.5 ps and 35.1 ps
 
-Timing fixes
-------------
+Synthesis and timing fixes
+--------------------------
 
 Two paths in ``gb_param`` were fixed in the RTL without changing behaviour
 at the ports.
@@ -528,12 +547,18 @@ Not yet run
 -----------
 
 - ``make synth`` (``gb_top`` of the KSR build with every unit linked as its
-  model). The models of ``gb_bconv``, ``gb_kmac``, ``gb_kexp`` and
-  ``gb_spad`` exist. Those of ``gb_cmd``, ``gb_param``, ``gb_seq``,
-  ``gb_dma``, ``gb_auto`` and the NTT engine still have to be built, about
-  1.4 million cells of synthesis.
+  model), and with it the timing of ``gb_spad``. The models of ``gb_cmd``,
+  ``gb_seq``, ``gb_dma``, ``gb_twid``, ``gb_bconv``, ``gb_kmac``,
+  ``gb_mdown``, ``gb_kexp`` and the ``gb_spad`` blocks exist. Those of
+  ``gb_param``, ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` still have to be
+  built, about 1 million cells of synthesis.
+- ``gb_auto``, ``gb_xpose``, ``gb_ntt`` and the NTT control blocks on the
+  current RTL. ``gb_ntt`` has not been run with the current ``gb_twid``
+  model.
 - ``gb_spad`` at the full depth of 4,864 rows. Only its bank groups depend
-  on the depth.
+  on the depth, and the 4,864-row ``gb_spad_bank_group`` has not been
+  synthesized. ``gb_spad`` itself can only be timed inside ``gb_top``, which
+  ``make synth`` builds with 304 rows.
 - ``make pnr`` for every unit other than ``gb_modmul``. The block models
   are slow-corner only and have not been placed.
 - A top-level test on a synthesized netlist, and the gate-level checks of

@@ -18,9 +18,9 @@ These files run the stock OpenROAD flow for ASAP7 on one unit at a time. You nee
 
 | target | what it does |
 | --- | --- |
-| `make synth-UNIT` | synthesizes `gb_UNIT` at full size with its blocks linked as models, times it at the slow corner and writes its own model; fails on negative slack |
+| `make synth-UNIT` | synthesizes `gb_UNIT` at full size with its blocks linked as models, times it at the slow corner and writes its own model; fails on negative slack. `synth-spad` takes its slack from the last `make synth` |
 | `make syn-ntt-ctrl` | `synth-ntt_bfly`, `synth-ntt_sched` and `synth-ntt_lead` |
-| `make synth` | `gb_top` of the KSR build with `SPAD_ROWS` = 304 and every unit linked as its model, with its ten worst paths by start and end unit |
+| `make synth` | `gb_top` of the KSR build with `SPAD_ROWS` = 304 and every unit linked as its model (gb_spad as its bank groups and slices), with its ten worst paths and the worst slack between each pair of units |
 | `make syn-table` | prints the synthesis rows of the units in `SYN_TABLE` from the reports |
 | `make pnr-UNIT` | takes `gb_UNIT` through the whole flow with `SPAD_ROWS = 304` (4 MiB) and checks it at both corners |
 | `make pnr` | runs `pnr-UNIT` for every unit in turn |
