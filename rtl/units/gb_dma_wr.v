@@ -85,7 +85,8 @@ module gb_dma_wr #(
   wire                        req_launch;
   wire    [              2:0] lines_held;
 
-  reg     [   `GB_LINE_W-1:0] capture_reg       [0:1];
+  reg     [   `GB_LINE_W-1:0] capture_even_reg;
+  reg     [   `GB_LINE_W-1:0] capture_odd_reg;
   reg     [              1:0] capture_full_reg;
   reg                         capture_wr_reg;
   reg                         capture_rd_reg;
@@ -268,9 +269,15 @@ module gb_dma_wr #(
     end
   end
 
+  // Write the two capture registers as separate flops
+  // An array of two lines would be inferred as an 18,432-bit memory, which synthesis
+  // refuses to keep in flops and no macro can take at the full line width.
   always @(posedge clk) begin
-    if (spad_rd_rsp_valid) begin
-      capture_reg[capture_wr_reg] <= spad_rd_rsp_data;
+    if (spad_rd_rsp_valid && !capture_wr_reg) begin
+      capture_even_reg <= spad_rd_rsp_data;
+    end
+    if (spad_rd_rsp_valid && capture_wr_reg) begin
+      capture_odd_reg <= spad_rd_rsp_data;
     end
   end
 
@@ -293,7 +300,7 @@ module gb_dma_wr #(
     end
   end
 
-  wire [`GB_LINE_W-1:0] drain_line = capture_reg[capture_rd_reg];
+  wire [`GB_LINE_W-1:0] drain_line = capture_rd_reg ? capture_odd_reg : capture_even_reg;
 
   always @(*) begin
     drain_word = drain_line[0+:WORD_W];
