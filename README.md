@@ -157,26 +157,34 @@ buffering. Every unit is synthesized at full size. Repeated blocks (lane
 groups, lanes, bank groups, line slices, butterflies, multipliers) are
 synthesized on their own and written out as slow-corner timing models, which
 the parent run links, so every path between a parent and its blocks is timed
-with its full fanout (Implementation chapter, Timing models). In the rows of
-gb_bconv, gb_kmac, gb_mdown, gb_kexp and gb_spad, cells, flip-flops and RAM
-macros include those inside the models (`make syn-table` prints them). The
-NTT rows count each model as one cell and none of its flip-flops. A block run
-that misses only between an input and an output port, which a parent's real
-arrival times replace, is marked so.
+with its full fanout (Implementation chapter, Timing models). In the rows
+with models, cells, flip-flops and RAM macros include those inside the
+models, as `make syn-table` prints them. A block run that misses only between
+an input and an output port, which a parent's real arrival times replace, is
+marked so.
+
+The runs of gb_cmd, gb_seq, gb_twid and gb_param were made on the RTL of
+commit 140df8a, and the run of gb_dma on commit d6936cd, which splits its
+two capture registers. The rows of gb_modmul, gb_ntt_bfly, the gb_bconv,
+gb_kmac, gb_mdown and gb_kexp units and blocks, the gb_spad blocks and the
+synthesis of gb_spad come from runs on commit 624e141, and their RTL has not
+changed since. The rows of gb_auto, gb_xpose, gb_ntt and the NTT control
+blocks come from earlier revisions and were not run again (see Known
+issues).
 
 | unit | size | cells | area (µm²) | flops | RAM macros | worst slack | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +446 ps | `synth-modmul` |
-| gb_cmd | full, run with KSR = 0 before the flow set KSR = 1 | 28,542 | 3,898 | 4,666 | 0 | +369 ps | `synth-cmd` |
+| gb_cmd, KSR = 1 | full, 304 rows | 28,604 | 3,900 | 4,666 | 0 | +402 ps | `synth-cmd` |
 | gb_param | full | 126,102 | 130,370 | 3,877 | 492 | +517 ps | `synth-param` |
-| gb_seq, KSR = 1 | full | 72,271 | 13,524 | 10,055 | 16 | +522 ps | `synth-seq` |
-| gb_dma | full | 191,130 | 44,805 | 45,829 | 64 | +726 ps | `synth-dma` |
-| gb_auto | full | 357,041 | 54,287 | 19,767 | 201 | +841 ps | `synth-auto` |
+| gb_seq, KSR = 1 | full, 304 rows | 74,965 | 13,876 | 10,384 | 16 | +635 ps | `synth-seq` |
+| gb_dma | full | 242,342 | 51,942 | 55,050 | 64 | +723 ps | `synth-dma` |
+| gb_auto | full, earlier revision | 357,041 | 54,287 | 19,767 | 201 | +841 ps | `synth-auto` |
 | gb_ntt_bfly | full | 25,113 | 3,435 | 2,046 | 0 | +899 ps | `synth-ntt_bfly` |
-| gb_ntt_sched, gb_ntt_lead | full | 935 / 17,456 | 110 / 2,327 | 66 / 3,008 | 0 | +403 / +555 ps | `syn-ntt-ctrl` |
-| gb_xpose | full | 486,755 | 272,254 | 18,461 | 144 | +1,240 ps | `synth-xpose` |
-| gb_twid | full, 174 multiplier models | 157,360 | 542,498 | 33,371 | 0 | +1,042 ps | `synth-twid` |
-| gb_ntt | full, 128 butterfly models and the gb_xpose and gb_twid models | 25,563 | 1,272,282 | 4,488 | in gb_xpose | +955 ps | `synth-ntt` |
+| gb_ntt_sched, gb_ntt_lead | full, earlier revision | 935 / 17,456 | 110 / 2,327 | 66 / 3,008 | 0 | +403 / +555 ps | `syn-ntt-ctrl` |
+| gb_xpose | full, earlier revision | 486,755 | 272,254 | 18,461 | 144 | +1,240 ps | `synth-xpose` |
+| gb_twid | full, 173 multiplier models | 4,279,348 | 540,614 | 208,992 | 0 | +1,042 ps | `synth-twid` |
+| gb_ntt | full, earlier revision, 128 butterfly models and the gb_xpose and gb_twid models, each counted as one cell | 25,563 | 1,272,282 | 4,488 | in gb_xpose | +955 ps | `synth-ntt` |
 | gb_bconv_mac_group, gb_bconv_reduce_group | full (8 MAC lanes, 2 reducers) | 73,299 / 27,231 | 8,981 / 3,508 | 2,407 / 1,033 | 0 | +721 / +856 ps | `synth-bconv_mac_group`, `synth-bconv_reduce_group` |
 | gb_bconv | full, 32 + 32 group models and the constant generator's multiplier model | 3,274,277 | 427,558 | 117,792 | 204 | +866 ps | `synth-bconv` |
 | gb_kmac_group | full (4 lanes), 8 multiplier models | 197,038 | 24,659 | 8,191 | 0 | -484 ps (input to output port only) | `synth-kmac_group` |
@@ -186,7 +194,7 @@ arrival times replace, is marked so.
 | gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +759 ps | `synth-kexp_lane` |
 | gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +245 ps | `synth-kexp` |
 | gb_spad_bank_group, gb_spad_slice | full, 304 rows | 59,481 / 179,302 | 227,732 / 18,813 | 9,217 / 7,200 | 80 / 0 | +81 / +1,486 ps | `synth-spad_bank_group SYN_SPAD_ROWS=304`, `synth-spad_slice` |
-| gb_spad | full coefficients, 304 rows (the depth of `make synth`), 12 bank group and 32 slice models | run started, not finished in this revision | | | | | `synth-spad SYN_SPAD_ROWS=304` |
+| gb_spad | full coefficients, 304 rows, 12 bank group and 32 slice models | 6,469,759 | 3,428,191 | 341,382 | 960 | not timed: its paths are timed inside gb_top by `make synth`, which has not run | `synth-spad SYN_SPAD_ROWS=304` |
 
 The proofs that were run:
 
@@ -198,23 +206,24 @@ The proofs that were run:
 
 Besides CI, these longer targets were run. On this revision's RTL:
 `test-top-uc6` (`TOP_SEED=1`), `test-top-perf` (`TOP_SEED` 1, 2 and 3),
-`test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, and `test-seq`,
-`test-top-ks` and `test-top-ksr` beside CI. On the branches merged into it,
-each before the merge: `test-top-perf` with `TOP_SEED` 1, 2 and 3 (with the
-use-case-2 changes, before the rotation run-ahead), `gate-modmul`,
-`gate-cmd`, `mutants-eqy`, the full-size `synth-UNIT` runs of gb_bconv,
-gb_kmac, gb_mdown, gb_kexp and the gb_spad blocks, `test-top-commit-race`,
-`test-top-long-rules` and `test-top-corners` (with coverage), and 24 seeds
-of `test-top-rand-long` on commit a03b269. On earlier revisions, before the
-changes to gb_seq, gb_dma, gb_twid and the datapath lane groups:
-`test-top-rings`, `test-top-uc3`, the one-limb-ring and KSR parts of
-`test-top-long`, `top_rot_n16_r1`, `test-ntt-long`, `test-top-uc45`,
-`test-model-long`, `test-auto-long`, `test-dma-seeds`, `formal-param`,
-`formal-cmd`, `syn-ntt-ctrl` and the other `synth-UNIT` rows of the table.
-`make synth`, `test-top-uc1-13` and the use-case-1 sweep of `test-top-long`
-as a whole, the rest of `test-top-rand-long`, `top_rot_n16_r8`, the full
-`make pnr` and a top-level test on a synthesized netlist have not been run
-(see Known issues).
+`test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, `synth-cmd`, `synth-seq`,
+`synth-twid`, `synth-param`, `synth-dma` (see the synthesis table for the
+commits), and `test-seq`, `test-top-ks` and `test-top-ksr` beside CI. On the
+branches merged into it, each before the merge: `test-top-perf` with
+`TOP_SEED` 1, 2 and 3 (with the use-case-2 changes, before the rotation
+run-ahead), `gate-modmul`, `gate-cmd`, `mutants-eqy`, the full-size
+`synth-UNIT` runs of gb_bconv, gb_kmac, gb_mdown, gb_kexp and the gb_spad
+blocks, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`
+(with coverage), and 24 seeds of `test-top-rand-long` on commit a03b269. On
+earlier revisions, before the changes to gb_seq, gb_dma, gb_twid and the
+datapath lane groups: `test-top-rings`, `test-top-uc3`, the one-limb-ring
+and KSR parts of `test-top-long`, `top_rot_n16_r1`, `test-ntt-long`,
+`test-top-uc45`, `test-model-long`, `test-auto-long`, `test-dma-seeds`,
+`formal-param`, `formal-cmd`, `syn-ntt-ctrl` and the `synth-UNIT` rows of
+the table marked as an earlier revision. `make synth`, `test-top-uc1-13` and
+the use-case-1 sweep of `test-top-long` as a whole, the rest of
+`test-top-rand-long`, `top_rot_n16_r8`, the full `make pnr` and a top-level
+test on a synthesized netlist have not been run (see Known issues).
 
 ## Known issues
 
@@ -243,25 +252,28 @@ report these without failing CI.
   `top_rot_mixed`, `top_rot_key_error_ahead`). With one-limb rings the passes
   of a rotation job run one after another, and `top_rot` uses 1,004,598 of
   its 1,200,000-cycle budget there.
-- Timing: gb_bconv, gb_kmac, gb_mdown and gb_kexp meet 2,778 ps at full
-  size, timed hierarchically with their lane groups or lanes as models. The
-  full-size gb_spad run (304 rows, 32 slice and 12 bank group models) was
-  synthesized, but its timing had not finished in this revision, and the
-  4,864-row depth has not been run. The group runs of gb_kmac and gb_mdown
-  miss by 484 and 297 ps, but only from an input port to an output port, on
-  a path that the unit run times between its RAM macros. The NTT engine is
-  timed through models of its blocks and has not been placed. gb_cmd
-  (KSR = 1), gb_seq, gb_param, gb_dma, gb_auto and the NTT blocks were not
-  synthesized again, and gb_seq not after the ring-depth rule of its buffer
-  plan changed and the bank of a waiting gb_bconv offer was registered.
+- Timing: every unit that was synthesized on this revision (gb_cmd with
+  KSR = 1, gb_param, gb_seq, gb_dma and gb_twid) and the gb_bconv, gb_kmac,
+  gb_mdown and gb_kexp units, unchanged since their runs, meet 2,778 ps at
+  full size, timed hierarchically with their repeated blocks as models. The
+  group runs of gb_kmac and gb_mdown miss by 484 and 297 ps, but only from
+  an input port to an output port, on a path that the unit run times between
+  its RAM macros. gb_spad has no timing yet: OpenSTA does not finish timing
+  it alone (239,878 port bits), so its paths are timed only inside gb_top by
+  `make synth`, which has not run. The 4,864-row depth of the scratchpad has
+  not been synthesized. gb_auto, gb_xpose, gb_ntt and the NTT control blocks
+  were not synthesized again on this revision, and gb_ntt not on the
+  gb_twid model with two lane seeds per cycle. The NTT engine has not been
+  placed.
 - `make synth` (gb_top of the KSR build with every unit as its model) has
-  not completed: the models of gb_cmd, gb_param, gb_seq, gb_dma, gb_auto and
-  the NTT engine, about 1.4 million flattened cells of synthesis, do not fit
-  the time of this revision on the shared machine. The release check of the
-  synthesized netlist (one top-level test, and reset from unknown state in
-  Icarus) has been made only on the gb_modmul and gb_cmd netlists, each with
-  its unit test in place of a top-level test and without its bound checkers
-  (`gate-modmul`, `gate-cmd`).
+  not run: the models of gb_param, gb_auto, gb_xpose and gb_ntt, about 1
+  million flattened cells of synthesis, did not fit the time of this
+  revision on the shared machine (gb_param was synthesized and timed, but
+  its model was not written). The release check of the synthesized netlist
+  (one top-level test, and reset from unknown state in Icarus) has been made
+  only on the gb_modmul and gb_cmd netlists, each with its unit test in
+  place of a top-level test and without its bound checkers (`gate-modmul`,
+  `gate-cmd`).
 - Layout: `pnr-ntt_bfly` is routed and signed off at both corners, like
   `pnr-modmul`. `pnr-cmd` missed twice. The first run stopped in clock tree
   synthesis, where hold repair hit its buffer limit (6,201 buffers, 3,595
@@ -275,10 +287,6 @@ report these without failing CI.
   made. The lane groups of gb_bconv, gb_kmac and gb_mdown (73,000 to 197,000
   cells each), a gb_kexp lane, gb_seq and the units too large for this
   machine have not been laid out.
-- gb_seq, gb_twid and gb_dma changed after their last synthesis (the
-  run-ahead of rotation key traffic, the per-port read limits, two lane
-  seeds per cycle and two line reads in the write engine) and were not
-  synthesized again.
 - The run-ahead of rotation key traffic across passes and the per-port read
   limits of gb_seq changed the sequencer's organization after the design
   review and have not had a review of their own.
