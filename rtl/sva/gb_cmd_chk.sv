@@ -33,7 +33,17 @@ module gb_cmd_chk (
     input logic [                  1:0] abort_queue,
     input logic [   `GB_NUM_QUEUES-1:0] launch_fire,
     input logic [`GB_NUM_QUEUES*32-1:0] q_cons,
-    input logic [ `GB_NUM_QUEUES*5-1:0] q_status
+    input logic [ `GB_NUM_QUEUES*5-1:0] q_status,
+    input logic [     `GB_NUM_QUEUES:0] rec_req,
+    input logic                         rec_found,
+    input logic                         rec_ready,
+    input logic [                  2:0] rec_pick,
+    input logic [   `GB_NUM_QUEUES-1:0] fetch_error_taken,
+    input logic [   `GB_NUM_QUEUES-1:0] error_pending,
+    input logic [   `GB_NUM_QUEUES-1:0] own_error,
+    input logic                         stage_unsent,
+    input logic [                  1:0] stage_queue,
+    input logic [                  7:0] stage_status
 );
 
   localparam integer Queues = `GB_NUM_QUEUES;
@@ -166,6 +176,54 @@ module gb_cmd_chk (
     )}));
   end
 
+  // Serve some record source whenever one is waiting
+  a_rec_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|rec_req) || rec_found);
+
+  // Serve each waiting source before any other source twice
+  localparam integer Sources = Queues + 1;
+  logic [2:0] rec_waits_reg                      [Sources];
+  wire        rec_grant = rec_ready && rec_found;
+
+  for (genvar gs = 0; gs < Sources; gs++) begin : g_rec_fair
+    always_ff @(posedge clk) begin
+      if (!rst_n || !rec_req[gs] || (rec_grant && (rec_pick == gs))) begin
+        rec_waits_reg[gs] <= '0;
+      end else if (rec_grant) begin
+        rec_waits_reg[gs] <= rec_waits_reg[gs] + 1'b1;
+      end
+    end
+
+    a_rec_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rec_waits_reg[gs]) < Sources);
+  end
+
+  // Count fetch errors that still owe their DESC_ERROR record
+  logic [1:0] error_owed_reg                                                 [Queues];
+  wire        rec_desc_error = rec_fire && (rec_status == `GB_ST_DESC_ERROR);
+
+  for (genvar gq = 0; gq < Queues; gq++) begin : g_desc_error
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        error_owed_reg[gq] <= '0;
+      end else begin
+        error_owed_reg[gq] <= error_owed_reg[gq] + {1'b0, fetch_error_taken[gq]}
+            - {1'b0, rec_desc_error && (rec_queue == gq)};
+      end
+    end
+
+    // Write a DESC_ERROR record only for a fetch error, once
+    a_desc_error_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rec_desc_error && (rec_queue == gq)) || (error_owed_reg[gq] != 2'd0));
+
+    // Hold every owed record in exactly one place until it is written
+    a_desc_error_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        error_owed_reg[gq] == {1'b0, error_pending[gq]} + {1'b0, own_error[gq]}
+        + {1'b0, stage_unsent && (stage_queue == gq) && (stage_status == `GB_ST_DESC_ERROR)});
+  end
+
   // Drive the interrupt from the enabled causes
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
@@ -231,5 +289,30 @@ bind gb_cmd gb_cmd_chk u_gb_cmd_chk (
     .abort_queue(abort_queue),
     .launch_fire(launch_fire),
     .q_cons(q_cons),
-    .q_status(q_status)
+    .q_status(q_status),
+    .rec_req(rec_req),
+    .rec_found(rec_found),
+    .rec_ready(rec_ready),
+    .rec_pick(rec_pick),
+    .fetch_error_taken({
+      g_queue[3].u_queue.fetch_failed && !g_queue[3].u_queue.cmd_abort,
+      g_queue[2].u_queue.fetch_failed && !g_queue[2].u_queue.cmd_abort,
+      g_queue[1].u_queue.fetch_failed && !g_queue[1].u_queue.cmd_abort,
+      g_queue[0].u_queue.fetch_failed && !g_queue[0].u_queue.cmd_abort
+    }),
+    .error_pending({
+      g_queue[3].u_queue.err_pend_reg,
+      g_queue[2].u_queue.err_pend_reg,
+      g_queue[1].u_queue.err_pend_reg,
+      g_queue[0].u_queue.err_pend_reg
+    }),
+    .own_error({
+      g_queue[3].u_queue.own_valid && (g_queue[3].u_queue.own_reg[`GB_REC_STATUS] == `GB_ST_DESC_ERROR),
+      g_queue[2].u_queue.own_valid && (g_queue[2].u_queue.own_reg[`GB_REC_STATUS] == `GB_ST_DESC_ERROR),
+      g_queue[1].u_queue.own_valid && (g_queue[1].u_queue.own_reg[`GB_REC_STATUS] == `GB_ST_DESC_ERROR),
+      g_queue[0].u_queue.own_valid && (g_queue[0].u_queue.own_reg[`GB_REC_STATUS] == `GB_ST_DESC_ERROR)
+    }),
+    .stage_unsent(u_stat.hold_reg && !u_stat.sent_reg),
+    .stage_queue(u_stat.queue_reg),
+    .stage_status(u_stat.data_reg[`GB_REC_STATUS])
 );

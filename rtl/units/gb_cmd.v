@@ -432,20 +432,24 @@ module gb_cmd #(
   // ---------------------------------------------------------------------------
   // Records, round robin over own records and completions
 
+  // Sum the pointer and the step in four bits, because a three-bit sum wraps at
+  // 8 and skips queue 3 when the pointer is 4.
   localparam integer Sources = Queues + 1;
   reg     [        2:0] rec_rr_reg;
   reg                   rec_found;
   reg     [        2:0] rec_pick;
+  reg     [        3:0] rec_step;
   reg     [        2:0] rec_index;
   wire    [Sources-1:0] rec_req = {cpl_valid, own_valid};
   integer               ri;
   always @(*) begin
     rec_found = 1'b0;
     rec_pick  = 3'd0;
+    rec_step  = 4'd0;
     rec_index = 3'd0;
     for (ri = 0; ri < Sources; ri = ri + 1) begin
-      rec_index = (rec_rr_reg + ri[2:0] >= Sources[2:0]) ? rec_rr_reg + ri[2:0] - Sources[2:0] :
-          rec_rr_reg + ri[2:0];
+      rec_step  = {1'b0, rec_rr_reg} + ri[3:0];
+      rec_index = (rec_step >= Sources[3:0]) ? rec_step[2:0] - Sources[2:0] : rec_step[2:0];
       if (!rec_found && rec_req[rec_index]) begin
         rec_found = 1'b1;
         rec_pick  = rec_index;

@@ -322,6 +322,44 @@ module gb_cmd_fv (
     end
   end
 
+  // Count fetch errors that still owe their DESC_ERROR record
+  logic [1:0] error_owed_reg[0:Queues-1];
+  logic [Queues-1:0] error_taken;
+  logic [Queues-1:0] error_pending;
+  logic [Queues-1:0] fetch_out;
+  logic [Queues-1:0] own_error;
+  logic [Queues-1:0] stage_error;
+  assign error_taken[0] = dut.g_queue[0].u_queue.fetch_failed && !dut.g_queue[0].u_queue.cmd_abort;
+  assign error_taken[1] = dut.g_queue[1].u_queue.fetch_failed && !dut.g_queue[1].u_queue.cmd_abort;
+  assign error_taken[2] = dut.g_queue[2].u_queue.fetch_failed && !dut.g_queue[2].u_queue.cmd_abort;
+  assign error_taken[3] = dut.g_queue[3].u_queue.fetch_failed && !dut.g_queue[3].u_queue.cmd_abort;
+  assign error_pending[0] = dut.g_queue[0].u_queue.err_pend_reg;
+  assign error_pending[1] = dut.g_queue[1].u_queue.err_pend_reg;
+  assign error_pending[2] = dut.g_queue[2].u_queue.err_pend_reg;
+  assign error_pending[3] = dut.g_queue[3].u_queue.err_pend_reg;
+  assign fetch_out[0] = dut.g_queue[0].u_queue.fetch_out_reg;
+  assign fetch_out[1] = dut.g_queue[1].u_queue.fetch_out_reg;
+  assign fetch_out[2] = dut.g_queue[2].u_queue.fetch_out_reg;
+  assign fetch_out[3] = dut.g_queue[3].u_queue.fetch_out_reg;
+  always_comb begin
+    for (int q = 0; q < Queues; q++) begin
+      own_error[q] = (own_state[q] == 2'd2) && (own_status[q] == `GB_ST_DESC_ERROR);
+      stage_error[q] = dut.u_stat.hold_reg && !dut.u_stat.sent_reg && (dut.u_stat.queue_reg == q)
+          && (writer_status == `GB_ST_DESC_ERROR);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < Queues; q++) error_owed_reg[q] <= 2'd0;
+    end else begin
+      for (int q = 0; q < Queues; q++) begin
+        error_owed_reg[q] <= error_owed_reg[q] + {1'b0, error_taken[q]}
+            - {1'b0, rec_fire && (rec_queue == q) && (rec_status == `GB_ST_DESC_ERROR)};
+      end
+    end
+  end
+
   // Abort completion of each queue
   logic abort_done[0:Queues-1];
   assign abort_done[0] = dut.g_queue[0].u_queue.abort_done;
@@ -386,6 +424,19 @@ module gb_cmd_fv (
       assert (dut.g_queue[2].u_queue.fetch_out_reg == (dut.fetch_active_reg && (dut.fetch_owner_reg == 2'd2)));
       assert (dut.g_queue[3].u_queue.fetch_out_reg == (dut.fetch_active_reg && (dut.fetch_owner_reg == 2'd3)));
       assert (seq_total <= 4'd2);
+
+      // Every fetch error gets exactly one DESC_ERROR record
+      for (int q = 0; q < Queues; q++) begin
+        if (rec_fire && (rec_queue == q) && (rec_status == `GB_ST_DESC_ERROR))
+          assert (error_owed_reg[q] != 2'd0);
+        assert (error_owed_reg[q] == {1'b0, error_pending[q]} + {1'b0, own_error[q]}
+            + {1'b0, stage_error[q]});
+        if (error_pending[q]) assert (!fetch_out[q]);
+      end
+
+      // Serve some record source whenever one is waiting
+      assert (dut.rec_rr_reg <= 3'd4);
+      if (|dut.rec_req) assert (dut.rec_found);
 
       // Every descriptor that left the ring is held in exactly one place
       for (int q = 0; q < Queues; q++) begin

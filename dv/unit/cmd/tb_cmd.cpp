@@ -170,6 +170,7 @@ class Bench {
   uint32_t slot_gen[8] = {};
   uint64_t records_checked = 0;
   std::map<std::pair<int, uint32_t>, Line> seen_records;
+  std::map<std::pair<int, uint32_t>, int> desc_error_records;
   std::array<uint64_t, kQueues> records_per_queue{};
   uint32_t jobs_ok = 0;
 
@@ -187,6 +188,7 @@ class Bench {
   // DMA models
   bool desc_busy = false;
   uint64_t desc_due = 0, desc_addr = 0;
+  int desc_min = 2, desc_span = 20;
   bool stat_busy = false;
   uint64_t stat_due = 0;
   int stat_min = 2, stat_span = 20;
@@ -217,6 +219,7 @@ class Bench {
     s_size = s_cons = 0;
     job_records.clear();
     seen_records.clear();
+    desc_error_records.clear();
     for (auto& g : slot_gen) g = 0;
     jobs_ok = 0;
   }
@@ -412,7 +415,7 @@ class Bench {
       check(!desc_busy, "one descriptor fetch outstanding");
       desc_busy = true;
       desc_addr = m_->desc_req_addr;
-      desc_due = cycle_ + 2 + rand(20);
+      desc_due = cycle_ + uint64_t(desc_min) + rand(uint32_t(desc_span));
     }
     if (stat_busy && m_->stat_done_valid) {
       stat_busy = false;
@@ -625,6 +628,7 @@ class Bench {
     set_bits(body, 31, 1, 0);
     seen_records[{q, index}] = line;
     if (status == kStDescError) {
+      ++desc_error_records[{q, index}];
       Record want;
       want.status = kStDescError;
       want.queue = uint8_t(q);
@@ -1227,6 +1231,200 @@ void test_abort_reassign(Bench& b) {
   b.check(b.all_recorded(), "every descriptor recorded");
 }
 
+// Wait until the queue is PAUSED with no load, job or completion of its own left
+bool wait_stopped(Bench& b, int q, int budget = 600) {
+  for (int i = 0; i < budget; ++i) {
+    b.idle(10);
+    b.consume_records();
+    uint32_t status = b.read(b.qreg(q, kQStatus));
+    bool own_jobs = false;
+    for (auto& j : b.jobs) own_jobs |= j.queue == q;
+    if ((status & kStPaused) && !b.loads[q].valid && !own_jobs) {
+      b.idle(2 * b.stat_min + 2 * b.stat_span + 100);
+      b.consume_records();
+      return true;
+    }
+  }
+  return false;
+}
+
+// The descriptor after an older one fails its fetch while the older one is still out
+void run_error_after(Bench& b, int q, uint8_t older, int offset, int& before, int& after) {
+  b.write(b.qreg(q, kQCtrl), kRun);
+  uint32_t index = b.qref[q].prod;
+  if (older == kOpLoad) {
+    b.load_min = offset;
+    b.load_span = 1;
+    b.submit_load(q, 1 + offset % 6, false);
+  } else {
+    b.job_min = offset;
+    b.job_span = 1;
+    b.submit(q, 1, false, older);
+  }
+  b.submit(q, 1, false, kOpKs);
+  uint64_t bad = b.qref[q].base + uint64_t((index + 1) % (1u << b.qref[q].size)) * 64;
+  b.error_addrs.insert(bad);
+  size_t dones = b.load_dones.size();
+  uint64_t start = b.cycle_;
+  b.write(b.qreg(q, kQProd), b.qref[q].prod);
+  b.check(wait_stopped(b, q), "queue stops after the fetch error", uint64_t(offset));
+  if (older == kOpLoad && b.load_dones.size() > dones) {
+    if (b.load_dones[dones].first < start + 40) ++before; else ++after;
+  }
+  b.check(b.read(b.qreg(q, kQStatus)) == (kStPaused | kStFetchError), "PAUSED with FETCH_ERROR",
+          b.read(b.qreg(q, kQStatus)), uint64_t(offset));
+  b.check(b.read(b.qreg(q, kQCons)) == index + 1, "CONS at the failed index", b.read(b.qreg(q, kQCons)),
+          index + 1);
+  b.check(b.qref[q].next_record == index + 1, "older descriptor recorded", b.qref[q].next_record, index + 1);
+  b.check(b.desc_error_records[{q, index + 1}] == 1, "one DESC_ERROR record for the failed fetch",
+          uint64_t(b.desc_error_records[{q, index + 1}]), uint64_t(offset));
+  b.error_addrs.erase(bad);
+  b.load_min = 3;
+  b.load_span = 40;
+  b.job_min = 5;
+  b.job_span = 60;
+  b.write(b.qreg(q, kQCtrl), kRun);
+  b.check(b.settle(), "queue runs after the retry", uint64_t(offset));
+  b.check(b.all_recorded(), "every descriptor recorded after the retry", uint64_t(offset));
+}
+
+void test_error_after_load(Bench& b) {
+  std::printf("fetch error on the descriptor after a PARAM_LOAD, swept over the load's done\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(3, 0x4000'0000ull, 4);
+  b.desc_min = 6;
+  b.desc_span = 3;
+  int before = 0, after = 0;
+  for (int offset = 1; offset < 41; ++offset) {
+    b.stat_min = 2 + offset % 4;
+    b.stat_span = 3;
+    run_error_after(b, 3, kOpLoad, offset, before, after);
+  }
+  std::printf("  load done within 40 cycles of the doorbell %d times, later %d times\n", before, after);
+  b.desc_min = 2;
+  b.desc_span = 20;
+  b.stat_min = 2;
+  b.stat_span = 20;
+}
+
+void test_error_after_others(Bench& b) {
+  std::printf("fetch error on the descriptor after a KS job and after a BAD_OPCODE\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(3, 0x4000'0000ull, 4);
+  b.desc_min = 6;
+  b.desc_span = 3;
+  int before = 0, after = 0;
+  for (int offset = 1; offset < 31; ++offset) {
+    b.stat_min = 2 + offset % 4;
+    b.stat_span = 3;
+    run_error_after(b, 3, kOpKs, offset, before, after);
+    run_error_after(b, 3, 0x40, offset, before, after);
+  }
+  b.desc_min = 2;
+  b.desc_span = 20;
+  b.stat_min = 2;
+  b.stat_span = 20;
+}
+
+void test_error_abort(Bench& b) {
+  std::printf("abort swept over a fetch error behind a running PARAM_LOAD\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(3, 0x4000'0000ull, 4);
+  b.desc_min = 6;
+  b.desc_span = 3;
+  int with_record = 0, without = 0;
+  for (int offset = 0; offset < 40; ++offset) {
+    b.write(b.qreg(3, kQCtrl), kRun);
+    uint32_t index = b.qref[3].prod;
+    b.load_min = 30;
+    b.load_span = 1;
+    b.submit_load(3, 2, false);
+    b.submit(3, 1, false, kOpKs);
+    uint64_t bad = b.qref[3].base + uint64_t((index + 1) % (1u << b.qref[3].size)) * 64;
+    b.error_addrs.insert(bad);
+    b.write(b.qreg(3, kQProd), b.qref[3].prod);
+    b.idle(offset);
+    b.write(b.qreg(3, kQCtrl), kAbort);
+    bool ended = false;
+    for (int i = 0; i < 400 && !ended; ++i) {
+      b.idle(10);
+      b.consume_records();
+      ended = !(b.read(b.qreg(3, kQStatus)) & kStAborting);
+    }
+    b.check(ended && (b.read(b.qreg(3, kQStatus)) & 0xF) == kStPaused, "abort ends paused", uint64_t(offset));
+    b.check(!b.loads[3].valid, "abort ends only after the load's done");
+    b.idle(2 * b.stat_min + 2 * b.stat_span + 100);
+    b.consume_records();
+    uint32_t status = b.read(b.qreg(3, kQStatus));
+    uint32_t cons = b.read(b.qreg(3, kQCons));
+    int errors = b.desc_error_records[{3, index + 1}];
+    b.check(errors <= 1, "at most one DESC_ERROR record", uint64_t(errors), uint64_t(offset));
+    b.check((errors == 1) == ((status & kStFetchError) != 0), "FETCH_ERROR with its record", status,
+            uint64_t(errors));
+    b.check(b.qref[3].next_record == cons, "one record per launched descriptor", b.qref[3].next_record, cons);
+    if (errors) {
+      ++with_record;
+      b.check(cons == index + 1, "CONS at the failed index", cons, index + 1);
+    } else {
+      ++without;
+    }
+    b.error_addrs.erase(bad);
+    b.load_min = 3;
+    b.load_span = 40;
+    b.write(b.qreg(3, kQCtrl), kRun);
+    b.check(b.settle(), "queue runs after the abort", uint64_t(offset));
+    b.check(b.all_recorded(), "every descriptor recorded after the abort", uint64_t(offset));
+  }
+  std::printf("  DESC_ERROR written %d times, fetch dropped by the abort %d times\n", with_record, without);
+  b.check(with_record > 0 && without > 0, "offsets straddle the fetch error", with_record, without);
+  b.desc_min = 2;
+  b.desc_span = 20;
+}
+
+void test_error_twice(Bench& b) {
+  std::printf("second fetch error on the same index after RUN, with the load's record pending\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(3, 0x4000'0000ull, 4);
+  b.desc_min = 6;
+  b.desc_span = 3;
+  for (int offset = 0; offset < 20; ++offset) {
+    b.write(b.qreg(3, kQCtrl), kRun);
+    uint32_t index = b.qref[3].prod;
+    b.load_min = 60 + offset;
+    b.load_span = 1;
+    b.submit_load(3, 4, false);
+    b.submit(3, 1, false, kOpKs);
+    uint64_t bad = b.qref[3].base + uint64_t((index + 1) % (1u << b.qref[3].size)) * 64;
+    b.error_addrs.insert(bad);
+    b.write(b.qreg(3, kQProd), b.qref[3].prod);
+    bool stopped = false;
+    for (int i = 0; i < 100 && !stopped; ++i) {
+      b.idle(2);
+      stopped = b.read(b.qreg(3, kQStatus)) == (kStPaused | kStFetchError);
+    }
+    b.check(stopped, "first fetch error", uint64_t(offset));
+    // RUN while the first DESC_ERROR record still waits for the load's record
+    b.write(b.qreg(3, kQCtrl), kRun);
+    b.check(wait_stopped(b, 3), "queue stops after the second fetch error", uint64_t(offset));
+    b.check(b.read(b.qreg(3, kQStatus)) == (kStPaused | kStFetchError), "PAUSED with FETCH_ERROR again");
+    b.check(b.desc_error_records[{3, index + 1}] == 2, "one DESC_ERROR record per failed fetch",
+            uint64_t(b.desc_error_records[{3, index + 1}]), uint64_t(offset));
+    b.check(b.qref[3].next_record == index + 1, "load recorded", b.qref[3].next_record, index + 1);
+    b.error_addrs.erase(bad);
+    b.load_min = 3;
+    b.load_span = 40;
+    b.write(b.qreg(3, kQCtrl), kRun);
+    b.check(b.settle(), "queue runs after the retry", uint64_t(offset));
+    b.check(b.all_recorded(), "every descriptor recorded after the retry", uint64_t(offset));
+  }
+  b.desc_min = 2;
+  b.desc_span = 20;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1255,6 +1453,14 @@ int main(int argc, char** argv) {
   test_load_pair(bench);
   std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
   test_abort_reassign(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_error_after_load(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_error_after_others(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_error_abort(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_error_twice(bench);
   std::printf("records checked: %llu\n", (unsigned long long)bench.records_checked);
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
   bench.m_->final();
