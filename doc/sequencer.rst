@@ -403,7 +403,9 @@ one command at a time into a single register, and each of its read engines
 takes four limbs. A read that its engine cannot take waits in that register
 and holds back the reads of the other ports, so that a job's input or c
 fetches could stop the other job's key b fetches and, through the key inner
-product and the target ring, its transforms.
+product and the target ring, its transforms. Both numbers come from one
+definition in ``gb_defs.vh`` (``GB_DMA_RD_LIMBS``, with ``GB_SEQ_RD_OPEN``
+half of it), so that they cannot drift apart.
 
 No command relies on the order in which a unit executes its own commands.
 Every consumer waits for its producer's completion, and a key inner product

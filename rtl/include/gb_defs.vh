@@ -77,6 +77,10 @@
 `define GB_PORT_KEY0       2'd1
 `define GB_PORT_KEY1       2'd2
 
+// Read limbs queued per gb_dma read engine, shared by the two job contexts
+`define GB_DMA_RD_LIMBS    4
+`define GB_SEQ_RD_OPEN     (`GB_DMA_RD_LIMBS / 2)
+
 // ---------------------------------------------------------------------------
 // Job descriptor, 64 bytes, bit positions in the little-endian beat
 `define GB_DESC_W          512

@@ -6,7 +6,7 @@ module gb_dma_rd #(
     parameter integer WORD_ADDR_W  = 6,
     parameter integer META_DEPTH   = 8,
     parameter integer META_ADDR_W  = 3,
-    parameter integer QUEUE_DEPTH  = 4,
+    parameter integer QUEUE_DEPTH  = `GB_DMA_RD_LIMBS,
     parameter integer QUEUE_ADDR_W = 2
 ) (
     input  wire                      clk,

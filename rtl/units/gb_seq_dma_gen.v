@@ -57,12 +57,13 @@ module gb_seq_dma_gen #(
     input  wire                      cmd_issue
 );
 
-  // Keep at most two reads of this context open on each read port. A gb_dma read engine
-  // queues four limbs, and a read it cannot take waits in the single command register of
-  // gb_dma, where it holds back the reads and writes of the other ports, so two contexts
-  // must not exceed four. Two open limbs still keep a port busy at 500 cycles of latency.
-  localparam [3:0] KB_FLIGHT_MAX = 4'd2;
-  localparam [2:0] CT_OPEN_MAX = 3'd2;
+  // Keep at most half a read engine's queue of this context open on each read port. A
+  // read that gb_dma's engine cannot take waits in its single command register, where it
+  // holds back the reads and writes of the other ports, so the two contexts together must
+  // not exceed the queue. Two open limbs still keep a port busy at 500 cycles of latency.
+  localparam integer READS_OPEN = `GB_SEQ_RD_OPEN;
+  localparam [3:0] KB_FLIGHT_MAX = READS_OPEN[3:0];
+  localparam [2:0] CT_OPEN_MAX = READS_OPEN[2:0];
 
   localparam [3:0] KIND_IN = 4'd0;
   localparam [3:0] KIND_KB = 4'd1;
