@@ -548,10 +548,10 @@ Not yet run
 
 - ``make synth`` (``gb_top`` of the KSR build with every unit linked as its
   model), and with it the timing of ``gb_spad``. The models of ``gb_cmd``,
-  ``gb_seq``, ``gb_dma``, ``gb_twid``, ``gb_bconv``, ``gb_kmac``,
-  ``gb_mdown``, ``gb_kexp`` and the ``gb_spad`` blocks exist. Those of
-  ``gb_param``, ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` still have to be
-  built, about 1 million cells of synthesis.
+  ``gb_param``, ``gb_seq``, ``gb_dma``, ``gb_twid``, ``gb_bconv``,
+  ``gb_kmac``, ``gb_mdown``, ``gb_kexp`` and the ``gb_spad`` blocks exist.
+  Those of ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` still have to be built,
+  about 870,000 cells of synthesis.
 - ``gb_auto``, ``gb_xpose``, ``gb_ntt`` and the NTT control blocks on the
   current RTL. ``gb_ntt`` has not been run with the current ``gb_twid``
   model.

@@ -165,12 +165,13 @@ marked so.
 
 The runs of gb_cmd, gb_seq, gb_twid and gb_param were made on the RTL of
 commit 140df8a, and the run of gb_dma on commit d6936cd, which splits its
-two capture registers. The rows of gb_modmul, gb_ntt_bfly, the gb_bconv,
-gb_kmac, gb_mdown and gb_kexp units and blocks, the gb_spad blocks and the
-synthesis of gb_spad come from runs on commit 624e141, and their RTL has not
-changed since. The rows of gb_auto, gb_xpose, gb_ntt and the NTT control
-blocks come from earlier revisions and were not run again (see Known
-issues).
+two capture registers. Later commits changed gb_dma_rd and gb_seq_dma_gen
+only to name two constants, with the same values. The rows of gb_modmul,
+gb_ntt_bfly, the gb_bconv, gb_kmac, gb_mdown and gb_kexp units and blocks,
+the gb_spad blocks and the synthesis of gb_spad come from runs on commit
+624e141, and their RTL has not changed since. The rows of gb_auto, gb_xpose,
+gb_ntt and the NTT control blocks come from earlier revisions and were not
+run again (see Known issues).
 
 | unit | size | cells | area (µm²) | flops | RAM macros | worst slack | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -266,14 +267,13 @@ report these without failing CI.
   gb_twid model with two lane seeds per cycle. The NTT engine has not been
   placed.
 - `make synth` (gb_top of the KSR build with every unit as its model) has
-  not run: the models of gb_param, gb_auto, gb_xpose and gb_ntt, about 1
-  million flattened cells of synthesis, did not fit the time of this
-  revision on the shared machine (gb_param was synthesized and timed, but
-  its model was not written). The release check of the synthesized netlist
-  (one top-level test, and reset from unknown state in Icarus) has been made
-  only on the gb_modmul and gb_cmd netlists, each with its unit test in
-  place of a top-level test and without its bound checkers (`gate-modmul`,
-  `gate-cmd`).
+  not run: the models of gb_auto, gb_xpose and gb_ntt, about 870,000
+  flattened cells of synthesis, did not fit the time of this revision on the
+  shared machine. The other models exist. The release check of the
+  synthesized netlist (one top-level test, and reset from unknown state in
+  Icarus) has been made only on the gb_modmul and gb_cmd netlists, each with
+  its unit test in place of a top-level test and without its bound checkers
+  (`gate-modmul`, `gate-cmd`).
 - Layout: `pnr-ntt_bfly` is routed and signed off at both corners, like
   `pnr-modmul`. `pnr-cmd` missed twice. The first run stopped in clock tree
   synthesis, where hold repair hit its buffer limit (6,201 buffers, 3,595
