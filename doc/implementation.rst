@@ -244,11 +244,11 @@ marked as an earlier revision were not run again on the current RTL.
    * - ``gb_cmd``, ``KSR`` = 1
      - full, 304 rows
      - ``make synth-cmd``
-     - 28,604
-     - 3,900
+     - 28,588
+     - 3,903
      - 4,666
      - 0
-     - 402.0
+     - 345.0
    * - ``gb_param``
      - full
      - ``make synth-param``

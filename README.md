@@ -163,20 +163,21 @@ models, as `make syn-table` prints them. A block run that misses only between
 an input and an output port, which a parent's real arrival times replace, is
 marked so.
 
-The runs of gb_cmd, gb_seq, gb_twid and gb_param were made on the RTL of
-commit 140df8a, and the run of gb_dma on commit d6936cd, which splits its
-two capture registers. Later commits changed gb_dma_rd and gb_seq_dma_gen
-only to name two constants, with the same values. The rows of gb_modmul,
-gb_ntt_bfly, the gb_bconv, gb_kmac, gb_mdown and gb_kexp units and blocks,
-the gb_spad blocks and the synthesis of gb_spad come from runs on commit
-624e141, and their RTL has not changed since. The rows of gb_auto, gb_xpose,
-gb_ntt and the NTT control blocks come from earlier revisions and were not
-run again (see Known issues).
+The run of gb_cmd was made on commit 1b2b863, with the fix of the record
+arbiter from commit 6f53988. The runs of gb_seq, gb_twid and gb_param were
+made on the RTL of commit 140df8a, and the run of gb_dma on commit d6936cd,
+which splits its two capture registers. Later commits changed gb_dma_rd and
+gb_seq_dma_gen only to name two constants, with the same values. The rows of
+gb_modmul, gb_ntt_bfly, the gb_bconv, gb_kmac, gb_mdown and gb_kexp units
+and blocks, the gb_spad blocks and the synthesis of gb_spad come from runs
+on commit 624e141, and their RTL has not changed since. The rows of gb_auto,
+gb_xpose, gb_ntt and the NTT control blocks come from earlier revisions and
+were not run again (see Known issues).
 
 | unit | size | cells | area (µm²) | flops | RAM macros | worst slack | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +446 ps | `synth-modmul` |
-| gb_cmd, KSR = 1 | full, 304 rows | 28,604 | 3,900 | 4,666 | 0 | +402 ps | `synth-cmd` |
+| gb_cmd, KSR = 1 | full, 304 rows | 28,588 | 3,903 | 4,666 | 0 | +345 ps | `synth-cmd` |
 | gb_param | full | 126,102 | 130,370 | 3,877 | 492 | +517 ps | `synth-param` |
 | gb_seq, KSR = 1 | full, 304 rows | 74,965 | 13,876 | 10,384 | 16 | +635 ps | `synth-seq` |
 | gb_dma | full | 242,342 | 51,942 | 55,050 | 64 | +723 ps | `synth-dma` |
