@@ -290,7 +290,7 @@ marked as an earlier revision were not run again on the current RTL.
      - 0
      - 899.4
    * - ``gb_ntt_sched``
-     - full, earlier revision
+     - full
      - ``make synth-ntt_sched``
      - 935
      - 110
@@ -298,7 +298,7 @@ marked as an earlier revision were not run again on the current RTL.
      - 0
      - 403.3
    * - ``gb_ntt_lead``
-     - full, earlier revision
+     - full
      - ``make synth-ntt_lead``
      - 17,456
      - 2,327
@@ -552,9 +552,8 @@ Not yet run
   ``gb_kmac``, ``gb_mdown``, ``gb_kexp`` and the ``gb_spad`` blocks exist.
   Those of ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` still have to be built,
   about 870,000 cells of synthesis.
-- ``gb_auto``, ``gb_xpose``, ``gb_ntt`` and the NTT control blocks on the
-  current RTL. ``gb_ntt`` has not been run with the current ``gb_twid``
-  model.
+- ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` on the current RTL. ``gb_ntt``
+  has not been run with the current ``gb_twid`` model.
 - ``gb_spad`` at the full depth of 4,864 rows. Only its bank groups depend
   on the depth, and the 4,864-row ``gb_spad_bank_group`` has not been
   synthesized. ``gb_spad`` itself can only be timed inside ``gb_top``, which

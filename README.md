@@ -163,16 +163,16 @@ models, as `make syn-table` prints them. A block run that misses only between
 an input and an output port, which a parent's real arrival times replace, is
 marked so.
 
-The run of gb_cmd was made on commit 1b2b863, with the fix of the record
-arbiter from commit 6f53988. The runs of gb_seq, gb_twid and gb_param were
-made on the RTL of commit 140df8a, and the run of gb_dma on commit d6936cd,
-which splits its two capture registers. Later commits changed gb_dma_rd and
-gb_seq_dma_gen only to name two constants, with the same values. The rows of
-gb_modmul, gb_ntt_bfly, the gb_bconv, gb_kmac, gb_mdown and gb_kexp units
-and blocks, the gb_spad blocks and the synthesis of gb_spad come from runs
-on commit 624e141, and their RTL has not changed since. The rows of gb_auto,
-gb_xpose, gb_ntt and the NTT control blocks come from earlier revisions and
-were not run again (see Known issues).
+The runs of gb_cmd, gb_ntt_bfly, gb_ntt_sched and gb_ntt_lead were made on
+commit 1b2b863, which has the fix of gb_cmd's record arbiter from commit
+6f53988. The runs of gb_seq, gb_twid and gb_param were made on the RTL of
+commit 140df8a, and the run of gb_dma on commit d6936cd, which splits its
+two capture registers. Later commits changed gb_dma_rd and gb_seq_dma_gen
+only to name two constants, with the same values. The rows of gb_modmul, the
+gb_bconv, gb_kmac, gb_mdown and gb_kexp units and blocks, the gb_spad blocks
+and the synthesis of gb_spad come from runs on commit 624e141, and their RTL
+has not changed since. The rows of gb_auto, gb_xpose and gb_ntt come from
+earlier revisions and were not run again (see Known issues).
 
 | unit | size | cells | area (µm²) | flops | RAM macros | worst slack | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -183,7 +183,7 @@ were not run again (see Known issues).
 | gb_dma | full | 242,342 | 51,942 | 55,050 | 64 | +723 ps | `synth-dma` |
 | gb_auto | full, earlier revision | 357,041 | 54,287 | 19,767 | 201 | +841 ps | `synth-auto` |
 | gb_ntt_bfly | full | 25,113 | 3,435 | 2,046 | 0 | +899 ps | `synth-ntt_bfly` |
-| gb_ntt_sched, gb_ntt_lead | full, earlier revision | 935 / 17,456 | 110 / 2,327 | 66 / 3,008 | 0 | +403 / +555 ps | `syn-ntt-ctrl` |
+| gb_ntt_sched, gb_ntt_lead | full | 935 / 17,456 | 110 / 2,327 | 66 / 3,008 | 0 | +403 / +555 ps | `syn-ntt-ctrl` |
 | gb_xpose | full, earlier revision | 486,755 | 272,254 | 18,461 | 144 | +1,240 ps | `synth-xpose` |
 | gb_twid | full, 173 multiplier models | 4,279,348 | 540,614 | 208,992 | 0 | +1,042 ps | `synth-twid` |
 | gb_ntt | full, earlier revision, 128 butterfly models and the gb_xpose and gb_twid models, each counted as one cell | 25,563 | 1,272,282 | 4,488 | in gb_xpose | +955 ps | `synth-ntt` |
@@ -209,19 +209,19 @@ The proofs that were run:
 Besides CI, these longer targets were run. On this revision's RTL:
 `test-top-uc6` (`TOP_SEED=1`), `test-top-perf` (`TOP_SEED` 1, 2 and 3),
 `test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, `synth-cmd`, `synth-seq`,
-`synth-twid`, `synth-param`, `synth-dma` (see the synthesis table for the
-commits), and `test-seq`, `test-top-ks` and `test-top-ksr` beside CI. On the
-branches merged into it, each before the merge: `test-top-perf` with
-`TOP_SEED` 1, 2 and 3 (with the use-case-2 changes, before the rotation
-run-ahead), `gate-modmul`, `gate-cmd`, `mutants-eqy`, the full-size
-`synth-UNIT` runs of gb_bconv, gb_kmac, gb_mdown, gb_kexp and the gb_spad
-blocks, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`
-(with coverage), and 24 seeds of `test-top-rand-long` on commit a03b269. On
-earlier revisions, before the changes to gb_seq, gb_dma, gb_twid and the
-datapath lane groups: `test-top-rings`, `test-top-uc3`, the one-limb-ring
-and KSR parts of `test-top-long`, `top_rot_n16_r1`, `test-ntt-long`,
-`test-top-uc45`, `test-model-long`, `test-auto-long`, `test-dma-seeds`,
-`formal-param`, `formal-cmd`, `syn-ntt-ctrl` and the `synth-UNIT` rows of
+`synth-twid`, `synth-param`, `synth-dma`, `syn-ntt-ctrl` (see the synthesis
+table for the commits), and `test-seq`, `test-top-ks` and `test-top-ksr`
+beside CI. On the branches merged into it, each before the merge:
+`test-top-perf` with `TOP_SEED` 1, 2 and 3 (with the use-case-2 changes,
+before the rotation run-ahead), `gate-modmul`, `gate-cmd`, `mutants-eqy`,
+the full-size `synth-UNIT` runs of gb_bconv, gb_kmac, gb_mdown, gb_kexp and
+the gb_spad blocks, `test-top-commit-race`, `test-top-long-rules` and
+`test-top-corners` (with coverage), and 24 seeds of `test-top-rand-long` on
+commit a03b269. On earlier revisions, before the changes to gb_seq, gb_dma,
+gb_twid and the datapath lane groups: `test-top-rings`, `test-top-uc3`, the
+one-limb-ring and KSR parts of `test-top-long`, `top_rot_n16_r1`,
+`test-ntt-long`, `test-top-uc45`, `test-model-long`, `test-auto-long`,
+`test-dma-seeds`, `formal-param`, `formal-cmd` and the `synth-UNIT` rows of
 the table marked as an earlier revision. `make synth`, `test-top-uc1-13` and
 the use-case-1 sweep of `test-top-long` as a whole, the rest of
 `test-top-rand-long`, `top_rot_n16_r8`, the full `make pnr` and a top-level
@@ -254,19 +254,19 @@ report these without failing CI.
   `top_rot_mixed`, `top_rot_key_error_ahead`). With one-limb rings the passes
   of a rotation job run one after another, and `top_rot` uses 1,004,598 of
   its 1,200,000-cycle budget there.
-- Timing: every unit that was synthesized on this revision (gb_cmd with
-  KSR = 1, gb_param, gb_seq, gb_dma and gb_twid) and the gb_bconv, gb_kmac,
-  gb_mdown and gb_kexp units, unchanged since their runs, meet 2,778 ps at
-  full size, timed hierarchically with their repeated blocks as models. The
-  group runs of gb_kmac and gb_mdown miss by 484 and 297 ps, but only from
-  an input port to an output port, on a path that the unit run times between
-  its RAM macros. gb_spad has no timing yet: OpenSTA does not finish timing
-  it alone (239,878 port bits), so its paths are timed only inside gb_top by
-  `make synth`, which has not run. The 4,864-row depth of the scratchpad has
-  not been synthesized. gb_auto, gb_xpose, gb_ntt and the NTT control blocks
-  were not synthesized again on this revision, and gb_ntt not on the
-  gb_twid model with two lane seeds per cycle. The NTT engine has not been
-  placed.
+- Timing: every unit that was synthesized on this revision (gb_cmd with KSR
+  = 1, gb_param, gb_seq, gb_dma, gb_twid and the NTT butterfly and control
+  blocks) and the gb_bconv, gb_kmac, gb_mdown and gb_kexp units, unchanged
+  since their runs, meet 2,778 ps at full size, timed hierarchically with
+  their repeated blocks as models. The group runs of gb_kmac and gb_mdown
+  miss by 484 and 297 ps, but only from an input port to an output port, on
+  a path that the unit run times between its RAM macros. gb_spad has no
+  timing yet: OpenSTA does not finish timing it alone (239,878 port bits),
+  so its paths are timed only inside gb_top by `make synth`, which has not
+  run. The 4,864-row depth of the scratchpad has not been synthesized.
+  gb_auto, gb_xpose and gb_ntt were not synthesized again on this revision,
+  and gb_ntt not on the gb_twid model with two lane seeds per cycle. The NTT
+  engine has not been placed.
 - `make synth` (gb_top of the KSR build with every unit as its model) has
   not run: the models of gb_auto, gb_xpose and gb_ntt, about 870,000
   flattened cells of synthesis, did not fit the time of this revision on the
