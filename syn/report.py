@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Read the synthesis and timing reports of the flow into the figures of the README."""
+import json
 import os
 import re
 import sys
@@ -146,6 +147,78 @@ def show_paths(sta_log):
         print(f"| {slack:+.1f} ps | {unit_of(start)} | {unit_of(end)} | {start.split()[0]} | {end.split()[0]} |")
 
 
+SIGNOFF_LINES = {
+    "unrouted": re.compile(r"^unrouted nets (\d+)$"),
+    "drc": re.compile(r"^drc violations (\d+)$"),
+    "setup WC": re.compile(r"^setup WC (-?[0-9.]+) ps$"),
+    "hold WC": re.compile(r"^hold WC (-?[0-9.]+) ps$"),
+    "setup BC": re.compile(r"^setup BC (-?[0-9.]+) ps$"),
+    "hold BC": re.compile(r"^hold BC (-?[0-9.]+) ps$"),
+}
+FINISH_KEYS = {"core": "finish__design__core__area",
+               "utilization": "finish__design__instance__utilization",
+               "cells": "finish__design__instance__count__stdcell"}
+
+
+def layout_figures(build, unit):
+    """Launch revision, sign-off counts and slacks, and the finish figures of one routed unit."""
+    figures = {}
+    revision_path = os.path.join(build, f"gb_{unit}.pnr.revision")
+    signoff_path = os.path.join(build, f"gb_{unit}.signoff.log")
+    finish_path = os.path.join(build, "logs", "asap7", f"gb_{unit}", "pnr", "6_report.json")
+    for path in (revision_path, signoff_path, finish_path):
+        if not os.path.exists(path):
+            fail(f"missing report {path}")
+
+    # Read the revision and parameters that the run was launched with
+    words = open(revision_path, encoding="utf-8").read().split()
+    if not words or not re.fullmatch(r"[0-9a-f]{7,40}\+?", words[0]) or len(words) % 2 == 0:
+        fail(f"{revision_path}: expected a commit and parameter pairs")
+    figures["revision"], figures["params"] = words[0], " ".join(words[1:])
+
+    # Take each sign-off line exactly once
+    for number, line in enumerate(open(signoff_path, encoding="utf-8", errors="replace"), 1):
+        line = line.rstrip("\n")
+        if not re.match(r"^(unrouted nets|drc violations|setup|hold)\b", line):
+            continue
+        for key, pattern in SIGNOFF_LINES.items():
+            match = pattern.match(line)
+            if match:
+                if key in figures:
+                    fail(f"{signoff_path}:{number}: second '{key}' line")
+                figures[key] = float(match.group(1))
+                break
+        else:
+            fail(f"{signoff_path}:{number}: unparsed line: {line}")
+    for key in SIGNOFF_LINES:
+        if key not in figures:
+            fail(f"{signoff_path}: no '{key}' line")
+
+    # Read area, utilization and cells (without fill) from the finish metrics
+    metrics = json.load(open(finish_path, encoding="utf-8"))
+    for key, name in FINISH_KEYS.items():
+        if not isinstance(metrics.get(name), (int, float)):
+            fail(f"{finish_path}: no number for {name}")
+        figures[key] = metrics[name]
+    return figures
+
+
+def show_layout(build, units):
+    runs = [(unit, layout_figures(build, unit)) for unit in units]
+    print("| unit | size | revision | unrouted nets | router DRC | setup WC / BC | hold WC / BC "
+          "| utilization | core area (µm²) | cells | make target |")
+    print("| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |")
+    for unit, figures in runs:
+        pairs = figures["params"].split()
+        size = ", ".join(f"{name} = {value}" for name, value in zip(pairs[::2], pairs[1::2])) or "full"
+        target = f"pnr-{unit}" + (f' SYN_PARAMS="{figures["params"]}"' if figures["params"] else "")
+        print(f"| gb_{unit} | {size} | {figures['revision']} | {figures['unrouted']:.0f} "
+              f"| {figures['drc']:.0f} | {figures['setup WC']:+,.1f} / {figures['setup BC']:+,.1f} ps "
+              f"| {figures['hold WC']:+,.1f} / {figures['hold BC']:+,.1f} ps "
+              f"| {100 * figures['utilization']:.0f} % | {grouped(figures['core'])} "
+              f"| {grouped(figures['cells'])} | `{target}` |")
+
+
 def main():
     if len(sys.argv) >= 4 and sys.argv[1] == "unit":
         show_unit(sys.argv[2], sys.argv[3])
@@ -153,8 +226,10 @@ def main():
         show_table(sys.argv[2], sys.argv[3:])
     elif len(sys.argv) == 3 and sys.argv[1] == "paths":
         show_paths(sys.argv[2])
+    elif len(sys.argv) >= 4 and sys.argv[1] == "pnr":
+        show_layout(sys.argv[2], sys.argv[3:])
     else:
-        sys.exit("usage: report.py unit BUILD UNIT | table BUILD UNIT... | paths STA_LOG")
+        sys.exit("usage: report.py unit BUILD UNIT | table BUILD UNIT... | paths STA_LOG | pnr BUILD UNIT...")
 
 
 if __name__ == "__main__":

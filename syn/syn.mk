@@ -17,7 +17,7 @@ include syn/blocks.mk
 SYN_MODELS = $(SYN_BUILD)/abstract
 syn_model = $(call gb_model,$(SYN_MODELS),gb_$(1),$(SYN_SPAD_ROWS)).lib
 
-.PHONY: synth pnr syn-table
+.PHONY: synth pnr syn-table pnr-table
 
 # The full-size KSR build with the layout scratchpad, every unit linked as its model
 synth:
@@ -80,6 +80,11 @@ $(SYN_MODELS)/gb_%.lib:
 $(foreach unit,$(patsubst GB_BLOCKS_gb_%,%,$(filter GB_BLOCKS_gb_%,$(.VARIABLES))), \
   $(eval model-$(unit): $(foreach block,$(GB_BLOCKS_gb_$(unit)),$(call syn_model,$(block:gb_%=%)))))
 
+# Print the README's layout rows of the units given in PNR_TABLE
+PNR_TABLE ?= ntt_bfly ntt_lead cmd kexp_lane bconv_mac_group
+pnr-table:
+	@$(PYTHON) syn/report.py pnr $(SYN_BUILD) $(PNR_TABLE)
+
 # Take units through the whole flow with the layout scratchpad
 pnr:
 	@set -e; for unit in $(SYN_UNITS); do \
@@ -90,10 +95,18 @@ pnr:
 	  fi; \
 	done
 
+# Lay out one unit, at a reduced size if SYN_PARAMS is given. A run resumes from the
+# last step that the flow finished, unless the size changed.
 pnr-%:
 	@mkdir -p $(SYN_BUILD)
-	@echo "laying out gb_$*"
-	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=pnr SPAD_ROWS=$(SPAD_ROWS_PNR) finish \
+	@if [ -e $(SYN_BUILD)/gb_$*.pnr.revision ] \
+	  && [ "$$(sed 's/^[^ ]* *//' $(SYN_BUILD)/gb_$*.pnr.revision)" != "$(strip $(SYN_PARAMS))" ]; then \
+	  echo "removing the layout of gb_$* at another size"; \
+	  rm -rf $(foreach dir,results logs reports objects,$(SYN_BUILD)/$(dir)/asap7/gb_$*/pnr); \
+	fi
+	@echo "$$(git rev-parse --short HEAD) $(strip $(SYN_PARAMS))" > $(SYN_BUILD)/gb_$*.pnr.revision
+	@echo "laying out gb_$* $(SYN_PARAMS)"
+	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=pnr SPAD_ROWS=$(SPAD_ROWS_PNR) GB_PARAMS="$(SYN_PARAMS)" finish \
 	  > $(SYN_BUILD)/gb_$*.pnr.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.pnr.log; exit 1; }
 	@echo "checking routed gb_$* at both corners"
