@@ -5,7 +5,6 @@ SYN_CORES ?= 3
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
 SYN_RESULTS = $(SYN_BUILD)/results/asap7
-SYN_UNITS := modmul cmd param dma auto ntt xpose twid bconv kmac mdown spad kexp seq
 SPAD_ROWS_FULL := 4864
 SPAD_ROWS_PNR := 304
 SYN_SPAD_ROWS ?= $(SPAD_ROWS_FULL)
@@ -80,14 +79,22 @@ $(SYN_MODELS)/gb_%.lib:
 $(foreach unit,$(patsubst GB_BLOCKS_gb_%,%,$(filter GB_BLOCKS_gb_%,$(.VARIABLES))), \
   $(eval model-$(unit): $(foreach block,$(GB_BLOCKS_gb_$(unit)),$(call syn_model,$(block:gb_%=%)))))
 
+# Units and blocks that this flow lays out, the lane groups at a reduced size
+PNR_UNITS := modmul ntt_bfly ntt_sched ntt_lead cmd kexp_lane bconv_mac_group bconv_reduce_group \
+	kmac_group mdown_group
+PNR_PARAMS_bconv_mac_group = OUT_LANES 1
+PNR_PARAMS_kmac_group = LANES 1
+PNR_PARAMS_mdown_group = LANES 1
+pnr_params = $(strip $(or $(SYN_PARAMS),$(PNR_PARAMS_$(1))))
+
 # Print the README's layout rows of the units given in PNR_TABLE
-PNR_TABLE ?= ntt_bfly ntt_lead cmd kexp_lane bconv_mac_group
+PNR_TABLE ?= $(PNR_UNITS)
 pnr-table:
 	@$(PYTHON) syn/report.py pnr $(SYN_BUILD) $(PNR_TABLE)
 
-# Take units through the whole flow with the layout scratchpad
+# Take every unit of PNR_UNITS through the whole flow with the layout scratchpad
 pnr:
-	@set -e; for unit in $(SYN_UNITS); do \
+	@set -e; for unit in $(PNR_UNITS); do \
 	  if [ -e rtl/units/gb_$$unit.v ] || [ -e rtl/common/gb_$$unit.v ]; then \
 	    $(MAKE) --no-print-directory pnr-$$unit; \
 	  else \
@@ -95,18 +102,18 @@ pnr:
 	  fi; \
 	done
 
-# Lay out one unit, at a reduced size if SYN_PARAMS is given. A run resumes from the
-# last step that the flow finished, unless the size changed.
+# Lay out one unit at its layout size, or at the size that SYN_PARAMS gives. A run
+# resumes from the last step that the flow finished, unless the size changed.
 pnr-%:
 	@mkdir -p $(SYN_BUILD)
 	@if [ -e $(SYN_BUILD)/gb_$*.pnr.revision ] \
-	  && [ "$$(sed 's/^[^ ]* *//' $(SYN_BUILD)/gb_$*.pnr.revision)" != "$(strip $(SYN_PARAMS))" ]; then \
+	  && [ "$$(sed 's/^[^ ]* *//' $(SYN_BUILD)/gb_$*.pnr.revision)" != "$(call pnr_params,$*)" ]; then \
 	  echo "removing the layout of gb_$* at another size"; \
 	  rm -rf $(foreach dir,results logs reports objects,$(SYN_BUILD)/$(dir)/asap7/gb_$*/pnr); \
 	fi
-	@echo "$$(git rev-parse --short HEAD) $(strip $(SYN_PARAMS))" > $(SYN_BUILD)/gb_$*.pnr.revision
-	@echo "laying out gb_$* $(SYN_PARAMS)"
-	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=pnr SPAD_ROWS=$(SPAD_ROWS_PNR) GB_PARAMS="$(SYN_PARAMS)" finish \
+	@echo "$$(git rev-parse --short HEAD) $(call pnr_params,$*)" > $(SYN_BUILD)/gb_$*.pnr.revision
+	@echo "laying out gb_$* $(call pnr_params,$*)"
+	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=pnr SPAD_ROWS=$(SPAD_ROWS_PNR) GB_PARAMS="$(call pnr_params,$*)" finish \
 	  > $(SYN_BUILD)/gb_$*.pnr.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.pnr.log; exit 1; }
 	@echo "checking routed gb_$* at both corners"
