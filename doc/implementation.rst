@@ -37,7 +37,9 @@ The flow runs with three threads unless you set ``SYN_CORES``.
      - takes ``gb_UNIT`` through placement, clock tree, routing and
        extraction, then checks it at both corners
    * - ``make pnr``
-     - runs ``pnr-UNIT`` for every unit in turn
+     - runs ``pnr-UNIT`` for every unit of ``PNR_UNITS`` in turn (Layout)
+   * - ``make pnr-table``
+     - prints the layout rows of the README from the sign-off logs
 
 ``UNIT`` is the unit or block name without its prefix, for example
 ``modmul``, ``bconv``, ``kmac_group`` or ``spad_slice``. A unit is
@@ -108,13 +110,6 @@ block. The models of ``gb_cmd``, ``gb_seq``, ``gb_spad`` and
 (``gb_spad.304.lib``), and ``make synth`` builds them with ``SPAD_ROWS`` =
 304. The cells, area and flip-flops of a parent count each model as one cell
 of its block's area and none of its flip-flops.
-
-``pnr-UNIT`` ends with ``syn/signoff.tcl``, which reads the routed database
-and its extracted parasitics and reports the worst setup and hold slack at
-the slow (WC: SS, 0.63 V, 100 °C) and fast (BC: FF, 0.77 V, 25 °C) corners,
-the router's DRC count and the number of signal nets without a routed wire.
-The target fails if any count is above zero or any slack is negative. The
-results are in ``build/syn/gb_UNIT.signoff.log``.
 
 Constraints
 -----------
@@ -425,24 +420,6 @@ timed the same way through models of its blocks, because ``gb_twid`` alone
 holds 174 Barrett multipliers and the line width fixes the transpose buffer
 at full size.
 
-``gb_modmul`` was taken through the whole flow with ``make pnr-modmul``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - item
-     - result
-   * - core area
-     - 7,381 µm², 41 % utilization
-   * - unrouted nets
-     - 0
-   * - router DRC violations
-     - 0
-   * - setup slack, WC and BC
-     - 535.5 ps and 1,313.2 ps
-   * - hold slack, WC and BC
-     - 88.5 ps and 35.1 ps
-
 Timing fixes
 ------------
 
@@ -461,6 +438,153 @@ the worst path left after the CRC fix with 79 ps of slack and ideal wires,
 too little to survive placement. The check now registers whether mu·q exceeds
 2^72 and whether mu·q + q is at most 2^72, which gives the same result in the
 same cycle.
+
+Layout
+------
+
+``make pnr-UNIT`` takes one unit through synthesis, floorplan, placement,
+clock tree synthesis, global and detailed routing and extraction with the
+stock flow, using the configuration and constraints of synthesis and
+``SPAD_ROWS`` = 304. Nothing is linked as a model, so every block is
+flattened into the unit. The core is square and sized for 40 %
+utilization. ``make pnr`` runs ``pnr-UNIT`` for each unit in ``PNR_UNITS``
+of ``syn/syn.mk``, which lists the units and blocks small enough to route
+on the machine used for these runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - size
+   * - ``gb_modmul``, ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead``,
+       ``gb_cmd`` (``KSR`` = 1), ``gb_kexp_lane``, ``gb_bconv_reduce_group``
+     - whole
+   * - ``gb_bconv_mac_group``
+     - one output lane of every quarter (``OUT_LANES`` = 1, 4 MAC lanes)
+   * - ``gb_kmac_group``, ``gb_mdown_group``
+     - one lane with its two ``gb_modmul`` (``LANES`` = 1)
+
+``SYN_PARAMS`` sets other top parameters, as it does for ``synth-UNIT``,
+for example ``make pnr-kmac_group SYN_PARAMS="LANES 2"``. The run writes
+the commit and the parameters that it was started with to
+``build/syn/gb_UNIT.pnr.revision``. A run that stopped resumes from the last
+step that the flow finished when you start it again. If the parameters
+differ from those of the earlier run, the unit's layout is removed first.
+
+``pnr-UNIT`` ends with ``syn/signoff.tcl``, which reads the routed database
+and its extracted parasitics and reports the worst setup and hold slack at
+the slow (WC: SS, 0.63 V, 100 °C) and fast (BC: FF, 0.77 V, 25 °C) corners,
+the router's DRC count and the number of signal nets without a routed wire.
+The target fails if any count is above zero or any slack is negative. The
+results are in ``build/syn/gb_UNIT.signoff.log``. ``make pnr-table``
+prints the README's layout rows of the units in ``PNR_TABLE`` (every unit
+of ``PNR_UNITS`` unless you set it) from the sign-off logs, the revision
+files and the flow's final metrics, and fails on a missing report or a
+sign-off line that it cannot parse. Its cell count is of the placed standard
+cells with the tap cells and without the fill cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - size
+     - commit
+     - unrouted nets
+     - router DRC
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - utilization
+     - core area (µm²)
+     - cells
+   * - ``gb_modmul``
+     - whole
+     - earlier revision
+     - 0
+     - 0
+     - +535.5 / +1,313.2
+     - +88.5 / +35.1
+     - 41 %
+     - 7,381
+     - not recorded
+   * - ``gb_ntt_bfly``
+     - whole
+     - 8c177e6
+     - 0
+     - 0
+     - +841.7 / +1,876.7
+     - +13.5 / +13.4
+     - 41 %
+     - 8,552
+     - 26,040
+   * - ``gb_ntt_sched``
+     - whole
+     - 697e3ee
+     - 0
+     - 0
+     - +341.0 / +758.5
+     - +63.9 / +42.4
+     - 44 %
+     - 268
+     - 1,118
+
+The ``gb_modmul`` run was made on an earlier revision whose reports were not
+kept. The other units of ``PNR_UNITS`` have not been signed off.
+``gb_cmd`` (28,588 cells with ``KSR`` = 1), ``gb_kexp_lane`` (32,660) and
+``gb_ntt_lead`` had runs under way, and ``gb_bconv_mac_group`` at one lane
+(36,718 cells) was stopped after placement. ``gb_bconv_reduce_group`` and
+the one-lane ``gb_kmac_group`` and ``gb_mdown_group`` have not been started.
+The group runs of ``gb_kmac`` and ``gb_mdown`` miss in synthesis on the path
+from an input port to an output port (Results), and their layouts will
+miss setup at the slow corner on the same path.
+
+Too large to route here
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Detailed routing of about 60,000 cells takes up to 18 GB, and the machine
+used for these runs has 23 GB shared with other work. The units and blocks
+below are therefore not laid out. They are synthesized and timed at full
+size (Results), and the cell counts are those of synthesis, with the blocks
+inside linked models counted in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit or block
+     - cells in synthesis
+   * - ``gb_seq`` (``KSR`` = 1)
+     - 72,271
+   * - ``gb_bconv_mac_group`` at full size (8 MAC lanes)
+     - 73,299
+   * - ``gb_param``
+     - 126,102
+   * - ``gb_dma``
+     - 191,130
+   * - ``gb_mdown_group`` at full size (4 lanes)
+     - 196,878
+   * - ``gb_kmac_group`` at full size (4 lanes)
+     - 197,038
+   * - ``gb_auto``
+     - 357,041
+   * - ``gb_xpose``
+     - 486,755
+   * - ``gb_kexp`` (24 lanes)
+     - 860,812
+   * - ``gb_bconv`` (256 MAC lanes, 64 reducers)
+     - 3,274,277
+   * - ``gb_kmac`` (16 groups)
+     - 3,324,301
+   * - ``gb_mdown`` (16 groups)
+     - 3,333,706
+   * - ``gb_twid``
+     - 157,360 with each of its 174 ``gb_modmul`` counted as one cell,
+       about 4.3 million flattened
+   * - ``gb_ntt`` (128 butterflies, ``gb_xpose``, ``gb_twid``)
+     - about 8 million flattened
+   * - ``gb_spad`` (12 bank groups, 32 slices, 304 rows)
+     - about 6.5 million flattened from its blocks (59,481 per bank group,
+       179,302 per slice)
+   * - ``gb_top``
+     - the sum of the above
 
 Gate-level simulation
 ---------------------
@@ -534,7 +658,7 @@ Not yet run
   1.4 million cells of synthesis.
 - ``gb_spad`` at the full depth of 4,864 rows. Only its bank groups depend
   on the depth.
-- ``make pnr`` for every unit other than ``gb_modmul``. The block models
-  are slow-corner only and have not been placed.
+- ``make pnr`` as a whole. Of its units only ``gb_modmul``,
+  ``gb_ntt_bfly`` and ``gb_ntt_sched`` have been signed off (Layout).
 - A top-level test on a synthesized netlist, and the gate-level checks of
   every unit other than ``gb_modmul`` and ``gb_cmd``.

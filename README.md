@@ -90,13 +90,19 @@ What the repository holds and what its tests show:
 | `make test-top-rot-long` | the largest rotation jobs, a job that repeats its ModUp, and rotations with one-limb rings |
 | `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long`, `make test-seq-perf` | longer unit and model runs |
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
-| `make pnr-UNIT`, `make pnr` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners |
+| `make pnr-UNIT`, `make pnr`, `make pnr-table` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners, and the layout rows below |
 | `make gate-UNIT`, `make gate` | the unit test on the netlist of `make synth-UNIT` with the ASAP7 cell models in Verilator, and reset from unknown state in Icarus (gb_modmul and gb_cmd) |
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
 (`SPAD_ROWS` = 304), from one flow configuration and one SDC in `syn/`,
-because the whole block is far above 40,000 cells. The flow is described in
-the Implementation chapter of the user guide.
+because the whole block is far above 40,000 cells. It lays out gb_modmul,
+gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_cmd (KSR = 1), gb_kexp_lane and
+gb_bconv_reduce_group whole, gb_bconv_mac_group with one output lane per
+quarter (`OUT_LANES` = 1, 4 of its 8 MAC lanes), and gb_kmac_group and
+gb_mdown_group with one lane (`LANES` = 1, 2 of their 8 multipliers). The
+other units, gb_seq among them, are too large to route on a 23 GB machine
+and are only synthesized. The flow is described in the Implementation
+chapter of the user guide.
 
 `bash .ci/run` is the CI entry point and the test command. It checks that the
 tools it needs are on the path (Verilator 5.05x, slang, Yosys with
@@ -148,8 +154,7 @@ state of the design than this revision, the row says so.
 | test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners` | 77 of 100 hit, 70 of them by the four tests of `make test` | every point | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
-| gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
-| gb_ntt_bfly layout (25,113 cells, core 8,552 µm², 41 % utilization): routed, router DRC, setup and hold slack at the slow / fast corner | 0 unrouted nets, 0 DRC, setup +841.7 / +1,876.7 ps, hold +13.5 / +13.4 ps | no violation, no negative slack | `pnr-ntt_bfly` |
+| layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
 | CI (`bash .ci/run`) on a loaded shared machine | 23 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures); 56 minutes on two cores with `taskset` on an earlier revision (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
@@ -188,6 +193,23 @@ arrival times replace, is marked so.
 | gb_spad_bank_group, gb_spad_slice | full, 304 rows | 59,481 / 179,302 | 227,732 / 18,813 | 9,217 / 7,200 | 80 / 0 | +81 / +1,486 ps | `synth-spad_bank_group SYN_SPAD_ROWS=304`, `synth-spad_slice` |
 | gb_spad | full coefficients, 304 rows (the depth of `make synth`), 12 bank group and 32 slice models | run started, not finished in this revision | | | | | `synth-spad SYN_SPAD_ROWS=304` |
 
+Layout at 2,778 ps with the port budgets of synthesis. Each row names the
+commit that the run was started on. `make pnr-table` prints the rows from the
+sign-off logs and the flow's reports. Cells are the placed standard cells
+with tap cells and without fill. gb_modmul was laid out on an earlier
+revision whose reports were not kept, so its row is copied from that run.
+
+| unit | size | revision | unrouted nets | router DRC | setup WC / BC | hold WC / BC | utilization | core area (µm²) | cells | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gb_modmul | full | earlier revision | 0 | 0 | +535.5 / +1,313.2 ps | +88.5 / +35.1 ps | 41 % | 7,381 | not recorded | `pnr-modmul` |
+| gb_ntt_bfly | full | 8c177e6 | 0 | 0 | +841.7 / +1,876.7 ps | +13.5 / +13.4 ps | 41 % | 8,552 | 26,040 | `pnr-ntt_bfly` |
+| gb_ntt_sched | full | 697e3ee | 0 | 0 | +341.0 / +758.5 ps | +63.9 / +42.4 ps | 44 % | 268 | 1,118 | `pnr-ntt_sched` |
+| gb_ntt_lead | full | 8c177e6 | not finished, queued behind gb_cmd after an earlier attempt reached detailed routing | | | | | | | `pnr-ntt_lead` |
+| gb_cmd | full, KSR = 0 | 8c177e6 | not finished, in detailed routing | | | | | | | `pnr-cmd` |
+| gb_cmd | full, KSR = 1 | 763b79b | not finished, in floorplan | | | | | | | `pnr-cmd` |
+| gb_kexp_lane | full | 140df8a | not finished, in global routing | | | | | | | `pnr-kexp_lane` |
+| gb_bconv_mac_group | OUT_LANES = 1 | 140df8a | stopped after placement | | | | | | | `pnr-bconv_mac_group` |
+
 The proofs that were run:
 
 | proof | result | make target |
@@ -198,7 +220,7 @@ The proofs that were run:
 
 Besides CI, these longer targets were run. On this revision's RTL:
 `test-top-uc6` (`TOP_SEED=1`), `test-top-perf` (`TOP_SEED` 1, 2 and 3),
-`test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, and `test-seq`,
+`test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, `pnr-ntt_sched`, and `test-seq`,
 `test-top-ks` and `test-top-ksr` beside CI. On the branches merged into it,
 each before the merge: `test-top-perf` with `TOP_SEED` 1, 2 and 3 (with the
 use-case-2 changes, before the rotation run-ahead), `gate-modmul`,
@@ -262,19 +284,25 @@ report these without failing CI.
   Icarus) has been made only on the gb_modmul and gb_cmd netlists, each with
   its unit test in place of a top-level test and without its bound checkers
   (`gate-modmul`, `gate-cmd`).
-- Layout: `pnr-ntt_bfly` is routed and signed off at both corners, like
-  `pnr-modmul`. `pnr-cmd` missed twice. The first run stopped in clock tree
-  synthesis, where hold repair hit its buffer limit (6,201 buffers, 3,595
-  input endpoints still at up to -252 ps) because the ports were timed
-  against the ideal clock edge; the ports are now timed against a register
-  clock pin (Implementation chapter, Constraints), after which gb_cmd had no
-  hold or setup violation after clock tree synthesis. The second run was
-  killed by the kernel's out-of-memory handler in detailed routing (8.1 GB,
-  with synthesis and simulations sharing the machine). `pnr-ntt_lead` was
-  started after `pnr-ntt_bfly` and had not finished when this revision was
-  made. The lane groups of gb_bconv, gb_kmac and gb_mdown (73,000 to 197,000
-  cells each), a gb_kexp lane, gb_seq and the units too large for this
-  machine have not been laid out.
+- Layout: gb_modmul, gb_ntt_bfly and gb_ntt_sched are routed and signed
+  off at both corners (layout table). The other layout runs had not
+  finished when this revision was made. gb_cmd with KSR = 0 on commit
+  8c177e6 was in detailed routing (first iteration, 4,170 violations at
+  90 %, 9.7 GB), and gb_ntt_lead, queued behind it, had reached detailed
+  routing in an earlier attempt that was stopped. gb_kexp_lane (commit
+  140df8a) was in global routing, and gb_cmd with KSR = 1 and the record
+  arbiter fix (commit 763b79b) in floorplan. gb_bconv_mac_group with
+  `OUT_LANES` = 1 (36,718 cells) was stopped after placement to leave the
+  memory to gb_cmd, and `make pnr-bconv_mac_group` resumes it from there.
+  gb_bconv_reduce_group and the one-lane gb_kmac_group and gb_mdown_group
+  were not started. The group runs of gb_kmac and gb_mdown already miss in
+  synthesis on their input-to-output port paths, so their layouts are
+  expected to miss setup at the slow corner. gb_seq (72,271 cells) and the
+  units listed in the Implementation chapter (Layout) are too large to
+  route on this 23 GB machine and are only synthesized. Earlier gb_cmd
+  attempts stopped in clock tree synthesis, when hold repair hit its buffer
+  limit before the ports were timed against a register clock pin, and in
+  detailed routing, killed by the out-of-memory handler.
 - gb_seq, gb_twid and gb_dma changed after their last synthesis (the
   run-ahead of rotation key traffic, the per-port read limits, two lane
   seeds per cycle and two line reads in the write engine) and were not

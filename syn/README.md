@@ -13,7 +13,7 @@ These files run the stock OpenROAD flow for ASAP7 on one unit at a time. You nee
 | `blocks.mk` | the blocks that each parent run links as timing models, read by `config.mk` and `syn.mk` |
 | `abstract.tcl` | slow-corner timing model and LEF outline of a synthesized unit |
 | `stub.py` | the wrapper that a parent reads in place of a block's source, instantiating the block's model |
-| `report.py` | reads the synthesis and timing reports into the figures of the README and the Implementation chapter; fails on a missing report or an unparsed line |
+| `report.py` | reads the synthesis, timing and sign-off reports into the figures of the README and the Implementation chapter; fails on a missing report or an unparsed line |
 | `ntt/` | the `syn-ntt-ctrl` target |
 
 | target | what it does |
@@ -23,6 +23,7 @@ These files run the stock OpenROAD flow for ASAP7 on one unit at a time. You nee
 | `make synth` | `gb_top` of the KSR build with `SPAD_ROWS` = 304 and every unit linked as its model, with its ten worst paths by start and end unit |
 | `make syn-table` | prints the synthesis rows of the units in `SYN_TABLE` from the reports |
 | `make pnr-UNIT` | takes `gb_UNIT` through the whole flow with `SPAD_ROWS = 304` (4 MiB) and checks it at both corners |
-| `make pnr` | runs `pnr-UNIT` for every unit in turn |
+| `make pnr` | runs `pnr-UNIT` for every unit of `PNR_UNITS`, the lane groups at the sizes of `PNR_PARAMS_UNIT` |
+| `make pnr-table` | prints the layout rows of the units in `PNR_TABLE` from the sign-off logs; fails on a missing report or an unparsed line |
 
 The full design is far beyond 40,000 cells, so `make pnr` lays out the design unit by unit with a 4 MiB scratchpad. `NUM_CORES` is 3 unless you set `SYN_CORES`. A parent run builds a missing block model and reuses one that exists in `build/syn/abstract/`, so run `make synth-BLOCK` again after changing a block. See the Implementation chapter of the user guide for the figures.
