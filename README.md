@@ -205,8 +205,8 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_ntt_bfly | full | 8c177e6 | 0 | 0 | +841.7 / +1,876.7 ps | +13.5 / +13.4 ps | 41 % | 8,552 | 26,040 | `pnr-ntt_bfly` |
 | gb_ntt_sched | full | 697e3ee | 0 | 0 | +341.0 / +758.5 ps | +63.9 / +42.4 ps | 44 % | 268 | 1,118 | `pnr-ntt_sched` |
 | gb_ntt_lead | full | 8c177e6 | not finished, queued behind gb_cmd after an earlier attempt reached detailed routing | | | | | | | `pnr-ntt_lead` |
-| gb_cmd | full, KSR = 0 | 8c177e6 | not finished, in detailed routing | | | | | | | `pnr-cmd` |
-| gb_cmd | full, KSR = 1 | 763b79b | not finished, in floorplan | | | | | | | `pnr-cmd` |
+| gb_cmd | full, KSR = 0 | 8c177e6 | not finished, in the second iteration of detailed routing | | | | | | | `pnr-cmd` |
+| gb_cmd | full, KSR = 1 | 763b79b | not finished, in global placement | | | | | | | `pnr-cmd` |
 | gb_kexp_lane | full | 140df8a | not finished, in global routing | | | | | | | `pnr-kexp_lane` |
 | gb_bconv_mac_group | OUT_LANES = 1 | 140df8a | stopped after placement | | | | | | | `pnr-bconv_mac_group` |
 
@@ -287,11 +287,13 @@ report these without failing CI.
 - Layout: gb_modmul, gb_ntt_bfly and gb_ntt_sched are routed and signed
   off at both corners (layout table). The other layout runs had not
   finished when this revision was made. gb_cmd with KSR = 0 on commit
-  8c177e6 was in detailed routing (first iteration, 4,170 violations at
-  90 %, 9.7 GB), and gb_ntt_lead, queued behind it, had reached detailed
-  routing in an earlier attempt that was stopped. gb_kexp_lane (commit
-  140df8a) was in global routing, and gb_cmd with KSR = 1 and the record
-  arbiter fix (commit 763b79b) in floorplan. gb_bconv_mac_group with
+  8c177e6 was in the second iteration of detailed routing (7,307
+  violations after the first, 9.7 GB), and gb_ntt_lead, queued behind it,
+  had reached detailed routing in an earlier attempt that was stopped.
+  gb_kexp_lane (commit 140df8a) was in the pin access of global routing,
+  with +634 ps of setup slack and no hold violation at the slow corner after
+  clock tree synthesis. gb_cmd with KSR = 1 and the record arbiter fix
+  (commit 763b79b) was in global placement. gb_bconv_mac_group with
   `OUT_LANES` = 1 (36,718 cells) was stopped after placement to leave the
   memory to gb_cmd, and `make pnr-bconv_mac_group` resumes it from there.
   gb_bconv_reduce_group and the one-lane gb_kmac_group and gb_mdown_group
