@@ -1,0 +1,11 @@
+# Directed tests of the test plan's cover points that make test does not reach
+.PHONY: test-top-cov-long
+
+COV_TOP_TESTS := top_cov_errors_modup top_cov_errors_kmac top_cov_errors_moddown \
+	top_cov_special_counts top_cov_param_read top_cov_abort_launch top_cov_rot_six_seven \
+	top_cov_spad_contention
+
+# Every test on its own 4 MiB KSR build, which also runs KS jobs
+test-top-cov-long:
+	$(call top_build,cov_ksr,ksr,1,304,0)
+	$(BUILD)/top/cov_ksr/Vtb_top $(TOP_RUN) +tests=$(subst $(eval) ,$(comma),$(COV_TOP_TESTS))
