@@ -197,8 +197,8 @@ module gb_cov_seq (
   wire wr_err = err_any && (err_kind == DmaKindWrite);
   wire err_key = (err_kind == DmaKindKeyB);
   wire err_ct = !err_key;
-  wire err_key0 = err_key && !dma_done_tag[3];
-  wire err_key1 = err_key && dma_done_tag[3];
+  wire err_key0 = err_key && !dma_done_tag[6];
+  wire err_key1 = err_key && dma_done_tag[6];
   wire err_slv = (dma_done_resp == `GB_RESP_SLVERR);
   wire err_dec = (dma_done_resp == `GB_RESP_DECERR);
   wire [2:0] err_phase = phase_reg[dma_done_tag[TagCtx]];
