@@ -121,7 +121,10 @@ void run_phase_errors(Env& env, ErrorPhase phase, uint64_t seed) {
             {0, 1, GB_RESP_DECERR}};
   } else if (phase == ErrorPhase::kKmac) {
     // The own limbs of digit 1, well inside the key inner product of digit 0
-    keys = {{1, alpha, GB_RESP_DECERR}, {1, alpha + 1, GB_RESP_DECERR}};
+    keys = {{1, alpha, GB_RESP_SLVERR},
+            {1, alpha + 1, GB_RESP_SLVERR},
+            {1, alpha, GB_RESP_DECERR},
+            {1, alpha + 1, GB_RESP_DECERR}};
   } else {
     // The last Q targets of the last digit, fetched after its own limbs let the PRE run
     keys = {{last, last * alpha - 1, GB_RESP_SLVERR},
@@ -280,7 +283,7 @@ void test_cov_abort_launch(Env& env) {
   standard_setup(env);
   MemoryTiming timing(env);
   timing.repeatable(24);
-  gbm::Image img = make_image(env, 12, 12, 4, {{1, 11}}, 661);
+  gbm::Image img = make_image(env, 12, 12, 4, {{3, 11}}, 661);
   load(env, 0, 0, img, 0x9300);
   const uint64_t lb = limb_bytes_of(img);
   const int level = 11;
