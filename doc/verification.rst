@@ -79,7 +79,57 @@ in ``COV_LONG``:
 
 .. code-block:: sh
 
-   make coverage COV_LONG="top-uc45 top-long-rules top-commit-race top-corners"
+   make coverage COV_LONG="top-cov-long top-rings top-long-rules top-commit-race top-corners"
+
+``test-top-cov-long`` holds the directed tests of the points that the
+tests of ``make test`` do not reach. Each test checks every record against
+the model, and every output of a job that ends with OK bit for bit. It runs
+on its own 4 MiB KSR build, which also runs KS jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+     - points it aims at
+   * - ``top_cov_errors_modup``
+     - SLVERR and DECERR on the first and second key b limb of a job at
+       N = 2^12, l+1 = 24, K = 8, dnum = 3, then an exact job
+     - ``c_rderr_key*_*_modup``
+   * - ``top_cov_errors_kmac``
+     - SLVERR and DECERR on the first two own key b limbs of digit 1, and on
+       every c0 limb, on the same image
+     - ``c_rderr_*_kmac``
+   * - ``top_cov_errors_moddown``
+     - SLVERR and DECERR on the last two key b limbs of the last digit, and on
+       c1 limbs 20 to 22, on the same image
+     - every ``c_rderr_*_moddown``
+   * - ``top_cov_special_counts``
+     - one KS job on each of four slots with K = 6, 7, 8 and 11, side by side
+       on four queues
+     - ``c_k_6``, ``c_k_7``, ``c_k_8``, ``c_k_11``
+   * - ``top_cov_param_read``
+     - DECERR on the trailer of an image for a loaded slot, SLVERR on a prime
+       beat for an empty slot while a job writes back, then a job on each slot
+     - ``c_status_param_read``
+   * - ``top_cov_abort_launch``
+     - 32 aborts written 0 to 93 cycles after a descriptor beat, each job
+       ABORTED, or dropped and run again after RUN
+     - ``c_abort_launch``
+   * - ``top_cov_rot_six_seven``
+     - ROT jobs with R = 6 (fused) and R = 7 (plain) at N = 2^12
+     - ``c_rot_r6``, ``c_rot_r7``
+   * - ``top_cov_spad_contention``
+     - four KS jobs on four queues with a two-cycle memory and no
+       backpressure, so that both contexts press on the scratchpad
+     - ``c_grant_aged``
+
+The read-error tests place each error where the command order of the
+Sequencer guide puts the failing read in the wanted phase. The port of a key
+b limb is the design's choice, so each key error is placed on both key
+ports and two neighbouring limbs in key order are used to reach both.
+``top_cov_abort_launch`` fails unless at least one job is ABORTED before it
+requests any read.
 
 Each named target is built with coverage and run, and its data is merged for
 the cover points only, so that the line and branch figures stay those of
