@@ -22,6 +22,8 @@ PLAN_GLOB = "rtl/sva/gb_cov_*.sv"
 PLAN_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*$")
 # Plan points kept in a unit's own checker, because only that unit's testbench reaches them
 PLAN_EXTRA = [("rtl/sva/gb_spad_chk.sv", "grant_at_bound")]
+# Plan checkers also bound into a unit's own testbench, for points that the top-level traffic does not reach
+PLAN_UNIT = {"spad": ["rtl/sva/gb_cov_spad.sv"]}
 
 
 def unit_of(path):
@@ -83,7 +85,7 @@ def run_test(test, folder=None, reuse=False):
     bind = os.path.join(data, "bind.sv")
     with open(bind, "w") as handle:
         handle.write("".join(f"bind {top} gb_cov_dump u_cov_dump ();\n" for top in tops))
-    extra = " ".join(["--coverage-line", "--coverage-user", *HOOK, bind])
+    extra = " ".join(["--coverage-line", "--coverage-user", *HOOK, *PLAN_UNIT.get(test, []), bind])
     log = os.path.join(WORK, test + ".log")
     print(f"[{time.strftime('%H:%M:%S')}] {target} started", flush=True)
     start = time.time()
