@@ -70,12 +70,13 @@ Lines can be excluded in ``dv/coverage/exclusions.tsv``, each with a reason.
 
 The test plan's cover points are ``cover property`` statements in the
 checkers ``rtl/sva/gb_cov_*.sv``, which are listed in ``rtl/gb_sva.f`` and
-bound into every top-level build, so they are counted in top-level runs
-only. The one exception is the 27-cycle grant wait of the scratchpad, which
-the top-level tests do not reach and the scratchpad testbench forces in a
-directed case. It is the ``grant_at_bound`` point of gb_spad's own checker,
-counted over the scratchpad test. To add the long targets' runs, name them
-in ``COV_LONG``:
+bound into every top-level build. Two scratchpad points are also counted
+in the scratchpad testbench, because the top-level traffic never keeps a
+request waiting long enough. The 27-cycle grant wait, which that testbench
+forces in a directed case, is the ``grant_at_bound`` point of gb_spad's own
+checker. The coverage build of the scratchpad testbench also binds
+``gb_cov_spad``, so ``c_grant_aged`` counts there as well as at the top
+level. To add the long targets' runs, name them in ``COV_LONG``:
 
 .. code-block:: sh
 
@@ -176,7 +177,8 @@ Each row is one cover point. Points whose name ends in a number or a code
 are one of a family (``c_status_ok`` to ``c_status_overlap``, one per status
 code). The requirement column names the requirement in its own wording where
 it has one. The last column names the make targets whose runs hit the point
-in the run recorded under Results.
+in the run recorded under Results, or for a point that run did not reach,
+in the earlier run.
 
 .. csv-table::
    :header: point, hit when, requirement, checker (unit), hit by
@@ -196,7 +198,7 @@ in the run recorded under Results.
    "``c_status_desc_error``", "a record with status DESC_ERROR is written", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "``test``"
    "``c_status_param_crc``", "a record with status PARAM_CRC is written", "use case 3, illegal sets are rejected with status (CRC mismatch)", "gb_cov_cmd (gb_cmd)", "``test``"
    "``c_status_param_illegal``", "a record with status PARAM_ILLEGAL is written", "use case 3, illegal sets are rejected with status", "gb_cov_cmd (gb_cmd)", "``test``"
-   "``c_status_param_read``", "a record with status PARAM_READ is written", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "not hit"
+   "``c_status_param_read``", "a record with status PARAM_READ is written", "a harness that drives AXI memory models with errors", "gb_cov_cmd (gb_cmd)", "``test-top-cov-long``"
    "``c_status_bad_partition``", "a record with status BAD_PARTITION is written", "use case 1, dnum chosen per job", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
    "``c_status_overlap``", "a record with status OVERLAP is written", "KSR, hoisted rotations", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-long-rules``"
    "``c_opcode_ks``", "a record of a KS job is written", "Builds, KS", "gb_cov_cmd (gb_cmd)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
@@ -221,37 +223,37 @@ in the run recorded under Results.
    "``c_rot_r3``", "a ROT job with R = 3 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``"
    "``c_rot_r4``", "a ROT job with R = 4 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_rot_r5``", "a ROT job with R = 5 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``"
-   "``c_rot_r6``", "a ROT job with R = 6 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rot_r7``", "a ROT job with R = 7 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rot_r6``", "a ROT job with R = 6 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rot_r7``", "a ROT job with R = 7 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
    "``c_rot_r8``", "a ROT job with R = 8 ends with OK and every output written", "use case 6 and gb_auto, up to eight rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_rot_one_pair``", "a ROT job with R > 1 ends with OK on one accumulator pair", "gb_kmac, two accumulator streams", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_rot_two_pairs``", "a ROT job with R > 1 ends with OK on two accumulator pairs", "use case 6, eight rotations share one ModUp", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_rot_hoisted``", "a ROT job with R > 1 ends with OK after one shared ModUp", "use case 6, eight rotations share one ModUp", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_rot_recompute``", "a ROT job with R > 1 ends with OK after repeating its ModUp", "gb_auto, ModUp hoisted across rotations", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
-   "``c_abort_launch``", "an abort hits a job in its launch phase, outside a region wait", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_abort_launch``", "an abort hits a job in its launch phase, outside a region wait", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
    "``c_abort_region_wait``", "an abort hits a job that has waited over a cycle for its region", "use case 4, scratchpad regions are freed", "gb_cov_seq (gb_seq)", "``test``"
    "``c_abort_modup``", "an abort hits a job in its ModUp phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``, ``test-top-long-rules``"
    "``c_abort_kmac``", "an abort hits a job in its key inner product phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``"
    "``c_abort_moddown``", "an abort hits a job in its ModDown phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``"
    "``c_abort_write``", "an abort hits a job in its write-back phase", "use case 4, aborted mid-job", "gb_cov_seq (gb_seq)", "``test``"
    "``c_rderr_ct_slverr_modup``", "a ciphertext port read returns SLVERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
-   "``c_rderr_ct_slverr_kmac``", "a ciphertext port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
-   "``c_rderr_ct_slverr_moddown``", "a ciphertext port read returns SLVERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_ct_slverr_kmac``", "a ciphertext port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``, ``test-top-cov-long``"
+   "``c_rderr_ct_slverr_moddown``", "a ciphertext port read returns SLVERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
    "``c_rderr_ct_decerr_modup``", "a ciphertext port read returns DECERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
-   "``c_rderr_ct_decerr_kmac``", "a ciphertext port read returns DECERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_ct_decerr_moddown``", "a ciphertext port read returns DECERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_key0_slverr_modup``", "a key 0 port read returns SLVERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
-   "``c_rderr_key0_slverr_kmac``", "a key 0 port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
-   "``c_rderr_key0_slverr_moddown``", "a key 0 port read returns SLVERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_key0_decerr_modup``", "a key 0 port read returns DECERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_key0_decerr_kmac``", "a key 0 port read returns DECERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_key0_decerr_moddown``", "a key 0 port read returns DECERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_key1_slverr_modup``", "a key 1 port read returns SLVERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_key1_slverr_kmac``", "a key 1 port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test``"
-   "``c_rderr_key1_slverr_moddown``", "a key 1 port read returns SLVERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_key1_decerr_modup``", "a key 1 port read returns DECERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_key1_decerr_kmac``", "a key 1 port read returns DECERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
-   "``c_rderr_key1_decerr_moddown``", "a key 1 port read returns DECERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "not hit"
+   "``c_rderr_ct_decerr_kmac``", "a ciphertext port read returns DECERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_ct_decerr_moddown``", "a ciphertext port read returns DECERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key0_slverr_modup``", "a key 0 port read returns SLVERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key0_slverr_kmac``", "a key 0 port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key0_slverr_moddown``", "a key 0 port read returns SLVERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key0_decerr_modup``", "a key 0 port read returns DECERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key0_decerr_kmac``", "a key 0 port read returns DECERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key0_decerr_moddown``", "a key 0 port read returns DECERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key1_slverr_modup``", "a key 1 port read returns SLVERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key1_slverr_kmac``", "a key 1 port read returns SLVERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key1_slverr_moddown``", "a key 1 port read returns SLVERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key1_decerr_modup``", "a key 1 port read returns DECERR in the ModUp phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key1_decerr_kmac``", "a key 1 port read returns DECERR in the key inner product phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
+   "``c_rderr_key1_decerr_moddown``", "a key 1 port read returns DECERR in the ModDown phase", "use case 5, SLVERR or DECERR on a key or ciphertext fetch mid-job", "gb_cov_seq (gb_seq)", "``test-top-cov-long``"
    "``c_wrerr_slverr``", "a write-back returns SLVERR", "use case 5, the job fails with status", "gb_cov_seq (gb_seq)", "``test``"
    "``c_wrerr_decerr``", "a write-back returns DECERR", "use case 5, the job fails with status", "gb_cov_seq (gb_seq)", "``test``"
    "``c_slot_change``", "a job launches beside a running job of another slot", "use case 3, a slot change between back-to-back jobs", "gb_cov_seq (gb_seq)", "``test``"
@@ -266,12 +268,12 @@ in the run recorded under Results.
    "``c_k_3``", "a job with K = 3 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``"
    "``c_k_4``", "a job with K = 4 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
    "``c_k_5``", "a job with K = 5 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``"
-   "``c_k_6``", "a job with K = 6 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
-   "``c_k_7``", "a job with K = 7 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
-   "``c_k_8``", "a job with K = 8 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_6``", "a job with K = 6 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-cov-long``"
+   "``c_k_7``", "a job with K = 7 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-cov-long``"
+   "``c_k_8``", "a job with K = 8 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-cov-long``"
    "``c_k_9``", "a job with K = 9 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-long-rules``"
    "``c_k_10``", "a job with K = 10 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-long-rules``"
-   "``c_k_11``", "a job with K = 11 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "not hit"
+   "``c_k_11``", "a job with K = 11 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test-top-cov-long``"
    "``c_k_12``", "a job with K = 12 passes the launch checks", "up to 12 special primes", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
    "``c_rescale_on``", "a job with RESCALE passes the launch checks", "output optionally rescaled by q_l", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-long-rules``, ``test-top-corners``"
    "``c_rescale_off``", "a job without RESCALE passes the launch checks", "output optionally rescaled by q_l", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
@@ -280,29 +282,33 @@ in the run recorded under Results.
    "``c_abort_loading_load``", "an abort hits its queue's parameter load while the image is read", "use case 4 and gb_param, double-buffered slots", "gb_cov_param (gb_param)", "``test``"
    "``c_load_parked``", "a parameter load is parked behind references", "use case 3, replaced while other tenants' jobs run", "gb_cov_param (gb_param)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
    "``c_commit_race``", "a launch takes a reference in the cycle its slot commits", "corner case, a commit racing a launch on the same slot", "gb_cov_param (gb_param)", "``test-top-commit-race``"
-   "``c_grant_aged``", "a scratchpad request is granted after the age limit of 16 cycles", "gb_spad, priority with aging", "gb_cov_spad (gb_spad)", "not hit"
+   "``c_grant_aged``", "a scratchpad request is granted after the age limit of 16 cycles", "gb_spad, priority with aging", "gb_cov_spad (gb_spad)", "``test-spad``"
    "``grant_at_bound``", "a scratchpad request is granted after waiting exactly the 27-cycle bound", "gb_spad, every grant within a bound", "gb_spad_chk (gb_spad)", "``test``"
 
 Results
 -------
 
-The run recorded here was made on this revision with
+The run recorded here was made on commit d130408 with
 
 .. code-block:: sh
 
-   make coverage COV_REUSE=1 UNIT_TESTS="top-ks top-ksr top-rand spad" \
-        COV_LONG="top-commit-race top-long-rules top-corners"
+   make coverage COV_REUSE=1 UNIT_TESTS="top-ks spad" COV_LONG="top-cov-long"
 
-after each of those tests and targets had been built with coverage and run
-once. All seven passed. Of ``make test`` only ``test-top-ks``,
-``test-top-ksr``, ``test-top-rand`` and ``test-spad`` were run, so the
-column ``test`` of the table above means those four. The other unit tests
-and the long targets ``test-top-uc45``, ``test-top-rings``,
-``test-top-uc1-13``, ``test-top-long``, ``test-top-rot-long``,
-``test-top-perf``, ``test-top-uc3``, ``test-top-uc6`` and
-``test-top-rand-long`` were not run with coverage. The line and branch
-figures of this run are therefore not the unit figures of ``make test`` and
-are not reported.
+after ``test-top-ks``, ``test-spad`` and ``test-top-cov-long`` had each been
+built with coverage and run once. All three passed, and so did every test of
+``test-top-cov-long``. ``test-top-ks`` ran before the checker fix of commit
+cd8001e (see below), so the key port points are counted from
+``test-top-cov-long`` only. The other tests of ``make test`` (every other
+unit test, ``test-top-ksr`` and ``test-top-rand``) did not complete with
+coverage on this revision, because the shared machine ran out of memory
+during their builds. ``test-top-rings``, ``test-top-uc45``,
+``test-top-commit-race``, ``test-top-long-rules`` and ``test-top-corners``
+were not run with coverage on this revision.
+
+The line and branch figures of this run come from two tests and are not the
+unit figures of ``make test``, so they are not reported. The last figures of
+``make test`` are those in the README, measured before the random soak was
+added.
 
 .. list-table::
    :header-rows: 1
@@ -310,19 +316,58 @@ are not reported.
    * - figure
      - result
      - make target
-   * - test plan cover points hit
-     - 77 of 100
+   * - points that the earlier run missed, hit on this revision
+     - 21 of 23, 20 by ``test-top-cov-long`` and ``c_grant_aged`` by
+       ``test-spad``
      - ``coverage``
-   * - points hit by the four tests of ``make test``
-     - 70
-     - ``coverage``
-   * - points hit only by a long target
-     - 7 (``c_status_too_large``, ``c_record_write_error``,
-       ``c_ring_full_abort``, ``c_k_9``, ``c_k_10``, ``c_commit_race``,
-       ``c_ring_14``)
+   * - points hit by this run as a whole
+     - 67 of 100
      - ``coverage``
 
-The 23 points below were not hit by any of these runs.
+The hits of the points that the earlier run missed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - points
+     - hits
+     - make target
+   * - ``c_status_param_read``
+     - 2
+     - ``test-top-cov-long``
+   * - ``c_k_6``, ``c_k_7``, ``c_k_8``, ``c_k_11``
+     - 1, 1, 20, 1
+     - ``test-top-cov-long``
+   * - ``c_abort_launch``
+     - 6, by the aborts written 0 to 15 cycles after the descriptor beat
+     - ``test-top-cov-long``
+   * - ``c_rot_r6``, ``c_rot_r7``
+     - 1, 1
+     - ``test-top-cov-long``
+   * - ``c_rderr_ct_slverr_moddown``, ``c_rderr_ct_decerr_kmac``,
+       ``c_rderr_ct_decerr_moddown``
+     - 2, 2, 2
+     - ``test-top-cov-long``
+   * - ``c_rderr_key0_slverr_moddown``, ``c_rderr_key0_decerr_*`` and every
+       ``c_rderr_key1_*`` point
+     - 1 each
+     - ``test-top-cov-long``
+   * - ``c_grant_aged``
+     - 41,057
+     - ``test-spad``
+
+Until commit cd8001e, ``gb_cov_seq`` told the two key ports apart by bit 3
+of the gb_dma tag, which is part of the ring limb, instead of the key port 1
+flag in bit 6 (Sequencer guide, Scoreboard). Every key b error of a KS job
+then counted as key port 0, whichever port returned it, and the key port
+hits of earlier runs, ``c_rderr_key1_slverr_kmac`` among them, are not
+valid.
+
+``top_cov_spad_contention`` did not hit ``c_grant_aged``. With both
+contexts busy and a two-cycle memory, no scratchpad request at the top level
+waited 16 cycles, so the point is reached only in the scratchpad testbench.
+
+The points below were not hit by this run.
 
 .. list-table::
    :header-rows: 1
@@ -330,24 +375,10 @@ The 23 points below were not hit by any of these runs.
    * - points
      - reason
    * - ``c_ring_15``, ``c_ring_16``
-     - only ``test-top-rings`` runs these ring degrees, and it was not run
-       with coverage
-   * - ``c_k_6``, ``c_k_7``, ``c_k_8``, ``c_k_11``
-     - the runs use no image with this K. ``test-top-perf`` (K = 8) and
-       ``test-top-rings`` were not run with coverage.
-   * - ``c_rot_r6``, ``c_rot_r7``
-     - no directed rotation test uses R = 6 or 7, and the two soak seeds
-       did not draw them
-   * - ``c_abort_launch``
-     - no abort in these runs lands before the first command of a job
-   * - ``c_status_param_read``
-     - no test in these runs returns an error on a parameter image read
-   * - 12 of the 18 ``c_rderr_*`` points: every read error in the ModDown
-       phase, DECERR on the key ports, SLVERR on key port 1 in ModUp, DECERR
-       on the ciphertext port in the key inner product phase
-     - the use-case-5 tests place their errors on the first limbs of c0 and
-       c1 and on the keys of digits 1 and 2, which fail before ModDown.
-       ``test-top-uc45``, which adds DECERR on every read port, was not run
-       with coverage.
-   * - ``c_grant_aged``
-     - no scratchpad request at the top level waited 16 cycles
+     - only ``test-top-rings`` runs these ring degrees, and it has not been
+       run with coverage. ``make coverage COV_LONG=top-rings`` counts them.
+   * - the other 31 points, from ``c_status_bad_rots`` to
+       ``c_rot_recompute``
+     - not reached by the three tests of this run. ``test-top-ksr``,
+       ``test-top-rand`` and the long targets above hit each of them in the
+       earlier run, which this table replaces.

@@ -79,11 +79,12 @@ What the repository holds and what its tests show:
 | `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check |
 | `make mutants-eqy` | eqy equivalence proofs of the surviving mutants that are waived as equivalent (not in CI) |
-| `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets named in `COV_LONG` (not in CI) |
+| `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets named in `COV_LONG`, for example `top-cov-long top-rings` (not in CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
 | `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
 | `make test-top-uc1-13` | use case 1 at N = 2^13 on the full scratchpad (`UC_SHARD`, `UC_SHARDS` split it) |
 | `make test-top-rings`, `make test-top-corners` | key switches at N = 2^14 to 2^16 with the largest KS job, and the requirements' corner cases |
+| `make test-top-cov-long` | directed tests of the test plan's cover points that `make test` misses: read errors in each job phase, K = 6, 7, 8 and 11, PARAM_READ, aborts during launch, R = 6 and 7, scratchpad contention |
 | `make test-top-uc45`, `make test-top-commit-race` | use cases 4 and 5 alone, and launches swept across a commit with the checker's cover point counted |
 | `make test-top-perf`, `make test-top-uc3`, `make test-top-uc6` | use cases 2, 3 and 6 with their figures |
 | `make test-top-rand-long`, `make test-top-long-rules` | the random soak over 24 seeds of 100 descriptors, and the launch-limit, rotation-range and status-ring rules |
@@ -145,7 +146,7 @@ state of the design than this revision, the row says so.
 | automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
 | line and branch coverage per unit | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
-| test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners` | 77 of 100 hit, 70 of them by the four tests of `make test` | every point | `coverage` |
+| test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, and on this revision `test-top-cov-long` | 77 of 100 hit in the earlier run; of its 23 missed points, 21 were hit on this revision, 20 by `test-top-cov-long` (the key port points after the checker fix of commit cd8001e) and `c_grant_aged` by `test-spad`; `c_ring_15` and `c_ring_16` were not, because `test-top-rings` has not been run with coverage | every point | `coverage`, `test-top-cov-long` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
@@ -197,7 +198,8 @@ The proofs that were run:
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
 Besides CI, these longer targets were run. On this revision's RTL:
-`test-top-uc6` (`TOP_SEED=1`), `test-top-perf` (`TOP_SEED` 1, 2 and 3),
+`test-top-cov-long` (with coverage, 8 of 8 passed), `test-top-uc6` (`TOP_SEED=1`),
+`test-top-perf` (`TOP_SEED` 1, 2 and 3),
 `test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, and `test-seq`,
 `test-top-ks` and `test-top-ksr` beside CI. On the branches merged into it,
 each before the merge: `test-top-perf` with `TOP_SEED` 1, 2 and 3 (with the
@@ -350,16 +352,21 @@ report these without failing CI.
   (`test-top-uc6`, this revision).
 - Legality checks do not test primality, so a composite q that passes the
   table and root checks is accepted.
-- `make coverage` is not in CI. Its last run covered only `test-top-ks`,
-  `test-top-ksr`, `test-top-rand` and `test-spad` of `make test`, with
-  `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, so
-  the line and branch figures above were not measured again. These 23 test
-  plan points were not hit: `c_status_param_read`, `c_k_6`, `c_k_7`, `c_k_8`,
-  `c_k_11`, `c_ring_15`, `c_ring_16`, `c_rot_r6`, `c_rot_r7`,
-  `c_abort_launch`, `c_grant_aged`, and 12 of the `c_rderr_*` read-error
-  points (every ModDown-phase error, DECERR on the key ports and in the
-  ciphertext port's key inner product phase, SLVERR on key port 1 in ModUp).
-  The Verification chapter gives the reason for each.
+- `make coverage` is not in CI, and on this revision it was run only over
+  `test-top-ks`, `test-spad` and the new `test-top-cov-long`. The builds of
+  the other tests of `make test` ran out of memory on the shared machine, so
+  the line and branch figures were not measured again. Of the 23 points
+  that the earlier run missed, 21 are now hit (Verification chapter,
+  Results). `c_grant_aged` is reached only in the scratchpad testbench:
+  `top_cov_spad_contention` keeps both contexts busy with a two-cycle
+  memory, and no top-level request waited 16 cycles.
+  `test-top-rings` (`c_ring_15`, `c_ring_16`) has not been run with
+  coverage, and the other long targets were not run with coverage on this
+  revision.
+- The key port read-error points of `gb_cov_seq` took the port from bit 3 of
+  the gb_dma tag instead of bit 6 until commit cd8001e, so their hits in runs
+  before it, including the `make test` hit of `c_rderr_key1_slverr_kmac`,
+  are not valid.
 - CI was timed only on a machine loaded by other builds: 23 minutes on
   eight cores on this revision's code, against an aim of about 15. The
   two-core run (56 minutes) was made on an earlier revision, and CI has not
