@@ -1200,6 +1200,7 @@ const std::vector<TestDef>& all_tests() {
     std::vector<TestDef> v = tests;
     v.insert(v.end(), rot_tests().begin(), rot_tests().end());
     v.insert(v.end(), uc_tests().begin(), uc_tests().end());
+    v.insert(v.end(), review_tests().begin(), review_tests().end());
     return v;
   }();
   return all;

@@ -121,5 +121,6 @@ uint64_t plusarg_u64(Env& env, const char* name, uint64_t def);
 // Test lists of the other test files, appended to all_tests()
 const std::vector<TestDef>& rot_tests();
 const std::vector<TestDef>& uc_tests();
+const std::vector<TestDef>& review_tests();
 
 }  // namespace gbtb
