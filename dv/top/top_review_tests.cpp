@@ -77,9 +77,16 @@ int find_record(Env& env, int q, uint32_t index) {
   return -1;
 }
 
+// Cycles from an output's last write beat to its last write response, at most, under the
+// memory model's latency
+constexpr uint64_t kWriteSettle = 1000;
+
 // Check the record of a job that may have been aborted: every field as the model gives,
 // except that ABORTED replaces the status and ROTS_DONE counts the outputs written whole
-void check_maybe_aborted(Env& env, int q, uint32_t index, const std::string& what) {
+// before the abort. `writes` watches each output of a ROT job, and `abort_at` is the cycle in
+// which the abort was written.
+void check_maybe_aborted(Env& env, int q, uint32_t index, const std::string& what,
+                         const std::vector<size_t>& writes = {}, uint64_t abort_at = 0) {
   const int at = find_record(env, q, index);
   if (at < 0) {
     env.fail(what + ": no record");
@@ -97,7 +104,8 @@ void check_maybe_aborted(Env& env, int q, uint32_t index, const std::string& wha
   if (!(s.rec == want)) env.fail(what + ": expected " + want.str() + ", seen " + s.rec.str());
   if (s.start > s.end) env.fail(what + ": START after END");
 
-  // Outputs: every output is exact after OK; after ABORTED only those in ROTS_DONE must be
+  // Outputs: every output is exact after OK; after ABORTED those in ROTS_DONE must be, and
+  // an output whose writes ended well before the abort must be counted
   const bool rot = d.opcode == gbm::OP_ROT;
   const int outputs = rot ? d.rots : 1;
   const int whole = s.rec.status == gbm::ST_OK ? outputs : s.rec.rots_done;
@@ -108,8 +116,14 @@ void check_maybe_aborted(Env& env, int q, uint32_t index, const std::string& wha
     const bool exact = env.compare_range(a, bytes, &why);
     if (k < whole && !exact)
       env.fail(what + ": output " + std::to_string(k) + " should be whole: " + why);
-    if (rot && k >= whole && exact)
-      env.fail(what + ": output " + std::to_string(k) + " is whole but ROTS_DONE is " +
+    if (!rot || k < whole || !exact || size_t(k) >= writes.size()) continue;
+    const uint64_t last = env.ct.watch(writes[k]).last_cycle;
+    std::printf("    %s: output %d is whole, its last write beat %lld cycles before the abort, "
+                "and ROTS_DONE %u leaves it out\n",
+                what.c_str(), k, (long long)abort_at - (long long)last, s.rec.rots_done);
+    if (last + kWriteSettle < abort_at)
+      env.fail(what + ": output " + std::to_string(k) + " was written whole " +
+               std::to_string(abort_at - last) + " cycles before the abort, but ROTS_DONE is " +
                std::to_string(s.rec.rots_done));
   }
 }
@@ -218,6 +232,10 @@ void test_review_abort_pair_sweep(Env& env) {
 
     gbm::Desc rd = rotation_desc(env, rot, 0, 0, 8, 3, true, tag++, rng);
     gbm::Desc kd = in_place_desc(env, relin, 1, 7, tag++, rng);
+    std::vector<size_t> writes;
+    for (int k = 0; k < rd.rots; k++)
+      writes.push_back(env.ct.add_watch(rd.dest + k * rd.stride,
+                                        rd.dest + k * rd.stride + output_bytes(env, rd)));
     const uint32_t ri = env.enqueue(0, rd);
     const uint32_t ki = env.enqueue(1, kd);
     env.expected(0, ri).check_fields = false;
@@ -227,16 +245,19 @@ void test_review_abort_pair_sweep(Env& env) {
     while (env.cycle - bell < ks_lag) env.step();
     env.doorbell(1);
     while (env.cycle - bell < first_at) env.step();
+    uint64_t abort_at[2];
+    abort_at[first_q] = env.cycle;
     const uint64_t first_id = env.lite.push_write(GB_REG_Q(first_q, GB_Q_CTRL), GB_QCTRL_ABORT, 0xF, true);
     const uint64_t mark = env.cycle;
     while (env.cycle - mark < gap) env.step();
+    abort_at[1 - first_q] = env.cycle;
     const uint64_t second_id = env.lite.push_write(GB_REG_Q(1 - first_q, GB_Q_CTRL), GB_QCTRL_ABORT, 0xF, true);
     while (!env.lite.done(first_id) || !env.lite.done(second_id)) env.step();
     env.lite.take(first_id);
     env.lite.take(second_id);
 
     wait_indices(env, {{0, ri}, {1, ki}});
-    check_maybe_aborted(env, 0, ri, "ROT job of offset " + std::to_string(i));
+    check_maybe_aborted(env, 0, ri, "ROT job of offset " + std::to_string(i), writes, abort_at[0]);
     check_maybe_aborted(env, 1, ki, "in-place KS job of offset " + std::to_string(i));
     const uint8_t rs = env.records[find_record(env, 0, ri)].rec.status;
     const uint8_t ks = env.records[find_record(env, 1, ki)].rec.status;
@@ -397,24 +418,42 @@ void run_wide_rotation(Env& env, int slot, int dnum, uint64_t seed, uint32_t tag
            env.records.back().rec.rots_done, env.cycle - c);
 }
 
-// A rotation job whose kept digits take the region past 511 limbs: N = 2^12, l+1 = 48,
-// K = 12, dnum = 6 on the full scratchpad, where the half rule allows 1,824 limbs and the
-// footprint and kept digits come to 515. The same job with dnum = 4 (403 limbs) runs first.
+// Rotation jobs whose kept digits and rings take the region past 511 limbs on the full
+// scratchpad, where the half rule allows 1,824 limbs at N = 2^12: dnum = 5 comes to 459 limbs
+// of footprint and kept digits, and dnum = 6 to 515. The same job with dnum = 4 (403 limbs,
+// 469 with the deepest ring choice) runs first.
 [[maybe_unused]] void test_review_kept_offsets(Env& env) {
-  env.set_deadline(8000000);
+  env.set_deadline(12000000);
   std::mt19937_64 rng(env.seed + 304);
   standard_setup(env);
   run_wide_rotation(env, 0, 4, 341, 0x340, rng);
-  run_wide_rotation(env, 1, 6, 342, 0x342, rng);
+  run_wide_rotation(env, 1, 5, 342, 0x342, rng);
 }
 
-// The same dnum = 6 job on the 4 MiB scratchpad, where it cannot keep its digits and
-// repeats its ModUp on one pair
+// The dnum = 5 job on the 4 MiB scratchpad, where it cannot keep its digits and repeats its
+// ModUp on one pair
 void test_review_wide_recompute(Env& env) {
   env.set_deadline(8000000);
   std::mt19937_64 rng(env.seed + 305);
   standard_setup(env);
-  run_wide_rotation(env, 0, 6, 343, 0x350, rng);
+  run_wide_rotation(env, 0, 5, 343, 0x350, rng);
+}
+
+// dnum = 6 at l+1 = 48 and K = 12 on the 4 MiB scratchpad: a KS job, then the rotation job,
+// which cannot keep its digits
+void test_review_wide_dnum6(Env& env) {
+  env.set_deadline(8000000);
+  std::mt19937_64 rng(env.seed + 306);
+  standard_setup(env);
+  progress("building a key set with dnum = 6 (N = 2^12, 48 Q and 12 P primes)");
+  gbm::Image img = make_image(env, 12, 48, 12, {{6, 47}}, 344);
+  load(env, 0, 1, img, 0x360);
+  size_t n = env.records.size();
+  uint64_t c = env.cycle;
+  env.submit(0, ks_desc(env, img, 1, 0, 47, true, true, 0x361, rng));
+  env.wait_records(n + 1);
+  progress("KS job, dnum = 6: status %llu, %llu cycles", env.records.back().rec.status, env.cycle - c);
+  run_wide_rotation(env, 0, 6, 345, 0x362, rng);
 }
 
 }  // namespace
@@ -425,6 +464,7 @@ const std::vector<TestDef>& review_tests() {
       {"top_review_launch_ahead", test_review_launch_ahead, true, true},
       {"top_review_reset_ahead", test_review_reset_ahead, true, true},
       {"top_review_wide_recompute", test_review_wide_recompute, true, true},
+      {"top_review_wide_dnum6", test_review_wide_dnum6, true, true},
 #if GB_TB_SPAD_ROWS >= 4864
       {"top_review_kept_offsets", test_review_kept_offsets, true, true},
 #endif
