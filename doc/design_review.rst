@@ -413,3 +413,122 @@ review. Each was fixed in the RTL.
        earlier revision of the soak (KSR seed 103, 120 descriptors) before
        and after the fix; that revision is not kept, and the present soak
        does not reach it
+
+Review of the rotation run-ahead and the per-port read limits
+-------------------------------------------------------------
+
+After the review above, gb_seq changed in two ways. The key b fetch and the
+key a expansion of a rotation job run ahead of its key inner product across
+passes, under the pass control of ``gb_seq_pass``, and every context keeps at
+most two reads open per AXI port. This review read the Sequencer chapter
+(Buffer plan, Command order, Scoreboard, Rotation jobs, Abort and error
+teardown, Limitations), the DMA chapter and the interface specification (ROT
+job, Launch checks, Queue control, Clock and reset, Job status) against the
+requirements. No RTL was read. The cases below were worked through pass by
+pass and ring limb by ring limb.
+
+* Ring limbs reused while the next pass fills them. At N = 2^12, l = 3, K = 2
+  and dnum = 2 a pass has 12 key limbs. On the 4 MiB scratchpad an R = 8 job
+  takes (4, 16) rings, because the (8, 32) choice would take 115 of 228 limbs
+  against a half of 114. The first key b limb of pass r+1 is limb 12r + 12
+  of the job and lands in ring limb 0, which it may fill only once the key
+  inner product of limb 12r + 8 of pass r has completed. The key b ring of
+  a job can therefore hold limbs of two passes, and each keeps the pass it
+  was fetched for, so an error is charged to the right pass.
+* The last pass. Both key parts stop at pass R-1, and the front, back and
+  tail end with the write-back of output R-1. R = 1 never keeps its digits
+  and so has one pair and no run-ahead across passes.
+* One and two accumulator pairs. With two pairs, pass r+1 reuses the pair of
+  pass r-1, and the front enters it only when the tail has reached pass r,
+  that is, when output r-1 is written. With one pair, as in a job that
+  repeats its ModUp, all five parts move together and nothing runs ahead.
+* Full rings. With one-limb rings the passes run one after another, which
+  the one-limb-ring build of ``make test-top-rot-long`` runs.
+* A key error in a pass fetched ahead, and an abort while the key traffic
+  runs ahead. Both are charged as the Rotation jobs section states, and
+  ``make test-top-ksr`` runs both (top_rot_key_error_ahead,
+  top_rot_abort_ahead).
+* The other context's job starting while the run-ahead holds the ports. Each
+  context keeps at most two reads open per port, so a key read engine holds
+  at most four commands, two per context, and a younger job's key b fetch is
+  never queued behind more than two of the older job's.
+* The constant bank of gb_bconv when both contexts are aborted close
+  together (F-4), with the bank kept while an offer waits.
+
+The budgets were recomputed as follows. Two open reads per port and context
+give at most four read commands per read engine and four writes in the
+write engine, exactly the four commands that a gb_dma engine queues, so no
+command waits in gb_dma's input register for its engine. The margin is zero,
+which the known issues already list. Two open limbs also bound the read rate
+of one job on one port to about ``2L / (L + latency)`` beats per cycle,
+where L is the limb's beat count. At N = 2^12 (L = 288) this is 0.98 at 300
+cycles of latency and 0.73 at 500, and at N = 2^13 and above the port keeps
+full rate. The stated targets are met at N = 2^13 and 300 cycles, so this
+is not a fault for the use cases. The (8, 32, 32) rings add 90 limbs to the
+footprint (96 ring limbs in all). For use case 6 (N = 2^13, l+1 = 24, K = 8,
+dnum = 3) the footprint is 119 limbs, the kept digits 72 and the second pair
+64, which gives 345 limbs with those rings, below 512 and below half of the
+full scratchpad (912 limbs at N = 2^13). On the 4 MiB scratchpad no ROT job
+can take them, because even the smallest one (l = 0, K = 1, dnum = 1) comes
+to 25 limbs before its rings and 115 with them, above the half of 114.
+
+The findings are below. The tests named in the last column are in
+``dv/top/top_review_tests.cpp`` and run outside ``make test``. The 4 MiB
+ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
+``top_review_kept_offsets`` runs on the full-scratchpad build of
+``make test-top-uc6`` (``build/top/ksr_full/Vtb_top +tests=NAME``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R4-1
+     - A ROT job at N = 2^12 on the full scratchpad with l+1 = 48, K = 12,
+       dnum = 5, R = 2 and RESCALE has a footprint of 207 limbs and 252
+       limbs of kept digits. The keep decision is bounded only by the half
+       rule (1,824 limbs at N = 2^12, 912 at N = 2^13), and the 445-limb
+       bound that keeps region offsets within nine bits applies only to the
+       second pair, so the job keeps its digits and the ring choice takes
+       the region past 511 limbs. The record says OK with ROTS_DONE = 2,
+       but one output differs from the model from its first coefficient
+       on. The same job with dnum = 4 (403 limbs, 469 with the
+       deepest rings) is exact, and the dnum = 5 job on the 4 MiB
+       scratchpad, where it cannot keep its digits, is exact.
+     - critical
+     - Not fixed in this revision. The keep decision needs the same bound
+       as the second pair (footprint and kept digits at most 445 limbs), or
+       the region offsets need a tenth bit.
+     - top_review_kept_offsets (fails, a known failure) and
+       top_review_wide_recompute (passes, 381,664 cycles)
+   * - R4-2
+     - The Rotation jobs section of the Sequencer chapter still offers a key
+       b fetch while its key port has fewer than eight of the job's reads in
+       flight, where the Scoreboard and Limitations sections give two. With
+       eight per context, two contexts can put 16 key reads at an engine
+       that queues four, and a read waiting in gb_dma's input register holds
+       back every write-back and c read behind it, which made use case 6
+       take 87.4 % in the first version of the run-ahead.
+     - minor
+     - Not fixed in this revision. The Rotation jobs section must give the
+       limit of two.
+     - none needed; the limit of two is the one that ``make test-top-ksr``
+       and ``make test-top-uc6`` run
+   * - R4-3
+     - A ROT job at N = 2^12 on the 4 MiB scratchpad with l+1 = 48, K = 12,
+       dnum = 6, R = 2 and RESCALE cannot keep its digits and repeats its
+       ModUp on one pair. About 47,000 cycles after its launch, in the ModUp
+       of pass 0, an NTT butterfly is given an operand that is not reduced
+       (``a_inputs_reduced`` of gb_modmul_chk). On the full scratchpad, where
+       it keeps its digits (515 limbs, so R4-1 applies too), gb_kmac
+       meets the same assertion. The KS job of
+       the same shape, a dnum = 6 ROT job at l+1 = 12 and K = 4, and the
+       dnum = 5 ROT job at l+1 = 48 are exact, so the fault lies in the
+       rotation path at this shape and was not narrowed further.
+     - critical
+     - Not fixed in this revision.
+     - top_review_wide_dnum6 (fails, a known failure)

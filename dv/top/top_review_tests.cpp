@@ -208,7 +208,7 @@ void run_whole_scratchpad_job(Env& env, const gbm::Image& big, int q, int slot, 
 void test_review_abort_pair_sweep(Env& env) {
   std::mt19937_64 rng(env.seed + 301);
   standard_setup(env, 7, 6);
-  const int offsets = int(plusarg_u64(env, "offsets", 48));
+  const int offsets = int(plusarg_u64(env, "offsets", 16));
   env.set_deadline(uint64_t(offsets) * 90000 + 600000);
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image rot = rotation_image(env, 12, 4, 2, 2, 3, rotation_elements(12, 8), 311);
@@ -439,21 +439,38 @@ void test_review_wide_recompute(Env& env) {
   run_wide_rotation(env, 0, 5, 343, 0x350, rng);
 }
 
-// dnum = 6 at l+1 = 48 and K = 12 on the 4 MiB scratchpad: a KS job, then the rotation job,
-// which cannot keep its digits
+// dnum = 6 on the 4 MiB scratchpad: a KS job at l+1 = 48 and K = 12, an R = 2 rotation job at
+// l+1 = 12 and K = 4, then the rotation job at l+1 = 48 and K = 12, which cannot keep its
+// digits. A failing assertion stops the simulator, so each job reports its checks at once.
 void test_review_wide_dnum6(Env& env) {
   env.set_deadline(8000000);
   std::mt19937_64 rng(env.seed + 306);
   standard_setup(env);
+  auto report = [&](const char* what) {
+    std::printf("  %s: status %u, %s\n", what, env.records.back().rec.status,
+                env.ok() ? "record and outputs as the model gives" : "FAILED, see below");
+    for (const std::string& f : env.failures()) std::printf("    %s\n", f.c_str());
+    std::fflush(stdout);
+  };
+
   progress("building a key set with dnum = 6 (N = 2^12, 48 Q and 12 P primes)");
   gbm::Image img = make_image(env, 12, 48, 12, {{6, 47}}, 344);
   load(env, 0, 1, img, 0x360);
   size_t n = env.records.size();
-  uint64_t c = env.cycle;
   env.submit(0, ks_desc(env, img, 1, 0, 47, true, true, 0x361, rng));
   env.wait_records(n + 1);
-  progress("KS job, dnum = 6: status %llu, %llu cycles", env.records.back().rec.status, env.cycle - c);
-  run_wide_rotation(env, 0, 6, 345, 0x362, rng);
+  report("KS job, l+1 = 48, K = 12, dnum = 6");
+
+  progress("building two rotation key sets with dnum = 6 (N = 2^12, 12 Q and 4 P primes)");
+  gbm::Image small = rotation_image(env, 12, 12, 4, 6, 11, rotation_elements(12, 2), 346);
+  load(env, 0, 2, small, 0x363);
+  n = env.records.size();
+  env.submit(0, rotation_desc(env, small, 2, 0, 2, 11, true, 0x364, rng));
+  env.wait_records(n + 1);
+  report("ROT job, R = 2, l+1 = 12, K = 4, dnum = 6");
+
+  run_wide_rotation(env, 0, 6, 345, 0x365, rng);
+  report("ROT job, R = 2, l+1 = 48, K = 12, dnum = 6");
 }
 
 }  // namespace

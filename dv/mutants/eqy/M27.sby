@@ -7,13 +7,17 @@
 # access_wdata_reg stay uncut in both copies, every other flip-flop (the bank
 # words included) is exposed, cut and compared, and both copies start with
 # every flip-flop at zero.
+#
+# k-induction with smtbmc and yices at depth 3 was undecided after 20
+# minutes, so the miter is given to abc pdr, which needs no depth and finds
+# the invariant that the two data registers agree whenever a registered
+# granted write reads them.
 
 [options]
 mode prove
-depth 3
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_verilog -sv -nosynthesis -I @ROOT@/rtl/include @GATE@/rtl/units/gb_spad.v @ROOT@/rtl/units/gb_spad_arb.v @ROOT@/rtl/units/gb_spad_bank_group.v @ROOT@/rtl/units/gb_spad_group.v @ROOT@/rtl/units/gb_spad_row.v @ROOT@/rtl/common/gb_ram_sp.v
