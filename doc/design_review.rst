@@ -521,14 +521,41 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
    * - R4-3
      - A ROT job at N = 2^12 on the 4 MiB scratchpad with l+1 = 48, K = 12,
        dnum = 6, R = 2 and RESCALE cannot keep its digits and repeats its
-       ModUp on one pair. About 47,000 cycles after its launch, in the ModUp
-       of pass 0, an NTT butterfly is given an operand that is not reduced
-       (``a_inputs_reduced`` of gb_modmul_chk). On the full scratchpad, where
-       it keeps its digits (515 limbs, so R4-1 applies too), gb_kmac
-       meets the same assertion. The KS job of
+       ModUp on one pair. It ends OK with ROTS_DONE = 2, but both outputs
+       differ from the model from their first coefficient. With other input
+       data the same job stopped on ``a_inputs_reduced`` of gb_modmul_chk
+       (an NTT butterfly given an operand that is not reduced) about 47,000
+       cycles after its launch, in the ModUp of its first pass. The KS job of
        the same shape, a dnum = 6 ROT job at l+1 = 12 and K = 4, and the
        dnum = 5 ROT job at l+1 = 48 are exact, so the fault lies in the
-       rotation path at this shape and was not narrowed further.
+       rotation path at this shape. It was not narrowed further.
      - critical
      - Not fixed in this revision.
      - top_review_wide_dnum6 (fails, a known failure)
+   * - R4-4
+     - No top-level test reset the block or launched other jobs while a
+       rotation job's key traffic ran ahead, and F-4 had no directed test.
+       The first version of the new abort test also failed an output that
+       became whole 272 cycles after its abort was written and was left out
+       of ROTS_DONE, which the interface specification allows because only
+       outputs written whole before the abort are counted.
+       top_rot_abort_ahead applies that stricter rule to every output.
+     - minor
+     - New tests. top_review_launch_ahead launches an in-place KS job, a KS
+       job that writes over its own input and c0, and R = 1 and R = 2 jobs
+       at output 1's first write of an R = 8 job. top_review_reset_ahead
+       resets at output 2's first write with key reads in flight, reads
+       Q_STATUS in the first cycle after reset and runs both jobs again.
+       top_review_abort_pair_sweep aborts a ROT job and an in-place KS job
+       in the two contexts 2,000 to 14,000 cycles after launch, the second
+       abort 0 to 150 cycles after the first, and checks every record, the
+       outputs counted in ROTS_DONE, the freed references, next jobs on
+       both queues and a job that needs the whole scratchpad. On the 4 MiB
+       scratchpad the key b ring has four limbs, so the key traffic ran one
+       pass ahead at these points, not two.
+     - ``make test-top-ksr`` with TOP_TESTS naming each test:
+       top_review_launch_ahead passes (75,376 cycles),
+       top_review_reset_ahead passes (69,975 cycles), and
+       top_review_abort_pair_sweep passes with 16 offsets on TOP_SEED 1
+       (360,814 cycles), every pair ending with both jobs ABORTED and
+       ``a_bconv_hold`` never firing

@@ -287,9 +287,10 @@ report these without failing CI.
   nine-bit limb offsets: `top_review_kept_offsets` (N = 2^12, l+1 = 48,
   K = 12, dnum = 5, R = 2, 459 limbs before its rings) ends OK with an
   output that differs from the model, while the same job with dnum = 4 is
-  exact. A ROT job with l+1 = 48, K = 12 and dnum = 6 gives an NTT
-  butterfly an operand that is not reduced in the ModUp of its first pass
-  (`top_review_wide_dnum6`), while the KS job of that shape is exact. No make
+  exact. A ROT job with l+1 = 48, K = 12 and dnum = 6 ends OK with both
+  outputs wrong on the 4 MiB scratchpad, where it repeats its ModUp
+  (`top_review_wide_dnum6`), and with other data it gave an NTT butterfly an
+  operand that is not reduced. The KS job of that shape is exact. No make
   target runs `top_review_kept_offsets`, which needs the full scratchpad: run
   `build/top/ksr_full/Vtb_top +tests=top_review_kept_offsets` after
   `make test-top-uc6` has built that model. The Rotation jobs section of the
@@ -306,28 +307,41 @@ report these without failing CI.
   port access in flight when rst_n falls. No test fixes a behaviour for them.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
   did not finish partitioning gb_spad, even at two rows and one coefficient
-  per bank, and the sby miter in `dv/mutants/eqy/M27.sby` (run with
-  `python3 dv/scripts/mutants.py prove M27`) was undecided after 20 minutes.
-  M30 (gb_keccak_round) makes the simulator stop on a combinational loop,
-  which is not a kill. Both waivers are used. M07 (gb_cmd) is proved
-  equivalent by `make mutants-eqy`, and M16 (gb_kmac) is equivalent by
-  argument only. M18's line left gb_mdown with its hand-written output queue,
-  and M28's line left gb_spad's arbiter, so their rows were dropped; M33 was
-  written for the new arbiter. M31 and M32, drawn for the rotation path of
-  gb_seq, run in CI against gb_seq's unit test, because a top-level build for
-  each mutant does not fit CI's time. Outside CI, `mutants.py run-one` ran
-  each once against the seven rotation tests of `test-top-ksr`
-  (`TOP_TESTS`), which killed neither. The same mutant builds then ran
-  `top_long_rot_ranges` of `test-top-long-rules`, which killed both (an
-  overlapping output range accepted with status OK).
-  M34 to M37, drawn for the key streams and the pass control of gb_seq's
-  rotation jobs, run in `make mutants` against `test-seq`, which kills all
-  four on this revision (M36 survived on the branch before the per-port read
-  limits were merged).
-- The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) was
-  reproduced only with an earlier revision of the random soak, which is not
-  kept. No directed test of it exists; the checker watches the handshake in
-  every simulation.
+  per bank, and the first run of the sby miter in `dv/mutants/eqy/M27.sby`
+  (`python3 dv/scripts/mutants.py prove M27`) was undecided after 20
+  minutes. A second attempt gave the miter to abc pdr, but the miter no
+  longer elaborates on this revision: it renames `access_wdata_reg`,
+  `access_valid_reg` and `access_write_reg`, which gb_spad no longer has,
+  and yosys stopped with `Object access_wdata_reg not found` after 14
+  minutes of reading and flattening on the loaded machine, before the engine
+  started. Neither attempt decided anything. M30 (gb_keccak_round) makes the
+  simulator stop on a combinational loop, which is not a kill. Both waivers
+  are used. M07 (gb_cmd) is proved equivalent by `make mutants-eqy`, and M16
+  (gb_kmac) is equivalent by argument only. M18's line left gb_mdown with
+  its hand-written output queue, and M28's line left gb_spad's arbiter, so
+  their rows were dropped; M33 was written for the new arbiter. M31 and M32,
+  drawn for the rotation path of gb_seq, and M34 to M37, drawn for its key
+  streams and pass control, run in `make mutants` against gb_seq's unit test
+  (`test-seq` kills M34 to M37 on this revision, where M36 survived before the
+  per-port read limits), because a top-level build for each mutant does not
+  fit CI's time. Outside CI, on
+  this revision, `mutants.py run-one` ran M31 and M34 to M37 once each
+  against the nine rotation tests of `test-top-ksr` (`TOP_TESTS`). M34 to
+  M37 were all killed in `top_rot`, the first of them: M34 by the watchdog
+  (the job hangs, 1,200,001 cycles), M35 by a failed check after 154,003
+  cycles, M36 by `a_dma_in_job` and M37 by `a_pass_order`. M31 survived all
+  nine, as it had the seven run on an earlier revision, and M32 was not run
+  again. Both are killed by `top_long_rot_ranges` of `test-top-long-rules`
+  (an overlapping output range accepted with status OK).
+- The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) has a
+  directed test, `top_review_abort_pair_sweep`
+  (`make test-top-ksr TOP_TESTS=top_review_abort_pair_sweep`, 16 offsets,
+  `+offsets=N` for more). It aborts a ROT job and an in-place KS job in the
+  two contexts with the second abort 0 to 150 cycles after the first, and it
+  passed with 16 offsets on `TOP_SEED` 1. Whether a gb_bconv SETUP offer was
+  waiting when the other context freed its bank cannot be seen at the ports
+  and no cover point counts it, so the test reaches the case only by the
+  spread of its offsets.
 - `test-top-rand-long` (24 seeds of 100 descriptors) has been run only in
   part, on commit a03b269: seeds 101 to 114 on the KS build and 101 to 110
   on the KSR build. Seeds 115 to 124 (KS) and 111 to 124 (KSR) were not run.
