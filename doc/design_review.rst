@@ -424,8 +424,8 @@ most two reads open per AXI port. This review read the Sequencer chapter
 (Buffer plan, Command order, Scoreboard, Rotation jobs, Abort and error
 teardown, Limitations), the DMA chapter and the interface specification (ROT
 job, Launch checks, Queue control, Clock and reset, Job status) against the
-requirements. No RTL was read. The cases below were worked through pass by
-pass and ring limb by ring limb.
+requirements. Of the RTL, only the assertions of gb_seq_chk were read. The
+cases below were worked through pass by pass and ring limb by ring limb.
 
 * Ring limbs reused while the next pass fills them. At N = 2^12, l = 3, K = 2
   and dnum = 2 a pass has 12 key limbs. On the 4 MiB scratchpad an R = 8 job

@@ -9,9 +9,9 @@
 # every flip-flop at zero.
 #
 # k-induction with smtbmc and yices at depth 3 was undecided after 20
-# minutes, so the miter is given to abc pdr, which needs no depth and finds
-# the invariant that the two data registers agree whenever a registered
-# granted write reads them.
+# minutes, so the miter is given to abc pdr, which needs no depth bound.
+# The three renamed registers must exist in gb_spad, or yosys stops before
+# the engine starts.
 
 [options]
 mode prove
