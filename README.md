@@ -310,11 +310,13 @@ report these without failing CI.
   per bank, and the first run of the sby miter in `dv/mutants/eqy/M27.sby`
   (`python3 dv/scripts/mutants.py prove M27`) was undecided after 20
   minutes. A second attempt gave the miter to abc pdr, but the miter no
-  longer elaborates on this revision: it renames `access_wdata_reg`,
-  `access_valid_reg` and `access_write_reg`, which gb_spad no longer has,
-  and yosys stopped with `Object access_wdata_reg not found` after 14
-  minutes of reading and flattening on the loaded machine, before the engine
-  started. Neither attempt decided anything. M30 (gb_keccak_round) makes the
+  longer elaborates on this revision: it renames `access_wdata_reg`, which
+  gb_spad no longer has (its top level keeps `access_valid_reg` and
+  `access_write_reg` but no data register), and yosys stopped with
+  `Object access_wdata_reg not found` after 14 minutes of reading and
+  flattening on the loaded machine, before the engine started. Neither
+  attempt decided anything, and the miter must be rebuilt around the
+  register that `write_en` now enables. M30 (gb_keccak_round) makes the
   simulator stop on a combinational loop, which is not a kill. Both waivers
   are used. M07 (gb_cmd) is proved equivalent by `make mutants-eqy`, and M16
   (gb_kmac) is equivalent by argument only. M18's line left gb_mdown with
