@@ -459,7 +459,7 @@ The budgets were recomputed as follows. Two open reads per port and context
 give at most four read commands per read engine and four writes in the
 write engine, exactly the four commands that a gb_dma engine queues, so no
 command waits in gb_dma's input register for its engine. The margin is zero,
-which the known issues already list. Two open limbs also bound the read rate
+so the two limits must change together. Two open limbs also bound the read rate
 of one job on one port to about ``2L / (L + latency)`` beats per cycle,
 where L is the limb's beat count. At N = 2^12 (L = 288) this is 0.98 at 300
 cycles of latency and 0.73 at 500, and at N = 2^13 and above the port keeps
@@ -556,6 +556,7 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
      - ``make test-top-ksr`` with TOP_TESTS naming each test:
        top_review_launch_ahead passes (75,376 cycles),
        top_review_reset_ahead passes (69,975 cycles), and
-       top_review_abort_pair_sweep passes with 16 offsets on TOP_SEED 1
-       (360,814 cycles), every pair ending with both jobs ABORTED and
+       top_review_abort_pair_sweep passes with 16 offsets on seed 1
+       (360,814 cycles) and with 32 offsets (``+offsets=32``) on seed 2
+       (716,967 cycles), every pair ending with both jobs ABORTED and
        ``a_bconv_hold`` never firing

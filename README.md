@@ -340,7 +340,8 @@ report these without failing CI.
   (`make test-top-ksr TOP_TESTS=top_review_abort_pair_sweep`, 16 offsets,
   `+offsets=N` for more). It aborts a ROT job and an in-place KS job in the
   two contexts with the second abort 0 to 150 cycles after the first, and it
-  passed with 16 offsets on `TOP_SEED` 1. Whether a gb_bconv SETUP offer was
+  passed with 16 offsets on seed 1 and with 32 offsets on seed 2 (48 abort
+  pairs). Whether a gb_bconv SETUP offer was
   waiting when the other context freed its bank cannot be seen at the ports
   and no cover point counts it, so the test reaches the case only by the
   spread of its offsets.
