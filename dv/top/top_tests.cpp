@@ -1201,6 +1201,7 @@ const std::vector<TestDef>& all_tests() {
     v.insert(v.end(), rot_tests().begin(), rot_tests().end());
     v.insert(v.end(), uc_tests().begin(), uc_tests().end());
     v.insert(v.end(), cov_tests().begin(), cov_tests().end());
+    v.insert(v.end(), review_tests().begin(), review_tests().end());
     return v;
   }();
   return all;

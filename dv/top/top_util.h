@@ -122,5 +122,6 @@ uint64_t plusarg_u64(Env& env, const char* name, uint64_t def);
 const std::vector<TestDef>& rot_tests();
 const std::vector<TestDef>& uc_tests();
 const std::vector<TestDef>& cov_tests();
+const std::vector<TestDef>& review_tests();
 
 }  // namespace gbtb
