@@ -75,7 +75,9 @@ The DESC_ERROR record is built when the queue has no job in flight, so it
 follows the records of the jobs launched before it.
 
 Records from gb_seq and the four own record registers are served round robin
-into a single record stage. The stage writes its record through the status
+into a single record stage. The pointer runs over five sources (queues 0 to 3,
+then gb_seq), so every waiting source is served before any other source is
+served twice. The stage writes its record through the status
 client while ``S_PROD - S_CONS`` is below the ring size, sets PHASE to the
 inverse of bit ``S_SIZE`` of ``S_PROD`` at that moment, and advances
 ``S_PROD`` when the write response arrives. ``cpl_ready`` is low while the
@@ -100,6 +102,9 @@ points below are specific to this implementation.
   (OK, a failure code or ABORTED) has been written.
 * A drain completes under the same conditions once ``Q_CONS`` equals the
   latched target.
+* An S_CONS write is checked in its write cycle against the ``S_PROD`` of
+  that cycle. A refused write does not reach ``gb_cmd_stat``, and its
+  registered refusal sets the ERROR cause one cycle later.
 
 Parameter unit
 --------------
@@ -335,10 +340,18 @@ Verification
        load's done, a slot handed to another queue after an abort of its
        parked load, and two PARAM_LOADs back to back on one queue (one slot
        and two slots, record writes of 2 and 200 cycles, and a full ring
-       that holds the first record back), with ``gb_axil_chk`` and
-       ``gb_cmd_chk`` bound. Every launch is checked to wait for the record
-       of its queue's last load.
-     - 5,187 checks passed, 404 records checked
+       that holds the first record back). On queue 3 it adds a descriptor
+       fetch error after a PARAM_LOAD, swept over 40 load durations so that
+       the load's done lands before and after the error, a fetch error after
+       a KS job and after a BAD_OPCODE, an abort swept over a fetch error
+       behind a running load, and a second fetch error on the same index
+       after RUN. Then a DRAIN while Q_SIZE or S_SIZE is zero, a doorbell
+       while the queue is aborting, S_CONS writes ahead of and behind
+       S_PROD, and a reset with a write response, a write address and read
+       data in flight, each followed by an access in the first cycle after
+       the reset. ``gb_axil_chk`` and ``gb_cmd_chk`` are bound. Every launch
+       is checked to wait for the record of its queue's last load.
+     - 10,696 checks passed, 904 records checked
    * - ``make test-param``
      - legal images from a Python generator (Miller-Rabin primes, zlib CRC), every
        legality code, CRC mismatch, read error, two loads to one slot from two
@@ -366,9 +379,11 @@ Verification
        retires in order within a queue, by k-induction at depth 4
      - unbounded proof: records of a queue are written in descriptor order,
        every descriptor that left the ring is held in exactly one place
-       until its record is written, a queue launches nothing while its
-       load's record is unwritten, and an abort completes only after the
-       queue's load is done and recorded
+       until its record is written, every accepted fetch error is held in
+       exactly one place until its one DESC_ERROR record is written, the
+       record arbiter serves a source whenever one waits, a queue launches
+       nothing while its load's record is unwritten, and an abort completes
+       only after the queue's load is done and recorded
 
 The expected values of both testbenches come from their own reference code,
 written from the interface specification. ``gb_param_chk`` also carries the

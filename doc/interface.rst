@@ -125,6 +125,13 @@ written.
 A master may present its first transfer on the AXI4-Lite slave in the first
 cycle after ``rst_n`` goes high, and the block completes it normally.
 
+An AXI4-Lite access that is in progress when ``rst_n`` goes low is dropped.
+Its response is never given, an address or data beat already taken is
+discarded, and the reset returns every register to its reset value whether or
+not the write was performed. You must therefore reset the control port's
+master together with the block, or make it abandon the access and hold its
+VALID signals low until the reset ends.
+
 Control port
 ------------
 
@@ -379,7 +386,8 @@ highest-numbered one acts.
      - DRAINING. The block latches Q_PROD as the drain target and launches
        every descriptor below it. When Q_CONS reaches the target and every
        launched descriptor has its record, the queue goes to PAUSED and sets
-       the STOPPED cause. It clears FETCH_ERROR.
+       the STOPPED cause. It clears FETCH_ERROR. It is ignored while Q_SIZE
+       or S_SIZE is zero.
    * - ABORT
      - RUNNING, PAUSED, DRAINING
      - ABORTING. Every job of the queue that is in flight ends with ABORTED.
@@ -390,7 +398,9 @@ highest-numbered one acts.
 A command from any other state is ignored. After reset every queue is PAUSED.
 
 A doorbell during a drain is kept. The drain still stops at the target it
-latched, and the descriptors above the target wait for RUN.
+latched, and the descriptors above the target wait for RUN. A doorbell during
+an abort is kept as well. Nothing is fetched while the queue is ABORTING, and
+the new descriptors wait for RUN after the abort has ended in PAUSED.
 
 During an abort, a job whose record was already determined (its write-back
 had completed) keeps its own status. A job that finishes in the same cycle as
@@ -417,6 +427,9 @@ a job to run to its end.
 A read error on a descriptor fetch writes a DESC_ERROR record for that index,
 sets FETCH_ERROR and pauses the queue, and sets the STOPPED cause. Q_CONS
 does not move, so RUN or DRAIN fetches the same descriptor again.
+A fetch whose response has not arrived when an abort takes effect is
+discarded with its response, so an error on it writes no record and leaves
+FETCH_ERROR clear.
 
 Status ring
 -----------
@@ -439,6 +452,11 @@ without reading S_PROD.
 If the write of a record gets SLVERR or DECERR, S_PROD still advances and the
 ERROR cause is set.
 
+A write to S_CONS is ignored when S_PROD minus the written value, modulo
+2^32, is larger than 2^S_SIZE. This covers every value ahead of S_PROD and
+every value more than one ring behind it. S_CONS keeps its value, the write
+gets OKAY and the ERROR cause is set.
+
 Interrupt
 ---------
 
@@ -456,8 +474,8 @@ level output of the clock domain.
      - a record is written for a descriptor with its IRQ flag set
    * - 1
      - ERROR
-     - a record is written with a status other than OK, or a record write
-       gets an error response
+     - a record is written with a status other than OK, a record write gets
+       an error response, or a write to S_CONS is ignored
    * - 2
      - STOPPED
      - a queue goes to PAUSED at the end of a drain or an abort, or after a

@@ -163,7 +163,7 @@ module gb_cmd_queue #(
           abort_pulse <= 1'b1;
         end
       end else if (cmd_drain) begin
-        if ((state_reg == StRunning) || (state_reg == StPaused)) begin
+        if (((state_reg == StRunning) || (state_reg == StPaused)) && (size_reg != 5'd0) && ring_ready) begin
           state_reg <= StDraining;
           target_reg <= prod_reg;
           fetch_error_reg <= 1'b0;

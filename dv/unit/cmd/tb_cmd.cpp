@@ -197,6 +197,7 @@ class Bench {
 
   // Loads whose record is not yet written, and the cycles of each load's launch and record
   std::array<bool, kQueues> load_unwritten{};
+  uint64_t desc_requests = 0, stat_requests = 0;
   std::vector<std::pair<uint64_t, int>> load_launches;
   std::vector<std::pair<uint64_t, int>> load_writes;
 
@@ -412,6 +413,7 @@ class Bench {
     // Descriptor and status clients
     if (desc_busy && m_->desc_rsp_valid) desc_busy = false;
     if (m_->desc_req_valid && desc_ready_now) {
+      ++desc_requests;
       check(!desc_busy, "one descriptor fetch outstanding");
       desc_busy = true;
       desc_addr = m_->desc_req_addr;
@@ -425,6 +427,7 @@ class Bench {
       }
     }
     if (m_->stat_req_valid && stat_ready_now) {
+      ++stat_requests;
       check(!stat_busy, "one record write outstanding");
       Line line = from_wide(m_->stat_req_data);
       mem[m_->stat_req_addr] = line;
@@ -1425,6 +1428,237 @@ void test_error_twice(Bench& b) {
   b.desc_span = 20;
 }
 
+void test_drain_zero_size(Bench& b) {
+  std::printf("DRAIN while Q_SIZE or S_SIZE is zero\n");
+  b.reset(20);
+  b.write(kIrqStatus, 0xF);
+  b.write(b.qreg(0, kQCtrl), kDrain);
+  b.check(b.read(b.qreg(0, kQStatus)) == kStPaused, "DRAIN ignored with both sizes zero");
+
+  // Doorbell ahead on a queue without Q_SIZE
+  b.setup_ring(2);
+  b.write(b.qreg(1, kQProd), 3);
+  uint64_t fetches = b.desc_requests;
+  b.write(b.qreg(1, kQCtrl), kDrain);
+  b.idle(200);
+  b.check(b.read(b.qreg(1, kQStatus)) == kStPaused, "DRAIN ignored while Q_SIZE is zero",
+          b.read(b.qreg(1, kQStatus)), kStPaused);
+  b.check(b.desc_requests == fetches && b.read(b.qreg(1, kQCons)) == 0, "nothing fetched without Q_SIZE");
+  b.check(!(b.read(kIrqStatus) & kIrqStopped), "no STOPPED for an ignored DRAIN");
+
+  // Descriptors ready on a queue, but no status ring
+  b.reset(20);
+  b.setup_queue(2, 0x3000'0000ull, 3);
+  b.submit(2, 2, true, kOpKs);
+  fetches = b.desc_requests;
+  uint64_t writes = b.stat_requests;
+  b.write(b.qreg(2, kQCtrl), kDrain);
+  b.idle(300);
+  b.check(b.read(b.qreg(2, kQStatus)) == kStPaused, "DRAIN ignored while S_SIZE is zero",
+          b.read(b.qreg(2, kQStatus)), kStPaused);
+  b.check(b.desc_requests == fetches && b.stat_requests == writes, "no fetch and no record without S_SIZE");
+  b.check(b.read(b.qreg(2, kQCons)) == 0 && b.read(kSProd) == 0, "indices stay at zero");
+
+  // The same DRAIN acts once the ring has a size
+  b.setup_ring(3);
+  b.write(b.qreg(2, kQCtrl), kDrain);
+  b.check(wait_stopped(b, 2), "DRAIN ends once both sizes are set");
+  b.check(b.read(b.qreg(2, kQCons)) == 2 && b.all_recorded(), "drained descriptors recorded");
+}
+
+void test_doorbell_abort(Bench& b) {
+  std::printf("doorbell while the queue is aborting\n");
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(0, 0x1000'0000ull, 4);
+  b.write(b.qreg(0, kQCtrl), kRun);
+  // A parked load keeps the queue ABORTING until its late cancel
+  b.load_min = 100000;
+  b.load_span = 1;
+  uint32_t index = b.qref[0].prod;
+  b.submit_load(0, 5);
+  b.submit(0, 1, true, kOpKs);
+  b.idle(200);
+  b.abort_delay = 300;
+  b.write(b.qreg(0, kQCtrl), kAbort);
+  size_t launches = b.launches.size();
+  size_t load_launches = b.load_launches.size();
+  b.submit(0, 3, true, kOpKs);
+  uint64_t fetches = b.desc_requests;
+  b.check(b.read(b.qreg(0, kQStatus)) == kStAborting, "doorbell written while ABORTING");
+  b.check(b.read(b.qreg(0, kQProd)) == b.qref[0].prod, "doorbell kept", b.read(b.qreg(0, kQProd)),
+          b.qref[0].prod);
+  bool paused = false;
+  for (int i = 0; i < 400 && !paused; ++i) {
+    b.idle(10);
+    b.consume_records();
+    paused = b.read(b.qreg(0, kQStatus)) == kStPaused;
+  }
+  b.abort_delay = 6;
+  b.load_min = 3;
+  b.load_span = 40;
+  b.check(paused, "abort ends paused");
+  b.check(b.desc_requests == fetches, "nothing fetched while aborting", b.desc_requests - fetches);
+  b.check(b.launches.size() == launches && b.load_launches.size() == load_launches, "nothing launched");
+  b.check(b.read(b.qreg(0, kQCons)) == index + 1, "CONS after the load", b.read(b.qreg(0, kQCons)), index + 1);
+  b.check(b.read(b.qreg(0, kQProd)) == b.qref[0].prod, "doorbell still held after the abort");
+  b.idle(300);
+  b.check(b.desc_requests == fetches, "doorbell waits for RUN");
+  b.write(b.qreg(0, kQCtrl), kRun);
+  b.check(b.settle(), "queue runs the doorbell's descriptors");
+  b.check(b.all_recorded(), "every descriptor recorded after the abort");
+}
+
+void test_cons_ahead(Bench& b) {
+  std::printf("S_CONS written ahead of S_PROD or more than a ring behind it\n");
+  b.reset(20);
+  b.setup_ring(2);
+  b.setup_queue(1, 0x2000'0000ull, 3);
+  b.write(b.qreg(1, kQCtrl), kRun);
+  b.submit(1, 3, true, kOpKs);
+  b.check(b.settle(), "first records written");
+  uint32_t prod = b.read(kSProd);
+  b.check(prod == 3 && b.s_cons == 3, "three records taken", prod, 3);
+  struct Case {
+    uint32_t value;
+    bool kept;
+    const char* what;
+  };
+  const Case cases[] = {{prod + 1, false, "S_CONS one ahead of S_PROD ignored"},
+                        {prod + 0x8000'0000u, false, "S_CONS half the index space ahead ignored"},
+                        {prod - 5, false, "S_CONS five behind a ring of four ignored"},
+                        {prod - 4, true, "S_CONS one ring behind kept"},
+                        {prod, true, "S_CONS equal to S_PROD kept"}};
+  for (const Case& c : cases) {
+    b.write(kIrqStatus, 0xF);
+    uint32_t before = b.read(kSCons);
+    b.write(kSCons, c.value);
+    b.check(b.last_resp == 0, "S_CONS write OKAY", b.last_resp);
+    uint32_t after = b.read(kSCons);
+    b.check(after == (c.kept ? c.value : before), c.what, after, c.kept ? c.value : before);
+    b.check(bool(b.read(kIrqStatus) & kIrqError) == !c.kept, "ERROR cause only for an ignored write",
+            b.read(kIrqStatus), c.value);
+  }
+  // Records flow on from the kept value
+  b.submit(1, 6, true, kOpKs);
+  b.check(b.settle(), "ring keeps working after ignored writes");
+  b.check(b.all_recorded(), "every descriptor recorded");
+}
+
+// One AXI4-Lite clock with the master's signals as they are
+void lite_cycle(Bench& b, bool& aw, bool& w, bool& ar, bool& bresp, bool& r) {
+  b.m_->clk = 0;
+  b.drive_inputs();
+  b.m_->eval();
+  aw = b.m_->s_axil_awvalid && b.m_->s_axil_awready;
+  w = b.m_->s_axil_wvalid && b.m_->s_axil_wready;
+  ar = b.m_->s_axil_arvalid && b.m_->s_axil_arready;
+  bresp = b.m_->s_axil_bvalid && b.m_->s_axil_bready;
+  r = b.m_->s_axil_rvalid && b.m_->s_axil_rready;
+  b.sample_and_update();
+  b.m_->clk = 1;
+  b.m_->eval();
+  ++b.cycle_;
+}
+
+void test_reset_during_access(Bench& b) {
+  std::printf("reset with control port accesses in flight, access in the first cycle after\n");
+  bool aw, w, ar, bresp, r;
+  auto& m = b.m_;
+
+  // Write response not yet taken
+  b.reset(20);
+  m->s_axil_awaddr = kSBaseHi;
+  m->s_axil_wdata = 0x1234'5678;
+  m->s_axil_wstrb = 0xF;
+  m->s_axil_awvalid = 1;
+  m->s_axil_wvalid = 1;
+  m->s_axil_bready = 0;
+  bool aw_done = false, w_done = false;
+  for (int i = 0; i < 10 && !(aw_done && w_done); ++i) {
+    lite_cycle(b, aw, w, ar, bresp, r);
+    aw_done |= aw;
+    w_done |= w;
+    if (aw) m->s_axil_awvalid = 0;
+    if (w) m->s_axil_wvalid = 0;
+  }
+  for (int i = 0; i < 4; ++i) lite_cycle(b, aw, w, ar, bresp, r);
+  b.check(aw_done && w_done && m->s_axil_bvalid, "write waits for its response");
+  m->s_axil_bready = 1;
+  b.reset(16);
+  bool answered = false;
+  for (int i = 0; i < 30; ++i) {
+    lite_cycle(b, aw, w, ar, bresp, r);
+    answered |= m->s_axil_bvalid;
+  }
+  m->s_axil_bready = 0;
+  b.check(!answered, "no response after reset for the dropped write");
+  b.check(b.read(kSBaseHi) == 0, "register at its reset value after the dropped write");
+
+  // Address taken, data not yet
+  b.reset(20);
+  m->s_axil_awaddr = kSBaseHi;
+  m->s_axil_awvalid = 1;
+  for (int i = 0; i < 10 && m->s_axil_awvalid; ++i) {
+    lite_cycle(b, aw, w, ar, bresp, r);
+    if (aw) m->s_axil_awvalid = 0;
+  }
+  b.check(!m->s_axil_awvalid, "address taken");
+  b.reset(16);
+  // Write in the first cycle after reset, with its own address
+  m->s_axil_awaddr = kSBaseLo;
+  m->s_axil_wdata = 0x0000'4000;
+  m->s_axil_wstrb = 0xF;
+  m->s_axil_awvalid = 1;
+  m->s_axil_wvalid = 1;
+  lite_cycle(b, aw, w, ar, bresp, r);
+  b.check(aw && w, "write taken in the first cycle after reset");
+  m->s_axil_awvalid = 0;
+  m->s_axil_wvalid = 0;
+  m->s_axil_bready = 1;
+  bool done = false;
+  for (int i = 0; i < 10 && !done; ++i) {
+    lite_cycle(b, aw, w, ar, bresp, r);
+    if (bresp) {
+      done = true;
+      b.check(m->s_axil_bresp == 0, "first write after reset OKAY", m->s_axil_bresp);
+    }
+  }
+  m->s_axil_bready = 0;
+  b.check(done, "first write after reset answered");
+  b.check(b.read(kSBaseLo) == 0x4000 && b.read(kSBaseHi) == 0, "only the new write took effect");
+
+  // Read data not yet taken, and a read held valid through the reset
+  b.reset(20);
+  m->s_axil_araddr = kId;
+  m->s_axil_arvalid = 1;
+  m->s_axil_rready = 0;
+  for (int i = 0; i < 10 && m->s_axil_arvalid; ++i) {
+    lite_cycle(b, aw, w, ar, bresp, r);
+    if (ar) m->s_axil_arvalid = 0;
+  }
+  lite_cycle(b, aw, w, ar, bresp, r);
+  b.check(m->s_axil_rvalid, "read data waits");
+  m->s_axil_araddr = kSSize;
+  m->s_axil_arvalid = 1;
+  b.reset(16);
+  lite_cycle(b, aw, w, ar, bresp, r);
+  b.check(ar, "read taken in the first cycle after reset");
+  m->s_axil_arvalid = 0;
+  m->s_axil_rready = 1;
+  int answers = 0;
+  for (int i = 0; i < 20; ++i) {
+    lite_cycle(b, aw, w, ar, bresp, r);
+    if (r) {
+      ++answers;
+      b.check(m->s_axil_rdata == 0 && m->s_axil_rresp == 0, "first read after reset gets S_SIZE, not ID",
+              m->s_axil_rdata);
+    }
+  }
+  m->s_axil_rready = 0;
+  b.check(answers == 1, "first read after reset answered once", uint64_t(answers), 1);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1461,6 +1695,14 @@ int main(int argc, char** argv) {
   test_error_abort(bench);
   std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
   test_error_twice(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_drain_zero_size(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_doorbell_abort(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_cons_ahead(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_reset_during_access(bench);
   std::printf("records checked: %llu\n", (unsigned long long)bench.records_checked);
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
   bench.m_->final();

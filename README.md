@@ -193,7 +193,7 @@ The proofs that were run:
 | proof | result | make target |
 | --- | --- | --- |
 | gb_param_ctrl: no mixed generation, no reference-count underflow, no lost commit, a cancelled load never commits | unbounded pass (abc pdr), 2 queues, 2 slots | `formal-param` |
-| gb_cmd: per-queue record order, nothing lost or duplicated, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
+| gb_cmd: per-queue record order, nothing lost or duplicated, one DESC_ERROR record per fetch error, a waiting record source always served, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
 Besides CI, these longer targets were run. On this revision's RTL:
@@ -287,10 +287,6 @@ report these without failing CI.
   register. The two numbers are separate constants in gb_seq_dma_gen and
   gb_dma_rd, and no assertion ties them together, so a change to one can
   bring back the head-of-line blocking without a failing check.
-- The interface specification does not yet state four outcomes that a user
-  can meet: a DRAIN while Q_SIZE or S_SIZE is zero, a doorbell (Q_PROD write)
-  while a queue is aborting, an S_CONS written ahead of S_PROD, and a control
-  port access in flight when rst_n falls. No test fixes a behaviour for them.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
   did not finish partitioning gb_spad, even at two rows and one coefficient
   per bank, and the sby miter in `dv/mutants/eqy/M27.sby` (run with
