@@ -102,9 +102,9 @@ points below are specific to this implementation.
   (OK, a failure code or ABORTED) has been written.
 * A drain completes under the same conditions once ``Q_CONS`` equals the
   latched target.
-* An S_CONS write is checked in its write cycle against the ``S_PROD`` of
-  that cycle. A refused write does not reach ``gb_cmd_stat``, and its
-  registered refusal sets the ERROR cause one cycle later.
+* ``gb_cmd_stat`` treats the ring as full while ``S_PROD - S_CONS`` is at
+  least the ring size and its bit 31 is clear. Bit 31 set means that S_CONS
+  was written ahead of S_PROD, which counts as room.
 
 Parameter unit
 --------------
@@ -346,12 +346,12 @@ Verification
        a KS job and after a BAD_OPCODE, an abort swept over a fetch error
        behind a running load, and a second fetch error on the same index
        after RUN. Then a DRAIN while Q_SIZE or S_SIZE is zero, a doorbell
-       while the queue is aborting, S_CONS writes ahead of and behind
-       S_PROD, and a reset with a write response, a write address and read
+       while the queue is aborting, S_CONS written ahead of S_PROD and more
+       than a ring behind it, and a reset with a write response, a write address and read
        data in flight, each followed by an access in the first cycle after
        the reset. ``gb_axil_chk`` and ``gb_cmd_chk`` are bound. Every launch
        is checked to wait for the record of its queue's last load.
-     - 10,696 checks passed, 904 records checked
+     - 10,682 checks passed, 903 records checked
    * - ``make test-param``
      - legal images from a Python generator (Miller-Rabin primes, zlib CRC), every
        legality code, CRC mismatch, read error, two loads to one slot from two

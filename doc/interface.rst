@@ -437,7 +437,8 @@ Status ring
 The status ring has 2^S_SIZE records of 64 bytes at S_BASE. The block writes
 record index i to S_BASE + (i mod 2^S_SIZE)*64 and then increments S_PROD.
 You increment S_CONS after you have read records. The block writes a record
-only while S_PROD - S_CONS < 2^S_SIZE. A full ring holds completions back,
+only while S_PROD - S_CONS < 2^S_SIZE, modulo 2^32, except after an S_CONS
+written ahead of S_PROD (see below). A full ring holds completions back,
 and nothing is dropped. A record is written only after every write of its job
 has received its write response, so the data are in memory when the record
 is.
@@ -452,10 +453,11 @@ without reading S_PROD.
 If the write of a record gets SLVERR or DECERR, S_PROD still advances and the
 ERROR cause is set.
 
-A write to S_CONS is ignored when S_PROD minus the written value, modulo
-2^32, is larger than 2^S_SIZE. This covers every value ahead of S_PROD and
-every value more than one ring behind it. S_CONS keeps its value, the write
-gets OKAY and the ERROR cause is set.
+S_CONS takes any value you write. A value ahead of S_PROD, which makes
+S_PROD - S_CONS (modulo 2^32) 2^31 or more, counts as room, so records go on
+being written and S_PROD advances as usual. Those records land in entries
+that you have declared read. A value more than 2^S_SIZE behind S_PROD counts
+as a full ring, and records wait until you write a value in range.
 
 Interrupt
 ---------
@@ -474,8 +476,8 @@ level output of the clock domain.
      - a record is written for a descriptor with its IRQ flag set
    * - 1
      - ERROR
-     - a record is written with a status other than OK, a record write gets
-       an error response, or a write to S_CONS is ignored
+     - a record is written with a status other than OK, or a record write
+       gets an error response
    * - 2
      - STOPPED
      - a queue goes to PAUSED at the end of a drain or an abort, or after a

@@ -127,10 +127,11 @@ module gb_cmd_chk (
       !rec_fire || (rec_status == `GB_ST_DESC_ERROR)
       || ((q_cons[32*rec_queue+:32] - rec_index - 1'b1) < 32'h8000_0000));
 
-  // Never overfill the status ring
+  // Never overfill the status ring, unless S_CONS was written ahead of S_PROD
   a_ring_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stat_req_valid || ({1'b0, s_prod - s_cons} < (33'd1 << s_size)));
+      !stat_req_valid || ({1'b0, s_prod - s_cons} < (33'd1 << s_size))
+      || (s_prod - s_cons >= 32'h8000_0000));
 
   // Hold client requests until taken
   a_desc_req_held :

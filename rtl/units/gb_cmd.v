@@ -202,12 +202,11 @@ module gb_cmd #(
   wire              written_irq;
   wire              written_error;
   wire              written_job_ok;
-  wire              cons_refused;
   wire              ring_full_wait;
   wire [       3:0] irq_set;
 
   assign irq_set[`GB_IRQ_RECORD] = written_irq;
-  assign irq_set[`GB_IRQ_ERROR] = written_error || cons_refused;
+  assign irq_set[`GB_IRQ_ERROR] = written_error;
   assign irq_set[`GB_IRQ_STOPPED] = |stopped_pulse;
   assign irq_set[`GB_IRQ_RING_FULL] = ring_full_wait;
   assign irq = rst_n && |(irq_status_reg & irq_enable_reg);
@@ -481,30 +480,13 @@ module gb_cmd #(
     end
   end
 
-  // Refuse an S_CONS ahead of S_PROD or more than a ring behind it
-  wire [31:0] cons_behind = s_prod - w_data_reg;
-  wire [32:0] ring_entries = 33'd1 << s_size;
-  wire        wr_cons = wr_ring && (aw_addr_reg[6:0] == 7'h10);
-  wire        cons_ok = ({1'b0, cons_behind} <= ring_entries);
-  reg         cons_refused_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cons_refused_reg <= 1'b0;
-    end else begin
-      cons_refused_reg <= wr_cons && !cons_ok;
-    end
-  end
-
-  assign cons_refused = cons_refused_reg;
-
   gb_cmd_stat u_stat (
       .clk(clk),
       .rst_n(rst_n),
       .wr_base_lo(wr_ring && (aw_addr_reg[6:0] == 7'h00)),
       .wr_base_hi(wr_ring && (aw_addr_reg[6:0] == 7'h04)),
       .wr_size(wr_ring && (aw_addr_reg[6:0] == 7'h08)),
-      .wr_cons(wr_cons && cons_ok),
+      .wr_cons(wr_ring && (aw_addr_reg[6:0] == 7'h10)),
       .wr_data(w_data_reg),
       .base(s_base),
       .size(s_size),

@@ -52,10 +52,10 @@ module gb_cmd_stat (
   reg  [     1:0] queue_reg;
   reg             irq_reg;
 
-  // Check for room in the ring
+  // Check for room, counting an S_CONS ahead of S_PROD as room
   wire [    31:0] used = prod_reg - cons_reg;
   wire [    32:0] entries = 33'd1 << size_reg;
-  wire            full = ({1'b0, used} >= entries);
+  wire            full = ({1'b0, used} >= entries) && !used[31];
   wire [    31:0] index_mask = ~(32'hFFFF_FFFF << size_reg);
   wire            phase = !prod_reg[size_reg];
 

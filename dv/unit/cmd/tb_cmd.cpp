@@ -1510,7 +1510,7 @@ void test_doorbell_abort(Bench& b) {
 }
 
 void test_cons_ahead(Bench& b) {
-  std::printf("S_CONS written ahead of S_PROD or more than a ring behind it\n");
+  std::printf("S_CONS written ahead of S_PROD, and more than a ring behind it\n");
   b.reset(20);
   b.setup_ring(2);
   b.setup_queue(1, 0x2000'0000ull, 3);
@@ -1519,29 +1519,30 @@ void test_cons_ahead(Bench& b) {
   b.check(b.settle(), "first records written");
   uint32_t prod = b.read(kSProd);
   b.check(prod == 3 && b.s_cons == 3, "three records taken", prod, 3);
-  struct Case {
-    uint32_t value;
-    bool kept;
-    const char* what;
-  };
-  const Case cases[] = {{prod + 1, false, "S_CONS one ahead of S_PROD ignored"},
-                        {prod + 0x8000'0000u, false, "S_CONS half the index space ahead ignored"},
-                        {prod - 5, false, "S_CONS five behind a ring of four ignored"},
-                        {prod - 4, true, "S_CONS one ring behind kept"},
-                        {prod, true, "S_CONS equal to S_PROD kept"}};
-  for (const Case& c : cases) {
-    b.write(kIrqStatus, 0xF);
-    uint32_t before = b.read(kSCons);
-    b.write(kSCons, c.value);
-    b.check(b.last_resp == 0, "S_CONS write OKAY", b.last_resp);
-    uint32_t after = b.read(kSCons);
-    b.check(after == (c.kept ? c.value : before), c.what, after, c.kept ? c.value : before);
-    b.check(bool(b.read(kIrqStatus) & kIrqError) == !c.kept, "ERROR cause only for an ignored write",
-            b.read(kIrqStatus), c.value);
+
+  // Ahead of S_PROD: the value is kept and records go on
+  for (uint32_t ahead : {2u, 0x8000'0000u}) {
+    prod = b.read(kSProd);
+    b.write(kSCons, prod + ahead);
+    b.check(b.last_resp == 0 && b.read(kSCons) == prod + ahead, "S_CONS ahead of S_PROD kept", ahead);
+    b.submit(1, 2, true, kOpKs);
+    b.idle(600);
+    b.check(b.read(kSProd) == prod + 2, "records written while S_CONS is ahead", b.read(kSProd), prod + 2);
+    b.check(b.settle(), "queue settles", ahead);
+    b.check(b.all_recorded(), "every descriptor recorded with S_CONS ahead", ahead);
   }
-  // Records flow on from the kept value
-  b.submit(1, 6, true, kOpKs);
-  b.check(b.settle(), "ring keeps working after ignored writes");
+
+  // More than a ring behind: held like a full ring until a value in range
+  prod = b.read(kSProd);
+  b.write(kIrqStatus, 0xF);
+  b.write(kSCons, prod - 5);
+  b.check(b.read(kSCons) == prod - 5, "S_CONS behind S_PROD kept");
+  b.submit(1, 1, true, kOpKs);
+  b.idle(600);
+  b.check(b.read(kSProd) == prod, "record held while S_CONS is a ring behind", b.read(kSProd), prod);
+  b.check(b.read(kIrqStatus) & kIrqRingFull, "RING_FULL while held");
+  b.write(kSCons, b.s_cons);
+  b.check(b.settle(), "record written once S_CONS is back in range");
   b.check(b.all_recorded(), "every descriptor recorded");
 }
 
