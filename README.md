@@ -316,16 +316,18 @@ report these without failing CI.
   on the KSR build. Seeds 115 to 124 (KS) and 111 to 124 (KSR) were not run.
   The soak never reaches TOO_LARGE and does not write to status records with
   errors; `test-top-long-rules` covers both.
-- KSR seed 107 of the soak fails (`test-top-rand-ksr107`). Queue 3 holds a
-  PARAM_LOAD at index 34 and a ROT at index 35 whose first descriptor fetch
-  gets an error response. The load commits and writes its record, then the
-  queue stops in PAUSED with FETCH_ERROR set (Q_STATUS 0x12, Q_CONS 35), but
-  no DESC_ERROR record for index 35 is ever written (S_PROD stays at the 106
-  records taken), so the host never learns why the queue stopped. The
-  interface specification requires the DESC_ERROR record. The same fault on
-  index 29, a PARAM_LOAD that followed a ROT, gave its record. The case was
-  not reduced below 100 descriptors, and whether the fetch of index 35 ran
-  ahead while the load was in flight was not observed.
+- `test-top-rand-ksr107` still fails, but no longer on the lost record it
+  was made for. On commit a03b269 queue 3 wrote its PARAM_LOAD record for
+  index 34 and then never wrote the DESC_ERROR record of index 35. The
+  record arbiter's pointer was 4 after queue 3's record, and its three-bit
+  sum skipped queue 3, so a second record of queue 3 waited until another
+  source had a record. That is fixed, and `test-cmd` reproduces the case.
+  On the RTL of this revision before the fix, the seed's traffic takes
+  another course: the run stops at cycle 480,806 on the target's
+  30,000-cycle stall limit while a rotation job with four rotations runs
+  (43,788 cycles between two records), and with the soak's default limit of
+  400,000 cycles the seed passes (106 records, 714,907 cycles). The run with
+  the fix had not finished when this revision was made.
 - Use case 1 at N = 2^13 (`test-top-uc1-13`) was stopped at 171 of its 212
   legal jobs on this revision (all bit-exact so far), and the use-case-1
   sweep at N = 2^12 in `test-top-long` was stopped at 119 of its 123
