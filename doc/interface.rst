@@ -129,8 +129,8 @@ An AXI4-Lite access that is in progress when ``rst_n`` goes low is dropped.
 Its response is never given, an address or data beat already taken is
 discarded, and the reset returns every register to its reset value whether or
 not the write was performed. You must therefore reset the control port's
-master together with the block, or make it abandon the access and hold its
-VALID signals low until the reset ends.
+master together with the block, or make it abandon the access. A VALID that
+is still high in the first cycle after the reset starts a new access.
 
 Control port
 ------------
