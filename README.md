@@ -322,12 +322,11 @@ report these without failing CI.
   record arbiter's pointer was 4 after queue 3's record, and its three-bit
   sum skipped queue 3, so a second record of queue 3 waited until another
   source had a record. That is fixed, and `test-cmd` reproduces the case.
-  On the RTL of this revision before the fix, the seed's traffic takes
-  another course: the run stops at cycle 480,806 on the target's
+  On this revision the seed's traffic takes another course, before and
+  after the fix alike: the run stops at cycle 480,806 on the target's
   30,000-cycle stall limit while a rotation job with four rotations runs
   (43,788 cycles between two records), and with the soak's default limit of
-  400,000 cycles the seed passes (106 records, 714,907 cycles). The run with
-  the fix had not finished when this revision was made.
+  400,000 cycles the seed passes (106 records, 714,907 cycles).
 - Use case 1 at N = 2^13 (`test-top-uc1-13`) was stopped at 171 of its 212
   legal jobs on this revision (all bit-exact so far), and the use-case-1
   sweep at N = 2^12 in `test-top-long` was stopped at 119 of its 123
