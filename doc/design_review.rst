@@ -412,7 +412,24 @@ review. Each was fixed in the RTL.
      - ``a_bconv_hold`` in every simulation. The case was reproduced with an
        earlier revision of the soak (KSR seed 103, 120 descriptors) before
        and after the fix; that revision is not kept, and the present soak
-       does not reach it
+       does not reach it. ``top_review_abort_pair_sweep`` now aborts such a
+       pair over 48 offsets (next section, R4-4)
+   * - F-5
+     - In the random soak (KSR seed 107, 100 descriptors), queue 3 wrote the
+       record of a PARAM_LOAD and then never wrote the DESC_ERROR record of
+       the next descriptor, whose fetch had failed, so the queue sat in
+       PAUSED with FETCH_ERROR and the host was never told why. gb_cmd's
+       record arbiter added its round-robin pointer and step in three bits.
+       After queue 3's record the pointer was 4, the sum wrapped at 8, and
+       the search never reached queue 3 until another source had a record.
+     - major
+     - The sum is four bits wide. gb_cmd_chk checks that a waiting record
+       source is served within four other grants and that every accepted
+       fetch error yields exactly one DESC_ERROR record, and the gb_cmd proof
+       carries the same count.
+     - ``make test-cmd`` (a fetch error after a PARAM_LOAD on queue 3 swept
+       over 40 load lengths fails on the old RTL), ``make formal-cmd``,
+       ``make test-top-rand-ksr107``
 
 Review of the rotation run-ahead and the per-port read limits
 -------------------------------------------------------------

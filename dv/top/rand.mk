@@ -34,6 +34,6 @@ test-top-rand: top-rand-build
 test-top-rand-long: top-rand-build
 	@$(call rand_run,$(RAND_LONG_SEEDS),$(RAND_LONG_JOBS))
 
-# KSR seed 107 alone, which hangs on a lost DESC_ERROR record; a 30,000-cycle stall limit ends it early
+# KSR seed 107 alone, which once lost a DESC_ERROR record after a PARAM_LOAD record of the same queue
 test-top-rand-ksr107: top-rand-build
-	@$(BUILD)/top/rand_ksr/Vtb_top +verilator+rand+reset+2 +seed=107 +jobs=100 +stall=30000
+	@$(BUILD)/top/rand_ksr/Vtb_top +verilator+rand+reset+2 +seed=107 +jobs=100

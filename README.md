@@ -226,7 +226,7 @@ The proofs that were run:
 | proof | result | make target |
 | --- | --- | --- |
 | gb_param_ctrl: no mixed generation, no reference-count underflow, no lost commit, a cancelled load never commits | unbounded pass (abc pdr), 2 queues, 2 slots | `formal-param` |
-| gb_cmd: per-queue record order, nothing lost or duplicated, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
+| gb_cmd: per-queue record order, nothing lost or duplicated, one DESC_ERROR record per fetch error, a waiting record source always served, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
 Besides CI, these longer targets were run. On this revision's RTL:
@@ -341,10 +341,6 @@ report these without failing CI.
   register. The two numbers are separate constants in gb_seq_dma_gen and
   gb_dma_rd, and no assertion ties them together, so a change to one can
   bring back the head-of-line blocking without a failing check.
-- The interface specification does not yet state four outcomes that a user
-  can meet: a DRAIN while Q_SIZE or S_SIZE is zero, a doorbell (Q_PROD write)
-  while a queue is aborting, an S_CONS written ahead of S_PROD, and a control
-  port access in flight when rst_n falls. No test fixes a behaviour for them.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
   did not finish partitioning gb_spad, even at two rows and one coefficient
   per bank, and the first run of the sby miter in `dv/mutants/eqy/M27.sby`
@@ -390,16 +386,6 @@ report these without failing CI.
   on the KSR build. Seeds 115 to 124 (KS) and 111 to 124 (KSR) were not run.
   The soak never reaches TOO_LARGE and does not write to status records with
   errors; `test-top-long-rules` covers both.
-- KSR seed 107 of the soak fails (`test-top-rand-ksr107`). Queue 3 holds a
-  PARAM_LOAD at index 34 and a ROT at index 35 whose first descriptor fetch
-  gets an error response. The load commits and writes its record, then the
-  queue stops in PAUSED with FETCH_ERROR set (Q_STATUS 0x12, Q_CONS 35), but
-  no DESC_ERROR record for index 35 is ever written (S_PROD stays at the 106
-  records taken), so the host never learns why the queue stopped. The
-  interface specification requires the DESC_ERROR record. The same fault on
-  index 29, a PARAM_LOAD that followed a ROT, gave its record. The case was
-  not reduced below 100 descriptors, and whether the fetch of index 35 ran
-  ahead while the load was in flight was not observed.
 - Use case 1 at N = 2^13 (`test-top-uc1-13`) was stopped at 171 of its 212
   legal jobs on this revision (all bit-exact so far), and the use-case-1
   sweep at N = 2^12 in `test-top-long` was stopped at 119 of its 123
