@@ -1,0 +1,33 @@
+// fakeregfile_64x64 simulation model
+module fakeregfile_64x64 (
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 5:0] raddr_in,
+    output wire [63:0] rdata_out,
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in
+);
+
+  reg [63:0] mem_reg[0:63];
+  reg [63:0] rdata_reg;
+
+  // Read old data on a same-address collision, and hold the output when idle
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_reg <= mem_reg[raddr_in];
+    end
+  end
+
+  // Write the masked bits
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem_reg[waddr_in] <= (wdata_in & wmask_in) | (mem_reg[waddr_in] & ~wmask_in);
+    end
+  end
+
+  assign rdata_out = rdata_reg;
+
+endmodule
