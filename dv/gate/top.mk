@@ -7,6 +7,11 @@ GATE_TOP_SYN = $(GATE_TOP_BUILD)/syn/results/asap7
 GATE_TOP_NETLISTS = $(foreach unit,$(GATE_TOP_UNITS),$(GATE_TOP_SYN)/gb_$(unit)/synth/1_2_yosys.v)
 GATE_TOP_MACROS = $(wildcard dv/gate/fakeram*.v dv/gate/fakeregfile*.v)
 
+# Compile the model in many small groups, because the default of one group per job
+# needs more memory per compiler than the shared machine has, and ccache then keeps
+# the groups that finished when a build is killed
+GATE_TOP_GROUPS ?= 32
+
 # Parameters that gb_top passes to each unit, as the netlists were synthesized
 GATE_TOP_PARAMS_cmd = KSR=1 SPAD_ROWS=$(GATE_TOP_ROWS)
 GATE_TOP_PARAMS_seq = KSR=1 SPAD_ROWS=$(GATE_TOP_ROWS) ONE_LIMB_RINGS=0
@@ -70,8 +75,8 @@ gate-top-sim: gate-top-prepare
 	@echo "gate-top: building the KSR top level with the $(GATE_TOP_UNITS) netlists"
 	@mkdir -p $(GATE_TOP_BUILD)/vl
 	@rm -f $(GATE_TOP_BUILD)/vl/Vtb_top
-	@$(VERILATOR) --cc --exe --build $(VL_GATE_FLAGS) --top-module gb_top \
-	  -f $(GATE_TOP_BUILD)/rtl.f -f $(GATE_TOP_BUILD)/sva.f \
+	@$(VERILATOR) --cc --exe --build $(VL_GATE_FLAGS) --output-groups $(GATE_TOP_GROUPS) \
+	  --top-module gb_top -f $(GATE_TOP_BUILD)/rtl.f -f $(GATE_TOP_BUILD)/sva.f \
 	  $(foreach unit,$(GATE_TOP_UNITS),$(GATE_TOP_BUILD)/gb_$(unit).v) $(GATE_TOP_MACROS) $(GATE_CELLS) \
 	  -GKSR=1 -GSPAD_ROWS=$(GATE_TOP_ROWS) -GONE_LIMB_RINGS=0 \
 	  -CFLAGS "$(TOP_TB_INC) -DGB_TB_KSR=1 -DGB_TB_SPAD_ROWS=$(GATE_TOP_ROWS)" \
