@@ -524,6 +524,83 @@ high on a copy of the Icarus testbench, the check reports unknown control
 outputs in both units, and with a wrong expected value it reports the
 mismatch.
 
+Top level with unit netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole ``gb_top`` (millions of cells) cannot be simulated as a netlist on
+the project's machines. ``make gate-top`` is the nearest check that can: it
+builds the KSR top level exactly as ``test-top-ksr`` does (``SPAD_ROWS`` =
+304, the same harness, memory models and C++ model), with the synthesized
+netlists of the control units ``gb_cmd`` and ``gb_seq`` in place of their
+RTL. Every other unit stays RTL. ``GATE_TOP_UNITS`` names the units to
+replace (``cmd seq`` by default). ``gb_param`` is also accepted, but it has
+not been run.
+
+Run ``make gate-top-synth`` first. It calls ``make synth-UNIT`` for each unit
+with ``SYN_SPAD_ROWS=304`` and writes the results under
+``build/gate/top/syn``, so the full-size netlists of ``make gate-UNIT`` stay
+where they are. The flow synthesizes ``gb_cmd`` and ``gb_seq`` with
+``KSR = 1``. As with ``gate-UNIT``, the target fails if a netlist is missing or
+older than the RTL of its unit, or if a tool or cell model is missing.
+
+The netlist is adapted to the top level in three ways:
+
+- A copy of each netlist declares the parameters that ``gb_top`` passes
+  (``KSR``, ``SPAD_ROWS`` and, for ``gb_seq``, ``ONE_LIMB_RINGS``) with the
+  synthesized values. Nothing in the netlist reads them. The CONFIG read of
+  the Icarus check below confirms ``KSR`` and ``SPAD_ROWS`` of the ``gb_cmd``
+  netlist.
+- The RAM macros of the netlists (16 ``fakeregfile_64x64`` in ``gb_seq``)
+  use the models in ``dv/gate``, which behave like the RTL of the RAM
+  wrappers: data one cycle after a read, the output held on other cycles,
+  old data on a read and a write to one address, and a write mask. The
+  platform's own Verilog models are not used, because those of the register
+  files have other pins than their LEF and OR the write data into the word.
+- The bound checkers of the two units (``gb_cmd_chk``, ``gb_cov_cmd``,
+  ``gb_seq_chk``, ``gb_cov_seq``, ``gb_cov_launch``) and ``gb_perf_chk``,
+  which reads registers inside ``gb_seq``, are left out. ``gb_axil_chk``
+  reads only ports of ``gb_cmd``, so it is bound again to the netlist
+  (``dv/gate/gb_gate_bind.sv``). The checkers of the RTL units, such as the
+  AXI checkers of ``gb_dma``, stay in.
+
+``make gate-top-sim`` builds this design in Verilator from random initial
+state and runs the tests of ``GATE_TOP_TESTS`` (``top_ks``, ``top_rot``,
+``top_mem_error`` and ``top_abort``), each compared bit-exactly with the C++
+model. ``make gate-top-reset`` compiles the same design in Icarus, holds
+``rst_n`` low for 16 cycles with every other input unknown and checks that
+every port refuses transfers and ``irq`` is low after every reset edge, as the
+Interface chapter (Clock and reset) states. In each of the next 16 cycles it
+checks that these are 0 or 1: the valids, readies and ``irq`` of the ports,
+the control outputs of ``gb_cmd``, ``gb_seq`` and ``gb_param`` inside the top
+level, and the readies and done valids that the datapath units return to
+``gb_seq``. It also reads ID and CONFIG from the first cycle after reset and
+compares them with the register table (``0x534B4247`` and ``0x01300001``).
+``make gate-top`` runs both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+   * - netlists, ``make gate-top-synth`` at 304 rows on commit 140df8a
+     - ``gb_cmd`` 28,604 cells, 4,666 flops, slack +402.0 ps; ``gb_seq``
+       74,949 cells and 16 RAM macros, 10,384 flops, slack +634.7 ps
+   * - Icarus from unknown state, both netlists (``gate-top-reset``)
+     - every port idle and ``irq`` low in reset, control outputs known for
+       16 cycles, ID and CONFIG correct, in 3 minutes 40 seconds and 1.4 GB
+   * - Icarus with ``rst_n`` held high on a copy of the testbench, ``gb_cmd``
+       netlist
+     - the port, ``gb_cmd`` and datapath handshake signals are reported
+       unknown, so the check can fail
+   * - Verilator top-level tests (``gate-top-sim``)
+     - not completed. The kernel's out-of-memory handler killed two builds
+       with both netlists (in Verilator, at 1.8 and 2.7 GB) and two with the
+       ``gb_cmd`` netlist alone (while compiling) on the shared machine.
+
+The Verilator model is compiled in 32 groups (``GATE_TOP_GROUPS``), because
+the default of one group per compile job needed more memory per compiler than
+the machine had.
+
 Not yet run
 -----------
 
@@ -536,5 +613,6 @@ Not yet run
   on the depth.
 - ``make pnr`` for every unit other than ``gb_modmul``. The block models
   are slow-corner only and have not been placed.
-- A top-level test on a synthesized netlist, and the gate-level checks of
-  every unit other than ``gb_modmul`` and ``gb_cmd``.
+- A top-level test on the netlist of the whole ``gb_top``, which is too large
+  to simulate here, and the gate-level checks of every unit other than
+  ``gb_modmul``, ``gb_cmd`` and ``gb_seq``.

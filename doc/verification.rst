@@ -59,6 +59,26 @@ bound checkers of ``rtl/sva`` enabled.
 top-level suite on both builds and two seeds of the random soak. The long
 targets run outside CI.
 
+Gate-level tests
+----------------
+
+The release check of the synthesized netlist runs on the control units,
+because the netlist of the whole top level is too large to simulate. You run
+it with ``make gate-top-synth`` and then ``make gate-top``. The KSR top level
+of ``test-top-ksr`` is built with the netlists of ``gb_cmd`` and ``gb_seq``
+in place of their RTL. ``top_ks``, ``top_rot``, ``top_mem_error`` and
+``top_abort`` then run on it in Verilator against the C++ model, and the same
+design is started from unknown state in Icarus and must leave reset with
+every control output known. ``make gate-UNIT`` runs a unit's own testbench
+on its netlist in the same way, for ``gb_modmul`` and ``gb_cmd``.
+
+The bound checkers of a unit that runs as a netlist cannot bind to it and are
+left out, apart from the AXI4-Lite checker on the ports of ``gb_cmd``.
+Verilator simulates two states, so only the Icarus run can show an unknown
+value, and it covers only reset and the first register reads after it. How
+the netlists are prepared and what was run is given in the Implementation
+chapter (Gate-level simulation).
+
 Coverage
 --------
 

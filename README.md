@@ -92,6 +92,7 @@ What the repository holds and what its tests show:
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
 | `make pnr-UNIT`, `make pnr` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners |
 | `make gate-UNIT`, `make gate` | the unit test on the netlist of `make synth-UNIT` with the ASAP7 cell models in Verilator, and reset from unknown state in Icarus (gb_modmul and gb_cmd) |
+| `make gate-top-synth`, `make gate-top` | the KSR top level of `test-top-ksr` with the gb_cmd and gb_seq netlists in place of their RTL: `top_ks`, `top_rot`, `top_mem_error` and `top_abort` in Verilator (`gate-top-sim`), and reset from unknown state in Icarus (`gate-top-reset`) |
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
 (`SPAD_ROWS` = 304), from one flow configuration and one SDC in `syn/`,
@@ -148,6 +149,7 @@ state of the design than this revision, the row says so.
 | test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners` | 77 of 100 hit, 70 of them by the four tests of `make test` | every point | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
+| KSR top level (304 rows) with the gb_cmd (28,604 cells) and gb_seq (74,949 cells, 16 RAM macros) netlists of commit 140df8a, without their bound checkers | from unknown state in Icarus every port refuses transfers and irq is low during the 16-cycle reset, every control output of the ports, gb_cmd, gb_seq and gb_param is known in the 16 cycles after it, and ID and CONFIG read correctly from the first cycle; the Verilator top-level tests have not completed (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-reset`, `gate-top-sim` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
 | gb_ntt_bfly layout (25,113 cells, core 8,552 µm², 41 % utilization): routed, router DRC, setup and hold slack at the slow / fast corner | 0 unrouted nets, 0 DRC, setup +841.7 / +1,876.7 ps, hold +13.5 / +13.4 ps | no violation, no negative slack | `pnr-ntt_bfly` |
 | CI (`bash .ci/run`) on a loaded shared machine | 23 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures); 56 minutes on two cores with `taskset` on an earlier revision (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
@@ -213,8 +215,9 @@ changes to gb_seq, gb_dma, gb_twid and the datapath lane groups:
 `formal-cmd`, `syn-ntt-ctrl` and the other `synth-UNIT` rows of the table.
 `make synth`, `test-top-uc1-13` and the use-case-1 sweep of `test-top-long`
 as a whole, the rest of `test-top-rand-long`, `top_rot_n16_r8`, the full
-`make pnr` and a top-level test on a synthesized netlist have not been run
-(see Known issues).
+`make pnr` and the top-level tests on the gb_cmd and gb_seq netlists
+(`gate-top-sim`, whose builds were killed before the tests ran) have not been
+run (see Known issues). `gate-top-reset` was run on this revision.
 
 ## Known issues
 
@@ -257,11 +260,16 @@ report these without failing CI.
 - `make synth` (gb_top of the KSR build with every unit as its model) has
   not completed: the models of gb_cmd, gb_param, gb_seq, gb_dma, gb_auto and
   the NTT engine, about 1.4 million flattened cells of synthesis, do not fit
-  the time of this revision on the shared machine. The release check of the
-  synthesized netlist (one top-level test, and reset from unknown state in
-  Icarus) has been made only on the gb_modmul and gb_cmd netlists, each with
-  its unit test in place of a top-level test and without its bound checkers
-  (`gate-modmul`, `gate-cmd`).
+  the time of this revision on the shared machine.
+- The release check of the synthesized netlist is made on the control units
+  only, because the netlist of the whole gb_top is too large to simulate.
+  With the gb_cmd and gb_seq netlists in the KSR top level, reset from
+  unknown state in Icarus passes (`gate-top-reset`), but no top-level test
+  has passed on a netlist yet: the Verilator builds of `gate-top-sim`, with
+  both netlists and with gb_cmd alone, were killed by the kernel's
+  out-of-memory handler on the shared machine before the tests ran. gb_param
+  has not been run as a netlist. gb_modmul and gb_cmd pass their unit tests
+  as netlists (`gate-modmul`, `gate-cmd`).
 - Layout: `pnr-ntt_bfly` is routed and signed off at both corners, like
   `pnr-modmul`. `pnr-cmd` missed twice. The first run stopped in clock tree
   synthesis, where hold repair hit its buffer limit (6,201 buffers, 3,595
