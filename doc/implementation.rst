@@ -588,13 +588,18 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
    * - Icarus from unknown state, both netlists (``gate-top-reset``)
      - every port idle and ``irq`` low in reset, control outputs known for
        16 cycles, ID and CONFIG correct, in 3 minutes 40 seconds and 1.4 GB
+   * - ``gb_cmd`` netlist again after the fix of its lost DESC_ERROR record
+       (commit 444ccb7, 28,588 cells, slack +345.0 ps), ``gb_seq`` as RTL,
+       Icarus from unknown state (``gate-top-reset GATE_TOP_UNITS=cmd``)
+     - the same three checks pass. ``gb_seq`` has not been synthesized on
+       this revision.
    * - Icarus with ``rst_n`` held high on a copy of the testbench, ``gb_cmd``
        netlist
      - the port, ``gb_cmd`` and datapath handshake signals are reported
        unknown, so the check can fail
    * - Verilator top-level tests (``gate-top-sim``)
      - not completed. The kernel's out-of-memory handler killed two builds
-       with both netlists (in Verilator, at 1.8 and 2.7 GB) and two with the
+       with both netlists (in Verilator itself) and two with the
        ``gb_cmd`` netlist alone (while compiling) on the shared machine.
 
 The Verilator model is compiled in 32 groups (``GATE_TOP_GROUPS``), because
