@@ -619,5 +619,7 @@ Not yet run
 - ``make pnr`` for every unit other than ``gb_modmul``. The block models
   are slow-corner only and have not been placed.
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
-  to simulate here, and the gate-level checks of every unit other than
-  ``gb_modmul``, ``gb_cmd`` and ``gb_seq``.
+  to simulate here, and any top-level test on the ``gb_cmd`` and ``gb_seq``
+  netlists (``gate-top-sim``). Apart from the reset check of ``gb_seq`` in
+  ``gate-top-reset``, no unit other than ``gb_modmul`` and ``gb_cmd`` has
+  been simulated as a netlist.
