@@ -597,10 +597,16 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
        netlist
      - the port, ``gb_cmd`` and datapath handshake signals are reported
        unknown, so the check can fail
-   * - Verilator top-level tests (``gate-top-sim``)
-     - not completed. The kernel's out-of-memory handler killed two builds
-       with both netlists (in Verilator itself) and two with the
-       ``gb_cmd`` netlist alone (while compiling) on the shared machine.
+   * - Verilator top-level tests with the ``gb_cmd`` netlist of commit
+       140df8a and ``gb_seq`` as RTL (``gate-top-sim GATE_TOP_UNITS=cmd``,
+       ``TOP_SEED=1``)
+     - ``top_ks``, ``top_mem_error``, ``top_abort`` and ``top_rot`` pass
+       bit-exactly (210,841 cycles at about 1,000 cycles per second). The
+       build was finished by running ``make`` in its Verilator folder after
+       the out-of-memory handler had killed Verilator while it compiled.
+   * - Verilator top-level tests with both netlists
+     - not completed. The out-of-memory handler killed both builds in
+       Verilator itself on the shared machine.
 
 The Verilator model is compiled in 32 groups (``GATE_TOP_GROUPS``), because
 the default of one group per compile job needed more memory per compiler than
@@ -619,7 +625,7 @@ Not yet run
 - ``make pnr`` for every unit other than ``gb_modmul``. The block models
   are slow-corner only and have not been placed.
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
-  to simulate here, and any top-level test on the ``gb_cmd`` and ``gb_seq``
-  netlists (``gate-top-sim``). Apart from the reset check of ``gb_seq`` in
+  to simulate here, and the top-level tests on the ``gb_seq`` netlist and on
+  the ``gb_cmd`` netlist after its DESC_ERROR fix (``gate-top-sim``). Apart from the reset check of ``gb_seq`` in
   ``gate-top-reset``, no unit other than ``gb_modmul`` and ``gb_cmd`` has
   been simulated as a netlist.

@@ -149,7 +149,7 @@ state of the design than this revision, the row says so.
 | test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners` | 77 of 100 hit, 70 of them by the four tests of `make test` | every point | `coverage` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
-| KSR top level (304 rows) with the gb_cmd (28,604 cells) and gb_seq (74,949 cells, 16 RAM macros) netlists of commit 140df8a, without their bound checkers | from unknown state in Icarus every port refuses transfers and irq is low during the 16-cycle reset, every control output of the ports, gb_cmd, gb_seq and gb_param is known in the 16 cycles after it, and ID and CONFIG read correctly from the first cycle; the same holds with the gb_cmd netlist of this revision (28,588 cells) and gb_seq as RTL; the Verilator top-level tests have not completed (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-reset`, `gate-top-sim` |
+| KSR top level (304 rows) with the gb_cmd (28,604 cells) and gb_seq (74,949 cells, 16 RAM macros) netlists of commit 140df8a, without their bound checkers | from unknown state in Icarus every port refuses transfers and irq is low during the 16-cycle reset, every control output of the ports, gb_cmd, gb_seq and gb_param is known in the 16 cycles after it, and ID and CONFIG read correctly from the first cycle; the same holds with the gb_cmd netlist of this revision (28,588 cells) and gb_seq as RTL; with the gb_cmd netlist of commit 140df8a and gb_seq as RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator (`TOP_SEED=1`); the Verilator build with both netlists has not completed (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-reset`, `gate-top-sim` |
 | gb_modmul layout: routed, router DRC, setup and hold slack at the slow / fast corner | 0 DRC, setup +536 / +1,313 ps, hold +89 / +35 ps | no violation, no negative slack | `pnr-modmul` |
 | gb_ntt_bfly layout (25,113 cells, core 8,552 µm², 41 % utilization): routed, router DRC, setup and hold slack at the slow / fast corner | 0 unrouted nets, 0 DRC, setup +841.7 / +1,876.7 ps, hold +13.5 / +13.4 ps | no violation, no negative slack | `pnr-ntt_bfly` |
 | CI (`bash .ci/run`) on a loaded shared machine | 23 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures); 56 minutes on two cores with `taskset` on an earlier revision (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
@@ -215,9 +215,9 @@ changes to gb_seq, gb_dma, gb_twid and the datapath lane groups:
 `formal-cmd`, `syn-ntt-ctrl` and the other `synth-UNIT` rows of the table.
 `make synth`, `test-top-uc1-13` and the use-case-1 sweep of `test-top-long`
 as a whole, the rest of `test-top-rand-long`, `top_rot_n16_r8`, the full
-`make pnr` and the top-level tests on the gb_cmd and gb_seq netlists
-(`gate-top-sim`, whose builds were killed before the tests ran) have not been
-run (see Known issues). `gate-top-reset` was run on this revision with the
+`make pnr` and the top-level tests on the gb_seq netlist (`gate-top-sim`,
+whose builds were killed before the tests ran) have not been run (see Known
+issues). `gate-top-sim GATE_TOP_UNITS=cmd` was run on commit 140df8a. `gate-top-reset` was run on this revision with the
 gb_cmd netlist, and on commit 140df8a with the gb_cmd and gb_seq netlists.
 
 ## Known issues
@@ -266,11 +266,13 @@ report these without failing CI.
   only, because the netlist of the whole gb_top is too large to simulate.
   With the gb_cmd and gb_seq netlists in the KSR top level, reset from
   unknown state in Icarus passes (`gate-top-reset`, on commit 140df8a, and
-  with the gb_cmd netlist alone on this revision), but no top-level test
-  has passed on a netlist yet: the Verilator builds of `gate-top-sim`, with
-  both netlists and with gb_cmd alone, were killed by the kernel's
-  out-of-memory handler on the shared machine before the tests ran. gb_param
-  has not been run as a netlist. gb_modmul and gb_cmd pass their unit tests
+  with the gb_cmd netlist alone on this revision). `top_ks`, `top_rot`,
+  `top_mem_error` and `top_abort` pass with the gb_cmd netlist of commit
+  140df8a, before its DESC_ERROR fix, and gb_seq as RTL
+  (`gate-top-sim GATE_TOP_UNITS=cmd`). The builds with both netlists were
+  killed by the kernel's out-of-memory handler on the shared machine, so no
+  top-level test has run on the gb_seq netlist or on the fixed gb_cmd
+  netlist. gb_param has not been run as a netlist. gb_modmul and gb_cmd pass their unit tests
   as netlists (`gate-modmul`, `gate-cmd`).
 - Layout: `pnr-ntt_bfly` is routed and signed off at both corners, like
   `pnr-modmul`. `pnr-cmd` missed twice. The first run stopped in clock tree
