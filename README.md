@@ -93,6 +93,7 @@ What the repository holds and what its tests show:
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
 | `make pnr-UNIT`, `make pnr`, `make pnr-table` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners, and the layout rows below |
 | `make gate-UNIT`, `make gate` | the unit test on the netlist of `make synth-UNIT` with the ASAP7 cell models in Verilator, and reset from unknown state in Icarus (gb_modmul and gb_cmd) |
+| `make gate-top-synth`, `make gate-top` | the KSR top level of `test-top-ksr` with the gb_cmd and gb_seq netlists in place of their RTL: `top_ks`, `top_rot`, `top_mem_error` and `top_abort` in Verilator (`gate-top-sim`), and reset from unknown state in Icarus (`gate-top-reset`) |
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
 (`SPAD_ROWS` = 304), from one flow configuration and one SDC in `syn/`,
@@ -156,6 +157,7 @@ state of the design than this revision, the row says so.
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
+| KSR top level (304 rows) with the gb_cmd (28,604 cells) and gb_seq (74,949 cells, 16 RAM macros) netlists of commit 140df8a, without their bound checkers | from unknown state in Icarus every port refuses transfers and irq is low during the 16-cycle reset, every control output of the ports, gb_cmd, gb_seq and gb_param is known in the 16 cycles after it, and ID and CONFIG read correctly from the first cycle; the same holds with the gb_cmd netlist of this revision (28,588 cells) and gb_seq as RTL; with the gb_cmd netlist of commit 140df8a and gb_seq as RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator (`TOP_SEED=1`); the Verilator build with both netlists has not completed (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-reset`, `gate-top-sim` |
 | CI (`bash .ci/run`) on a loaded shared machine | 23 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures); 56 minutes on two cores with `taskset` on an earlier revision (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
@@ -247,8 +249,10 @@ one-limb-ring and KSR parts of `test-top-long`, `top_rot_n16_r1`,
 `test-dma-seeds`, `formal-param`, `formal-cmd` and the `synth-UNIT` rows of
 the table marked as an earlier revision. `make synth`, `test-top-uc1-13` and
 the use-case-1 sweep of `test-top-long` as a whole, the rest of
-`test-top-rand-long`, `top_rot_n16_r8`, the full `make pnr` and a top-level
-test on a synthesized netlist have not been run (see Known issues).
+`test-top-rand-long`, `top_rot_n16_r8`, the full `make pnr` and the top-level tests on the gb_seq netlist (`gate-top-sim`,
+whose builds were killed before the tests ran) have not been run (see Known
+issues). `gate-top-sim GATE_TOP_UNITS=cmd` was run on commit 140df8a. `gate-top-reset` was run on this revision with the
+gb_cmd netlist, and on commit 140df8a with the gb_cmd and gb_seq netlists.
 
 ## Known issues
 
@@ -293,11 +297,19 @@ report these without failing CI.
 - `make synth` (gb_top of the KSR build with every unit as its model) has
   not run: the models of gb_auto, gb_xpose and gb_ntt, about 870,000
   flattened cells of synthesis, did not fit the time of this revision on the
-  shared machine. The other models exist. The release check of the
-  synthesized netlist (one top-level test, and reset from unknown state in
-  Icarus) has been made only on the gb_modmul and gb_cmd netlists, each with
-  its unit test in place of a top-level test and without its bound checkers
-  (`gate-modmul`, `gate-cmd`).
+  shared machine. The other models exist.
+- The release check of the synthesized netlist is made on the control units
+  only, because the netlist of the whole gb_top is too large to simulate.
+  With the gb_cmd and gb_seq netlists in the KSR top level, reset from
+  unknown state in Icarus passes (`gate-top-reset`, on commit 140df8a, and
+  with the gb_cmd netlist alone on this revision). `top_ks`, `top_rot`,
+  `top_mem_error` and `top_abort` pass with the gb_cmd netlist of commit
+  140df8a, before its DESC_ERROR fix, and gb_seq as RTL
+  (`gate-top-sim GATE_TOP_UNITS=cmd`). The builds with both netlists were
+  killed by the kernel's out-of-memory handler on the shared machine, so no
+  top-level test has run on the gb_seq netlist or on the fixed gb_cmd
+  netlist. gb_param has not been run as a netlist. gb_modmul and gb_cmd pass their unit tests
+  as netlists (`gate-modmul`, `gate-cmd`).
 - Layout: gb_modmul, gb_ntt_bfly and gb_ntt_sched are routed and signed
   off at both corners (layout table). The other layout runs had not
   finished when this revision was made. gb_cmd with KSR = 0 on commit
