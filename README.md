@@ -121,12 +121,12 @@ state of the design than this revision, the row says so.
 | --- | --- | --- | --- |
 | KS job, N = 2^12, l = 3, K = 2, dnum = 2, with / without rescale | 10,822 / 11,061 cycles, bit-exact | | `test-top-ks` |
 | use case 1 at N = 2^12: every legal level 1..24 and dnum in {1,2,3,4,6} | 106 legal pairs bit-exact, the 14 with alpha > K rejected (run before the rotation overlap in gb_seq) | all legal pairs bit-exact | `test-top-long` (top_uc1_sweep) |
-| use case 1 at N = 2^13, with and without rescale | 212 legal jobs bit-exact and the 28 with alpha > K rejected, on the design before the NTT, DMA and sequencer changes of commit 140df8a. On commit 140df8a one run was stopped at 171 of the 212 (28 rejections), and a run in two shards (`UC_SHARDS=2`) at 145 of the 212 (95 of shard 0 and 50 of shard 1) with 20 rejections, all bit-exact so far | all legal pairs bit-exact | `test-top-uc1-13` |
+| use case 1 at N = 2^13, with and without rescale | 212 legal jobs bit-exact and the 28 with alpha > K rejected, on the design before the NTT, DMA and sequencer changes of commit 140df8a. On commit 140df8a one run was stopped at 171 of the 212 (28 rejections), and a run in two shards (`UC_SHARDS=2`) at 158 of the 212 with 20 rejections, all bit-exact: shard 0 passed whole (108 legal jobs bit-exact, its 12 rejections, 6,174,892 cycles) and shard 1 was stopped at 50 of its 104 | all legal pairs bit-exact | `test-top-uc1-13` |
 | use case 1, reference model: CRT error of c0' + c1'*s at N = 2^12 and 2^13 | 90 to 200 against a bound of 780 (plain) and 845 (fused) at K = 12 | within the stated bound | `test-model-long` |
 | key switches at N = 2^14, 2^15, 2^16; largest KS job (N = 2^16, l+1 = 48, K = 12, fused) | bit-exact; 2,409,639 cycles from doorbell to record for the largest | bit-exact | `test-top-rings` |
 | corner cases: dnum = 1, short last digit, rescale at level 1, every input at q-1 under primes just below 2^36 | bit-exact | bit-exact | `test-top-corners` |
 | random soak: four queues of KS, relinearization and ROT jobs, loads, pauses, drains, aborts, overlapping outputs and injected AXI errors, under random latency and backpressure | seeds 1 and 2 on both builds, 112 descriptors, every record and output as the model gives; while it was written, about 30 seeds and 1,068 descriptors, whose failures led to the fixes F-1, F-2 and F-4 of the review table | | `test-top-rand` |
-| random soak, long run at the 4 MiB scratchpad | on this revision seeds 101 to 105 on the KS build and seeds 101 and 102 on the KSR build pass (728 descriptors), and KSR seed 107 hangs on a KS job with a read error (see Known issues). On commit a03b269 seeds 101 to 114 on the KS build (1,456 descriptors) and 101 to 110 except 107 on the KSR build passed | | `test-top-rand-long`, `test-top-rand-ksr107` |
+| random soak, long run at the 4 MiB scratchpad | on this revision seeds 101 to 108 on the KS build and seeds 101 to 104 on the KSR build pass (1,248 descriptors), and KSR seed 107 hangs on a KS job with a read error (see Known issues). On commit a03b269 seeds 101 to 114 on the KS build (1,456 descriptors) and 101 to 110 except 107 on the KSR build passed | | `test-top-rand-long`, `test-top-rand-ksr107` |
 | launch limits, rotation output ranges, record write errors, a full ring during an abort | 5 of 5 as specified; jobs that fill the scratchpad exactly bit-exact | | `test-top-long-rules` |
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
 | use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 22 of 24 | 70,969 / 71,033 / 70,881 cycles per job, NTT utilization 93.9 % / 93.9 % / 93.9 % by NTT_BUSY (93.8 % / 93.7 % / 93.9 % by 66,560 busy cycles per job) with `TOP_SEED` 1 / 2 / 3, 24 of 24 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` |
@@ -135,7 +135,7 @@ state of the design than this revision, the row says so.
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact, 9 of 9 tests of `test-top-uc45` on this revision (569,983 cycles) | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
-| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 326,247 against 581,446 cycles, 56.1 % on `TOP_SEED=1` (target missed), bit-exact; the input read once and 608 transforms; 62.8 % with the key traffic running ahead but without the per-port read limit of use case 2, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
+| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 326,247 against 581,446 cycles, 56.1 % on `TOP_SEED=1` (commit 140df8a), and 326,570 against 581,437 cycles, 56.2 % (56.1 % by the records' stamps) on `TOP_SEED=2` (this revision), target missed, bit-exact; the input read once and 608 transforms; 62.8 % with the key traffic running ahead but without the per-port read limit of use case 2, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
 | use case 6 with functional unit models (not the RTL datapath) | 284,565 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (432 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
@@ -197,15 +197,16 @@ The proofs that were run:
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
 Besides CI, these longer targets were run. On this revision's RTL:
-`test-top-uc45`, `test-top-rand-ksr107` (fails), and seeds 101 to 105 on the KS
-build and seeds 101 and 102 on the KSR build of `test-top-rand-long`. On commit
+`test-top-uc45`, `test-top-uc6` with `TOP_SEED=2`, `test-top-rand-ksr107`
+(fails), and seeds 101 to 108 on the KS build and 101 to 104 on the KSR
+build of `test-top-rand-long`. On commit
 140df8a, whose RTL differs from this revision only by the record arbiter fix
 in gb_cmd and by the shared read-limit definition (the same limits):
 `test-top-uc6` (`TOP_SEED=1`), `test-top-perf` (`TOP_SEED` 1, 2 and 3),
 `test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, `test-top-rand-ksr107`
 (fails in the same way), and `test-seq`, `test-top-ks` and `test-top-ksr`
-beside CI. Also on commit 140df8a, `test-top-uc1-13` in two shards, the
-use-case-1 sweep of `test-top-long` and `top_rot_n16_r8` were started and
+beside CI. Also on commit 140df8a, shard 0 of 2 of `test-top-uc1-13`
+(passed), and, started but not finished, its shard 1, the use-case-1 sweep of `test-top-long` and `top_rot_n16_r8` were started and
 did not finish (see Known issues). On the branches merged into this
 revision, each before the merge: `test-top-perf` with `TOP_SEED` 1, 2 and 3 (with the
 use-case-2 changes, before the rotation run-ahead), `gate-modmul`,
@@ -219,7 +220,7 @@ changes to gb_seq, gb_dma, gb_twid and the datapath lane groups:
 `test-model-long`, `test-auto-long`, `test-dma-seeds`, `formal-param`,
 `formal-cmd`, `syn-ntt-ctrl` and the other `synth-UNIT` rows of the table.
 `make synth`, `test-top-uc1-13`, `test-top-long` and `test-top-rot-long` as
-a whole, the rest of `test-top-rand-long`, `test-top-uc6` with `TOP_SEED=2`,
+a whole, the rest of `test-top-rand-long`,
 the full `make pnr` and a top-level test on a synthesized netlist have not
 been run, and `test-top-rings`, `test-top-corners`, `test-top-uc3`,
 `test-top-commit-race` and `test-model-long` have not been run again on
@@ -236,8 +237,9 @@ report these without failing CI.
 - Use case 6 misses its target after its attempts: eight hoisted rotations
   take 56.1 % of eight separate key switches against 55 % (`test-top-uc6`,
   `TOP_SEED=1`, 326,247 against 581,446 cycles), after 110.1 %, 67.2 % and,
-  with the key traffic running ahead across rotations, 62.8 %. The run with
-  `TOP_SEED=2` has not been made on this revision. The key ports now run back
+  with the key traffic running ahead across rotations, 62.8 %. With
+  `TOP_SEED=2` on this revision the share is 56.2 % (326,570 against
+  581,437 cycles). The key ports now run back
   to back from the job's start: each carries its 221,184 key b beats in
   about 280,000 cycles, at about 0.8 beats per cycle under the memory model's
   random backpressure. The ModDown and write-back of the last rotation (about
@@ -331,8 +333,8 @@ report these without failing CI.
   kept. No directed test of it exists; the checker watches the handshake in
   every simulation.
 - `test-top-rand-long` (24 seeds of 100 descriptors) has been run only in
-  part. On this revision seeds 101 to 105 on the KS build and seeds 101
-  and 102 on the KSR build were run, and on commit a03b269 seeds 101 to 114 (KS) and 101 to 110
+  part. On this revision seeds 101 to 108 on the KS build and seeds 101
+  to 104 on the KSR build were run, and on commit a03b269 seeds 101 to 114 (KS) and 101 to 110
   (KSR). The other seeds were not run on this revision. The soak never
   reaches TOO_LARGE and does not write to status records with errors;
   `test-top-long-rules` covers both.
@@ -350,9 +352,9 @@ report these without failing CI.
   arbiter fix in gb_cmd cures that fault. The case was not reduced.
 - Use case 1 at N = 2^13 (`test-top-uc1-13`) has not completed since the
   NTT, DMA and sequencer changes. On commit 140df8a a single run was stopped
-  at 171 of its 212 legal jobs, and a run in two shards at 145 (shard 0 at
-  95 of its 108 legal jobs, shard 1 at 50 of its 104), all bit-exact so
-  far. The use-case-1 sweep at N = 2^12 in `test-top-long` was stopped at
+  at 171 of its 212 legal jobs. A run in two shards passed shard 0 whole
+  (108 legal jobs bit-exact and 12 rejections) and stopped shard 1 at 50
+  of its 104 legal jobs, all bit-exact so far. The use-case-1 sweep at N = 2^12 in `test-top-long` was stopped at
   119 of its 123 records and, on commit 140df8a, at 65 of its 120 jobs (51
   with status OK and the 14 rejections as expected). The sweep reports
   output mismatches only at its end, so neither stop shows bit-exactness.
