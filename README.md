@@ -231,36 +231,33 @@ The proofs that were run:
 | gb_cmd: per-queue record order, nothing lost or duplicated, one DESC_ERROR record per fetch error, a waiting record source always served, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
-Besides CI, these longer targets were run. On this revision's RTL:
-`test-top-uc45`, `test-top-uc6` with `TOP_SEED=2`, `test-top-rand-ksr107`
-(fails), and seeds 101 to 108 on the KS build and 101 to 104 on the KSR
-build of `test-top-rand-long`. On commit
-140df8a, whose RTL differs from this revision only by the record arbiter fix
-in gb_cmd and by the shared read-limit definition (the same limits):
-`test-top-uc6` (`TOP_SEED=1`), `test-top-perf` (`TOP_SEED` 1, 2 and 3),
-`test-seq-perf`, `formal-spad`, `pnr-ntt_bfly`, `test-top-rand-ksr107`
-(fails in the same way), and `test-seq`, `test-top-ks` and `test-top-ksr`
-beside CI. Also on commit 140df8a, shard 0 of 2 of `test-top-uc1-13`
-(passed), and, started but not finished, its shard 1, the use-case-1 sweep of `test-top-long` and `top_rot_n16_r8` were started and
-did not finish (see Known issues). On the branches merged into this
-revision, each before the merge: `test-top-perf` with `TOP_SEED` 1, 2 and 3 (with the
-use-case-2 changes, before the rotation run-ahead), `gate-modmul`,
-`gate-cmd`, `mutants-eqy`, the full-size `synth-UNIT` runs of gb_bconv,
-gb_kmac, gb_mdown, gb_kexp and the gb_spad blocks, `test-top-commit-race`,
-`test-top-long-rules` and `test-top-corners` (with coverage), and 24 seeds
-of `test-top-rand-long` on commit a03b269. On earlier revisions, before the
-changes to gb_seq, gb_dma, gb_twid and the datapath lane groups:
-`test-top-rings`, `test-top-uc3`, the one-limb-ring and KSR parts of
-`test-top-long`, `top_rot_n16_r1`, `test-ntt-long`,
-`test-model-long`, `test-auto-long`, `test-dma-seeds`, `formal-param`,
-`formal-cmd`, `syn-ntt-ctrl` and the other `synth-UNIT` rows of the table.
-`make synth`, `test-top-uc1-13`, `test-top-long` and `test-top-rot-long` as
-a whole, the rest of `test-top-rand-long`,
-the full `make pnr` and a top-level test on a synthesized netlist have not
-been run, and `test-top-rings`, `test-top-corners`, `test-top-uc3`,
-`test-top-commit-race` and `test-model-long` have not been run again on
-this revision or on commit 140df8a
-(see Known issues).
+Besides CI, these longer targets were run. Commit 140df8a is the design at
+the start of this revision's work; commit 683bd71 adds the record arbiter fix
+of gb_cmd and the shared read-limit definition (the same limits). This
+revision also changes gb_cmd's DRAIN and S_CONS handling, splits gb_dma_wr's
+two capture registers without changing its behaviour, and fixes gb_seq where
+the Design review chapter says so (R4-1, R4-3).
+
+| target | revision | result |
+| --- | --- | --- |
+| `test-top-uc45` | 683bd71 | 9 of 9 pass |
+| `test-top-uc6`, `TOP_SEED=1` / `2` | 140df8a / 683bd71 | 56.1 % / 56.2 %, bit-exact, target missed |
+| `test-top-perf`, `TOP_SEED` 1, 2, 3 | 140df8a | pass, figures above |
+| `test-top-rand-long` | 683bd71 | KS seeds 101 to 108 and KSR seeds 101 to 104 pass; the other 36 runs not made |
+| `test-top-uc1-13` (`UC_SHARDS=2`) | 140df8a | shard 0 passes whole; shard 1 stopped at 50 of 104 legal jobs, all bit-exact |
+| `test-top-long` | 140df8a | stopped in the use-case-1 sweep at 65 of 120 jobs |
+| `top_rot_n16_r8` of `test-top-rot-long` | 140df8a | killed at about cycle 300,000 of 30 million |
+| `test-top-cov-long` (with coverage) | 683bd71 | 8 of 8 pass |
+| review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
+| `test-seq-perf`, `formal-spad`, `test-cmd`, `formal-cmd` | 140df8a, this revision | pass |
+| `gate-top-reset` | 140df8a (gb_cmd and gb_seq netlists), 683bd71 (gb_cmd netlist) | pass |
+| `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a | 4 of 4 pass |
+| `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
+| `test-top-rings`, `test-top-corners`, `test-top-uc3`, `test-top-commit-race`, `test-top-long-rules`, `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`, `formal-param` | earlier revisions, before this revision's changes to gb_seq, gb_dma, gb_twid and the lane groups | pass |
+
+`make synth`, the full `make pnr`, and `test-top-uc1-13`, `test-top-long`,
+`test-top-rot-long` and `test-top-rand-long` as a whole have not been run on
+this revision (see Known issues).
 
 ## Known issues
 
@@ -362,11 +359,6 @@ report these without failing CI.
   `make test-top-uc6` has built that model. The Rotation jobs section of the
   Sequencer chapter still gives a limit of eight key b reads per port where
   the design keeps two (R4-2).
-- gb_seq keeps at most two reads open per port and context because each
-  gb_dma read engine queues four limbs behind gb_dma's single command
-  register. The two numbers are separate constants in gb_seq_dma_gen and
-  gb_dma_rd, and no assertion ties them together, so a change to one can
-  bring back the head-of-line blocking without a failing check.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
   did not finish partitioning gb_spad, even at two rows and one coefficient
   per bank, and the first run of the sby miter in `dv/mutants/eqy/M27.sby`
