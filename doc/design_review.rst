@@ -530,8 +530,14 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        dnum = 5 ROT job at l+1 = 48 are exact, so the fault lies in the
        rotation path at this shape. It was not narrowed further.
      - critical
-     - Not fixed in this revision.
-     - top_review_wide_dnum6 (fails, a known failure)
+     - Fixed. The footprint plus the kept digits had nine bits in
+       gb_seq_launch and came to 515 limbs at this shape, so it wrapped to
+       3. The job then kept its digits in a region of 99 limbs (3 plus the
+       96 of the deepest rings), and its buffers ran past the region. The
+       count now has ten bits, and the job recomputes its ModUp with (2, 16)
+       rings.
+     - ``make test-top-ksr TOP_TESTS=top_review_wide_dnum6`` passes
+       (656,179 cycles, the dnum = 6 job at l+1 = 48 in 421,894)
    * - R4-4
      - No top-level test reset the block or launched other jobs while a
        rotation job's key traffic ran ahead, and F-4 had no directed test.

@@ -162,7 +162,7 @@ module gb_seq_ctx #(
   wire [9:0] kmac_p_final;
   wire [9:0] kmac_l_final;
   wire [9:0] tr_md_start;
-  wire [8:0] foot_keep;
+  wire [9:0] foot_keep;
   wire [9:0] rd_total;
 
   // Buffer plan
@@ -386,17 +386,17 @@ module gb_seq_ctx #(
   wire deep_ok = (ONE_LIMB_RINGS == 0);
   wire [9:0] keep_rings = deep_ok ? 10'd20 : 10'd0;
   wire [18:0] half_lines = SPAD_LINES[19:1];
-  wire [18:0] lines_keep = {9'd0, {1'b0, foot_keep} + keep_rings} << shift;
+  wire [18:0] lines_keep = {9'd0, foot_keep + keep_rings} << shift;
   wire [18:0] lines_foot = {10'd0, foot} << shift;
   wire fit_keep = rot_reg && (rots_reg != 4'd1) && (lines_keep <= free_lines) &&
                   ((lines_keep <= half_lines) || (lines_foot > half_lines));
 
   // Keep a second accumulator pair after the kept digits when it fits as well
-  wire [9:0] foot_two = {1'b0, foot_keep} + {3'd0, limbs, 1'b0} + {5'd0, specials, 1'b0};
+  wire [9:0] foot_two = foot_keep + {3'd0, limbs, 1'b0} + {5'd0, specials, 1'b0};
   wire [18:0] lines_two = {9'd0, foot_two + keep_rings} << shift;
   wire fit_two = fit_keep && (foot_two <= 10'd445) && (lines_two <= free_lines) &&
                  ((lines_two <= half_lines) || (lines_foot > half_lines));
-  wire [8:0] foot_plan = two_reg ? foot_two[8:0] : keep_reg ? foot_keep : foot;
+  wire [8:0] foot_plan = two_reg ? foot_two[8:0] : keep_reg ? foot_keep[8:0] : foot;
 
   // Choose the deepest rings that fit, leaving room for a second job
   // unless the job alone takes more than half of the scratchpad
@@ -619,7 +619,7 @@ module gb_seq_ctx #(
                                {3'd0, ka_depth};
             off_keep_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth};
             off_pair_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth} +
-                               foot_keep - foot;
+                               foot_keep[8:0] - foot;
             keep_job_reg    <= keep_reg;
             two_job_reg     <= two_reg;
             start_pulse_reg <= 1'b1;

@@ -42,7 +42,7 @@ module gb_seq_launch #(
     output wire [               9:0] kmac_p_final,
     output wire [               9:0] kmac_l_final,
     output wire [               9:0] tr_md_start,
-    output wire [               8:0] foot_keep,
+    output wire [               9:0] foot_keep,
     output wire [               9:0] rd_total
 );
 
@@ -64,7 +64,7 @@ module gb_seq_launch #(
   reg [            9:0] kmac_p_final_reg;
   reg [            9:0] kmac_l_final_reg;
   reg [            9:0] tr_md_start_reg;
-  reg [            8:0] foot_keep_reg;
+  reg [            9:0] foot_keep_reg;
   reg [            9:0] rd_total_reg;
 
   assign done = done_reg;
@@ -252,7 +252,9 @@ module gb_seq_launch #(
           kmac_p_final_reg <= kmac_total_reg - {4'd0, limbs - alpha_last_reg};
           kmac_l_final_reg <= kmac_total_reg - {4'd0, limbs - alpha_last_reg} - {6'd0, specials_reg};
           tr_md_start_reg <= kmac_total_reg - {4'd0, limbs};
-          foot_keep_reg <= foot_reg + kmac_total_reg[8:0] - {3'd0, limbs};
+          // Keep the tenth bit, because six digits of eight limbs with 12 special primes
+          // pass 511 limbs
+          foot_keep_reg <= {1'b0, foot_reg} + kmac_total_reg - {4'd0, limbs};
           rd_total_reg     <= kmac_total_reg + {4'd0, limbs} +
                           (add_c1 ? {3'd0, limbs, 1'b0} : {4'd0, limbs});
           if (overlap_done_reg) begin

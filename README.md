@@ -281,17 +281,14 @@ report these without failing CI.
   synthesized again.
 - The review of the rotation run-ahead and the per-port read limits (Design
   review chapter, R4-1 to R4-4) found two faults in rotation jobs with wide
-  key sets, neither fixed in this revision. A ROT job whose footprint and
-  kept digits come to more than 445 limbs still keeps its digits on the
-  full scratchpad at N = 2^12 and 2^13, and its region then passes the
-  nine-bit limb offsets: `top_review_kept_offsets` (N = 2^12, l+1 = 48,
-  K = 12, dnum = 5, R = 2, 459 limbs before its rings) ends OK with an
-  output that differs from the model, while the same job with dnum = 4 is
-  exact. A ROT job with l+1 = 48, K = 12 and dnum = 6 ends OK with both
-  outputs wrong on the 4 MiB scratchpad, where it repeats its ModUp
-  (`top_review_wide_dnum6`), and with other data it gave an NTT butterfly an
-  operand that is not reduced. The KS job of that shape is exact. No make
-  target runs `top_review_kept_offsets`, which needs the full scratchpad: run
+  key sets. R4-3 is fixed, and R4-1 is not fixed in this revision. A ROT job
+  whose footprint and kept digits come to more than 445 limbs still keeps
+  its digits on the full scratchpad at N = 2^12 and 2^13, and its region
+  then passes the nine-bit limb offsets: `top_review_kept_offsets`
+  (N = 2^12, l+1 = 48, K = 12, dnum = 5, R = 2, 459 limbs before its rings)
+  ends OK with an output that differs from the model, while the same job
+  with dnum = 4 is exact. No make target runs `top_review_kept_offsets`,
+  which needs the full scratchpad: run
   `build/top/ksr_full/Vtb_top +tests=top_review_kept_offsets` after
   `make test-top-uc6` has built that model. The Rotation jobs section of the
   Sequencer chapter still gives a limit of eight key b reads per port where
