@@ -500,11 +500,18 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        deepest rings) is exact, and the dnum = 5 job on the 4 MiB
        scratchpad, where it cannot keep its digits, is exact.
      - critical
-     - Not fixed in this revision. The keep decision needs the same bound
-       as the second pair (footprint and kept digits at most 445 limbs), or
-       the region offsets need a tenth bit.
-     - top_review_kept_offsets (fails, a known failure) and
-       top_review_wide_recompute (passes, 381,664 cycles)
+     - Fixed. The ring choices were summed in nine bits, so the (8, 32)
+       rings, 525 limbs, were taken with a region of 13 limbs. A job now
+       keeps its digits only when the footprint, the kept digits and the 20
+       limbs of the (2, 16) rings come to at most 511 limbs, and no ring
+       choice is taken that makes a region longer than 511 limbs, so every
+       offset keeps nine bits. The dnum = 5 job keeps its digits with
+       (4, 16) rings in 489 limbs. gb_seq_chk recounts the layout of every running job
+       from its shape and checks it against its region and the nine-bit
+       offsets (``a_region_size``, ``a_region_offsets``).
+     - ``build/top/ksr_full/Vtb_top +tests=top_review_kept_offsets`` (built
+       by the first command of ``make test-top-uc6``) passes on seed 1
+       (427,309 cycles, dnum = 4 in 183,575 and dnum = 5 in 229,387)
    * - R4-2
      - The Rotation jobs section of the Sequencer chapter still offers a key
        b fetch while its key port has fewer than eight of the job's reads in

@@ -215,13 +215,23 @@ takes (1, 1).
 
 A ROT job with R > 1 first decides whether it keeps its extended digits. It
 keeps them when the footprint plus the kept digits plus the 20 limbs of the
-(2, 16) ring choice fits the free space under the same half rule, and the
-ring depths are then chosen on top of that. The decision is registered, and
-the job requests its region from the second cycle of the wait. A job that
-keeps its digits requests its region only while a choice of at least (2, 16)
-fits, so a plan made before the other context took space waits a cycle and is
-made again. An R = 1 job never keeps its digits, and with
-``ONE_LIMB_RINGS = 1`` the 20 ring limbs are not counted.
+(2, 16) ring choice fits the free space under the same half rule and comes
+to at most 511 limbs, and the ring depths are then chosen on top of that.
+The decision is registered, and the job requests its region from the second
+cycle of the wait. A job that keeps its digits requests its region only
+while a choice of at least (2, 16) fits, so a plan made before the other
+context took space waits a cycle and is made again. An R = 1 job never keeps
+its digits, and with ``ONE_LIMB_RINGS = 1`` the 20 ring limbs are not
+counted.
+
+Every offset in a region has nine bits, so no region is longer than 511
+limbs, and a ring choice that would pass that length is not taken. The half
+rule alone does not bound the region on the full scratchpad, where half is
+1,824 limbs at N = 2^12. A job at N = 2^12 with l+1 = 48, K = 12, dnum = 5
+and R = 2 has a footprint of 207 limbs and 252 limbs of kept digits, so it
+keeps them with (4, 16) rings in a region of 489 limbs. The footprint plus
+the kept digits is counted in ten bits, because at the same shape with
+dnum = 6 it comes to 515 limbs, and that job recomputes its ModUp.
 
 The ring limbs are counted because a plan that keeps the digits beside
 one-limb rings is far slower than one that recomputes the ModUp. With a key a
@@ -589,7 +599,11 @@ write-back is issued while an input read of its context is outstanding or
 after one failed, that an automorphism command holds until taken, has an odd
 k and never has its source equal to its destination, and, in the builds with
 deep rings, that a region with kept digits has rings at least two limbs deep
-and a key a ring of at least 16 limbs (``a_kept_rings``). For the parts of a
+and a key a ring of at least 16 limbs (``a_kept_rings``). The end of a
+running job's buffers, recounted from its shape, its ring depths and its
+kept digits and pairs, must lie inside its region (``a_region_size``) and
+at most 512 limbs from its start, so that every offset fits nine bits
+(``a_region_offsets``). For the parts of a
 rotation job it checks that no key b, key a or x limb is started more than a
 ring's depth ahead of the key inner products completed in the job
 (``a_kb_ring``, ``a_ka_ring``, ``a_x_ring``), that the pass numbers keep the

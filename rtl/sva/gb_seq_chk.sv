@@ -63,7 +63,16 @@ module gb_seq_chk #(
     input logic [              19:0] x_ahead,
     input logic [              29:0] passes,
     input logic [               1:0] read_failed,
-    input logic [               5:0] fail_pass
+    input logic [               5:0] fail_pass,
+    input logic [               1:0] region_live,
+    input logic [               1:0] rot_job,
+    input logic [               1:0] two_job,
+    input logic [              17:0] off_tr,
+    input logic [              19:0] kmac_total,
+    input logic [              11:0] limbs,
+    input logic [               7:0] specials,
+    input logic [               7:0] shift,
+    input logic [              15:0] region_grains
 );
 
   localparam int TagCtx = `GB_TAG_W - 1;
@@ -347,6 +356,28 @@ module gb_seq_chk #(
         ((ring_depth[c*4+:4] >= 4'd2) && (ka_depth[c*6+:6] >= 6'd16)));
   end
 
+  // Keep the whole layout of a running job inside its region and every offset in it
+  // within nine bits. The end is recounted from the job's shape, not from the plan's sums.
+  for (genvar c = 0; c < 2; c++) begin : g_layout
+    wire [11:0] depth = {8'd0, ring_depth[c*4+:4]};
+    wire [11:0] rings = (rot_job[c] ? {depth[9:0], 2'b00} : {depth[10:0], 1'b0}) +
+                        {6'd0, kb_depth[c*6+:6]} + {6'd0, ka_depth[c*6+:6]};
+    wire [11:0] kept_limbs = {2'd0, kmac_total[c*10+:10]} - {6'd0, limbs[c*6+:6]};
+    wire [6:0] acc_limbs = {1'b0, limbs[c*6+:6]} + {3'd0, specials[c*4+:4]};
+    wire [11:0] kept = kept_region[c] ? kept_limbs : 12'd0;
+    wire [11:0] pair = two_job[c] ? {4'd0, acc_limbs, 1'b0} : 12'd0;
+    wire [11:0] layout_end = {3'd0, off_tr[c*9+:9]} + rings + kept + pair;
+    wire [22:0] layout_lines = {11'd0, layout_end} << shift[c*4+:4];
+
+    a_region_offsets :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !region_live[c] || (layout_end <= 12'd512));
+
+    a_region_size :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !region_live[c] || (layout_lines <= {7'd0, region_grains[c*8+:8], 8'd0}));
+  end
+
   wire [`GB_TAG_W-1:0] kexp_tag = kexp_cmd_data[`GB_KXC_TAG];
   wire [`GB_TAG_W-1:0] auto_tag = auto_cmd_data[`GB_AUC_TAG];
 
@@ -490,5 +521,17 @@ bind gb_seq gb_seq_chk #(
       g_ctx[1].u_ctx.rd_error && !g_ctx[1].u_ctx.wr_error,
       g_ctx[0].u_ctx.rd_error && !g_ctx[0].u_ctx.wr_error
     }),
-    .fail_pass      ({g_ctx[1].u_ctx.fail_pass, g_ctx[0].u_ctx.fail_pass})
+    .fail_pass      ({g_ctx[1].u_ctx.fail_pass, g_ctx[0].u_ctx.fail_pass}),
+    .region_live    ({
+      g_ctx[1].u_ctx.region_reg && g_ctx[1].u_ctx.running && region_valid_reg[1],
+      g_ctx[0].u_ctx.region_reg && g_ctx[0].u_ctx.running && region_valid_reg[0]
+    }),
+    .rot_job        ({g_ctx[1].u_ctx.rot_reg, g_ctx[0].u_ctx.rot_reg}),
+    .two_job        ({g_ctx[1].u_ctx.two_job_reg, g_ctx[0].u_ctx.two_job_reg}),
+    .off_tr         ({g_ctx[1].u_ctx.off_tr, g_ctx[0].u_ctx.off_tr}),
+    .kmac_total     ({g_ctx[1].u_ctx.kmac_total, g_ctx[0].u_ctx.kmac_total}),
+    .limbs          ({g_ctx[1].u_ctx.limbs, g_ctx[0].u_ctx.limbs}),
+    .specials       ({g_ctx[1].u_ctx.specials, g_ctx[0].u_ctx.specials}),
+    .shift          ({g_ctx[1].u_ctx.shift, g_ctx[0].u_ctx.shift}),
+    .region_grains  ({region_grains_reg[1], region_grains_reg[0]})
 );

@@ -386,9 +386,12 @@ module gb_seq_ctx #(
   wire deep_ok = (ONE_LIMB_RINGS == 0);
   wire [9:0] keep_rings = deep_ok ? 10'd20 : 10'd0;
   wire [18:0] half_lines = SPAD_LINES[19:1];
-  wire [18:0] lines_keep = {9'd0, foot_keep + keep_rings} << shift;
+  // The region must also end within 511 limbs, because every offset in it has nine bits
+  wire [9:0] foot_keep_rings = foot_keep + keep_rings;
+  wire [18:0] lines_keep = {9'd0, foot_keep_rings} << shift;
   wire [18:0] lines_foot = {10'd0, foot} << shift;
-  wire fit_keep = rot_reg && (rots_reg != 4'd1) && (lines_keep <= free_lines) &&
+  wire fit_keep = rot_reg && (rots_reg != 4'd1) && !foot_keep_rings[9] &&
+                  (lines_keep <= free_lines) &&
                   ((lines_keep <= half_lines) || (lines_foot > half_lines));
 
   // Keep a second accumulator pair after the kept digits when it fits as well
@@ -401,13 +404,20 @@ module gb_seq_ctx #(
   // Choose the deepest rings that fit, leaving room for a second job
   // unless the job alone takes more than half of the scratchpad
   wire [18:0] lines_min = {10'd0, foot_plan} << shift;
-  // A rotation job has five rings of depth D and a KS job three
-  wire [18:0] lines_o0 = {10'd0, foot_plan + (rot_reg ? 9'd66 : 9'd52)} << shift;
-  wire [18:0] lines_o1 = {10'd0, foot_plan + (rot_reg ? 9'd30 : 9'd24)} << shift;
-  wire [18:0] lines_o2 = {10'd0, foot_plan + (rot_reg ? 9'd20 : 9'd18)} << shift;
-  wire [18:0] lines_o3 = {10'd0, foot_plan + 9'd15} << shift;
-  wire [18:0] lines_o4 = {10'd0, foot_plan + (rot_reg ? 9'd12 : 9'd10)} << shift;
-  wire [18:0] lines_o5 = {10'd0, foot_plan + 9'd7} << shift;
+  // A rotation job has five rings of depth D and a KS job three. A choice whose region
+  // passes 511 limbs is never taken, so that no offset wraps.
+  wire [9:0] foot_o0 = {1'b0, foot_plan} + (rot_reg ? 10'd66 : 10'd52);
+  wire [9:0] foot_o1 = {1'b0, foot_plan} + (rot_reg ? 10'd30 : 10'd24);
+  wire [9:0] foot_o2 = {1'b0, foot_plan} + (rot_reg ? 10'd20 : 10'd18);
+  wire [9:0] foot_o3 = {1'b0, foot_plan} + 10'd15;
+  wire [9:0] foot_o4 = {1'b0, foot_plan} + (rot_reg ? 10'd12 : 10'd10);
+  wire [9:0] foot_o5 = {1'b0, foot_plan} + 10'd7;
+  wire [18:0] lines_o0 = {9'd0, foot_o0} << shift;
+  wire [18:0] lines_o1 = {9'd0, foot_o1} << shift;
+  wire [18:0] lines_o2 = {9'd0, foot_o2} << shift;
+  wire [18:0] lines_o3 = {9'd0, foot_o3} << shift;
+  wire [18:0] lines_o4 = {9'd0, foot_o4} << shift;
+  wire [18:0] lines_o5 = {9'd0, foot_o5} << shift;
   wire big_job = (lines_min > half_lines);
   // A rotation job takes a key b ring of 32 limbs first, so that the key ports run ahead of the
   // key inner product while it waits for an accumulator pair. The region's offsets stay
@@ -416,12 +426,18 @@ module gb_seq_ctx #(
   wire [18:0] lines_od = {9'd0, foot_deep} << shift;
   wire fit_od = deep_ok && rot_reg && !foot_deep[9] && (lines_od <= free_lines) &&
                 ((lines_od <= half_lines) || big_job);
-  wire fit_o0 = deep_ok && (lines_o0 <= free_lines) && ((lines_o0 <= half_lines) || big_job);
-  wire fit_o1 = deep_ok && (lines_o1 <= free_lines) && ((lines_o1 <= half_lines) || big_job);
-  wire fit_o2 = deep_ok && (lines_o2 <= free_lines) && ((lines_o2 <= half_lines) || big_job);
-  wire fit_o3 = deep_ok && (lines_o3 <= free_lines) && ((lines_o3 <= half_lines) || big_job);
-  wire fit_o4 = deep_ok && (lines_o4 <= free_lines) && ((lines_o4 <= half_lines) || big_job);
-  wire fit_o5 = deep_ok && (lines_o5 <= free_lines) && ((lines_o5 <= half_lines) || big_job);
+  wire fit_o0 = deep_ok && !foot_o0[9] && (lines_o0 <= free_lines) &&
+                ((lines_o0 <= half_lines) || big_job);
+  wire fit_o1 = deep_ok && !foot_o1[9] && (lines_o1 <= free_lines) &&
+                ((lines_o1 <= half_lines) || big_job);
+  wire fit_o2 = deep_ok && !foot_o2[9] && (lines_o2 <= free_lines) &&
+                ((lines_o2 <= half_lines) || big_job);
+  wire fit_o3 = deep_ok && !foot_o3[9] && (lines_o3 <= free_lines) &&
+                ((lines_o3 <= half_lines) || big_job);
+  wire fit_o4 = deep_ok && !foot_o4[9] && (lines_o4 <= free_lines) &&
+                ((lines_o4 <= half_lines) || big_job);
+  wire fit_o5 = deep_ok && !foot_o5[9] && (lines_o5 <= free_lines) &&
+                ((lines_o5 <= half_lines) || big_job);
   wire fit_min = (lines_min <= free_lines);
   // A plan with kept digits waits for rings at least two limbs deep, because the other
   // context may have taken space since the plan was registered

@@ -279,20 +279,9 @@ report these without failing CI.
   run-ahead of rotation key traffic, the per-port read limits, two lane
   seeds per cycle and two line reads in the write engine) and were not
   synthesized again.
-- The review of the rotation run-ahead and the per-port read limits (Design
-  review chapter, R4-1 to R4-4) found two faults in rotation jobs with wide
-  key sets. R4-3 is fixed, and R4-1 is not fixed in this revision. A ROT job
-  whose footprint and kept digits come to more than 445 limbs still keeps
-  its digits on the full scratchpad at N = 2^12 and 2^13, and its region
-  then passes the nine-bit limb offsets: `top_review_kept_offsets`
-  (N = 2^12, l+1 = 48, K = 12, dnum = 5, R = 2, 459 limbs before its rings)
-  ends OK with an output that differs from the model, while the same job
-  with dnum = 4 is exact. No make target runs `top_review_kept_offsets`,
-  which needs the full scratchpad: run
-  `build/top/ksr_full/Vtb_top +tests=top_review_kept_offsets` after
-  `make test-top-uc6` has built that model. The Rotation jobs section of the
-  Sequencer chapter still gives a limit of eight key b reads per port where
-  the design keeps two (R4-2).
+- The Rotation jobs section of the Sequencer chapter still gives a limit of
+  eight key b reads per port where the design keeps two (Design review
+  chapter, R4-2).
 - gb_seq keeps at most two reads open per port and context because each
   gb_dma read engine queues four limbs behind gb_dma's single command
   register. The two numbers are separate constants in gb_seq_dma_gen and
