@@ -521,8 +521,8 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        back every write-back and c read behind it, which made use case 6
        take 87.4 % in the first version of the run-ahead.
      - minor
-     - Not fixed in this revision. The Rotation jobs section must give the
-       limit of two.
+     - Fixed. The Rotation jobs section gives the limit of two
+       (``GB_SEQ_RD_OPEN``).
      - none needed; the limit of two is the one that ``make test-top-ksr``
        and ``make test-top-uc6`` run
    * - R4-3

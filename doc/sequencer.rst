@@ -520,12 +520,14 @@ earlier passes, the key inner product and automorphisms of pass r+1 under
 the ModDown and write-back of pass r, and the ModDown of pass r+1 under the
 write-back of pass r. Two outstanding writes keep the write channel busy,
 and the limit leaves the rest of the gb_dma command queue to the key b
-fetch. A key b fetch is offered only while its key port has fewer than eight
-of the job's reads in flight, the open limit of a gb_dma key engine, because
-gb_dma takes commands through one register and a fetch waiting there for its
-engine would hold back every write-back and c read behind it. For the same
-reason the write-back is built ahead of the key b fetch. A key b part entering a pass reads that pass's key b base from the
-context's copy of the key directory, and the front reads the pass's Galois
+fetch. A key b fetch is offered only while its key port has fewer than two
+of the job's reads in flight (``GB_SEQ_RD_OPEN``), the limit of every read
+described under Scoreboard. Two contexts then never put more reads at a key
+engine than the four it queues, and no fetch waits in gb_dma's command
+register, where it would hold back every write-back and c read behind it.
+For the same reason the write-back is built ahead of the key b fetch. A key
+b part entering a pass reads that pass's key b base from the context's copy
+of the key directory, and the front reads the pass's Galois
 element from a second copy. While the front is a pass ahead, the back sees
 the key inner product count as complete, and gb_auto builds the c limbs of
 the pass behind ahead of the digit limbs of the pass ahead. While the back is

@@ -279,9 +279,6 @@ report these without failing CI.
   run-ahead of rotation key traffic, the per-port read limits, two lane
   seeds per cycle and two line reads in the write engine) and were not
   synthesized again.
-- The Rotation jobs section of the Sequencer chapter still gives a limit of
-  eight key b reads per port where the design keeps two (Design review
-  chapter, R4-2).
 - gb_seq keeps at most two reads open per port and context because each
   gb_dma read engine queues four limbs behind gb_dma's single command
   register. The two numbers are separate constants in gb_seq_dma_gen and
