@@ -511,7 +511,11 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        offsets (``a_region_size``, ``a_region_offsets``).
      - ``build/top/ksr_full/Vtb_top +tests=top_review_kept_offsets`` (built
        by the first command of ``make test-top-uc6``) passes on seed 1
-       (427,309 cycles, dnum = 4 in 183,575 and dnum = 5 in 229,387)
+       (427,309 cycles, dnum = 4 in 183,575 and dnum = 5 in 229,387).
+       ``make test-top-ksr`` with TOP_TESTS naming top_rot, top_rot_mixed,
+       top_rot_recompute, top_rot_key_error_ahead, top_rot_abort_ahead and
+       top_review_wide_recompute passes on seed 1, the last with its job in
+       381,852 cycles, and top_uc6 still takes 326,247 cycles (56.1 %)
    * - R4-2
      - The Rotation jobs section of the Sequencer chapter still offers a key
        b fetch while its key port has fewer than eight of the job's reads in
