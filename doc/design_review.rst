@@ -546,7 +546,9 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        3. The job then kept its digits in a region of 99 limbs (3 plus the
        96 of the deepest rings), and its buffers ran past the region. The
        count now has ten bits, and the job recomputes its ModUp with (2, 16)
-       rings.
+       rings. On a copy of the RTL with the nine-bit count, the new
+       ``a_region_offsets`` of gb_seq_chk stops the test at cycle 234,478,
+       as the job takes its region.
      - ``make test-top-ksr TOP_TESTS=top_review_wide_dnum6`` passes
        (656,179 cycles, the dnum = 6 job at l+1 = 48 in 421,894)
    * - R4-4
