@@ -508,7 +508,9 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        offset keeps nine bits. The dnum = 5 job keeps its digits with
        (4, 16) rings in 489 limbs. gb_seq_chk recounts the layout of every running job
        from its shape and checks it against its region and the nine-bit
-       offsets (``a_region_size``, ``a_region_offsets``).
+       offsets (``a_region_size``, ``a_region_offsets``). On a copy of the
+       RTL with the ring choices summed in nine bits, ``a_region_offsets``
+       stops the test at cycle 198,223, in the dnum = 5 job.
      - ``build/top/ksr_full/Vtb_top +tests=top_review_kept_offsets`` (built
        by the first command of ``make test-top-uc6``) passes on seed 1
        (427,309 cycles, dnum = 4 in 183,575 and dnum = 5 in 229,387).
