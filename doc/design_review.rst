@@ -517,11 +517,24 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        deepest rings) is exact, and the dnum = 5 job on the 4 MiB
        scratchpad, where it cannot keep its digits, is exact.
      - critical
-     - Not fixed in this revision. The keep decision needs the same bound
-       as the second pair (footprint and kept digits at most 445 limbs), or
-       the region offsets need a tenth bit.
-     - top_review_kept_offsets (fails, a known failure) and
-       top_review_wide_recompute (passes, 381,664 cycles)
+     - Fixed. The ring choices were summed in nine bits, so the (8, 32)
+       rings, 525 limbs, were taken with a region of 13 limbs. A job now
+       keeps its digits only when the footprint, the kept digits and the 20
+       limbs of the (2, 16) rings come to at most 511 limbs, and no ring
+       choice is taken that makes a region longer than 511 limbs, so every
+       offset keeps nine bits. The dnum = 5 job keeps its digits with
+       (4, 16) rings in 489 limbs. gb_seq_chk recounts the layout of every running job
+       from its shape and checks it against its region and the nine-bit
+       offsets (``a_region_size``, ``a_region_offsets``). On a copy of the
+       RTL with the ring choices summed in nine bits, ``a_region_offsets``
+       stops the test at cycle 198,223, in the dnum = 5 job.
+     - ``build/top/ksr_full/Vtb_top +tests=top_review_kept_offsets`` (built
+       by the first command of ``make test-top-uc6``) passes on seed 1
+       (427,309 cycles, dnum = 4 in 183,575 and dnum = 5 in 229,387).
+       ``make test-top-ksr`` with TOP_TESTS naming top_rot, top_rot_mixed,
+       top_rot_recompute, top_rot_key_error_ahead, top_rot_abort_ahead and
+       top_review_wide_recompute passes on seed 1, the last with its job in
+       381,852 cycles, and top_uc6 still takes 326,247 cycles (56.1 %)
    * - R4-2
      - The Rotation jobs section of the Sequencer chapter still offers a key
        b fetch while its key port has fewer than eight of the job's reads in
@@ -531,8 +544,8 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        back every write-back and c read behind it, which made use case 6
        take 87.4 % in the first version of the run-ahead.
      - minor
-     - Not fixed in this revision. The Rotation jobs section must give the
-       limit of two.
+     - Fixed. The Rotation jobs section gives the limit of two
+       (``GB_SEQ_RD_OPEN``).
      - none needed; the limit of two is the one that ``make test-top-ksr``
        and ``make test-top-uc6`` run
    * - R4-3
@@ -547,8 +560,16 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        dnum = 5 ROT job at l+1 = 48 are exact, so the fault lies in the
        rotation path at this shape. It was not narrowed further.
      - critical
-     - Not fixed in this revision.
-     - top_review_wide_dnum6 (fails, a known failure)
+     - Fixed. The footprint plus the kept digits had nine bits in
+       gb_seq_launch and came to 515 limbs at this shape, so it wrapped to
+       3. The job then kept its digits in a region of 99 limbs (3 plus the
+       96 of the deepest rings), and its buffers ran past the region. The
+       count now has ten bits, and the job recomputes its ModUp with (2, 16)
+       rings. On a copy of the RTL with the nine-bit count, the new
+       ``a_region_offsets`` of gb_seq_chk stops the test at cycle 234,478,
+       as the job takes its region.
+     - ``make test-top-ksr TOP_TESTS=top_review_wide_dnum6`` passes
+       (656,179 cycles, the dnum = 6 job at l+1 = 48 in 421,894)
    * - R4-4
      - No top-level test reset the block or launched other jobs while a
        rotation job's key traffic ran ahead, and F-4 had no directed test.
