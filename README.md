@@ -70,6 +70,35 @@ What the repository holds and what its tests show:
   line buffers in register-file macros (gb_dma), and the 64 MiB scratchpad
   with its aging arbiter (gb_spad).
 
+## Release status
+
+This revision is the candidate for release 1.0 and is not yet released.
+Every feature above is built in both builds, and no data corruption or hang
+is known: the faults that the last review and the soak found (Design review
+chapter, F-5, R4-1 and R4-3) are fixed, each with a test that failed before
+its fix. The release is held back by checks that the requirements set for a
+release and that have not passed here:
+
+- `make synth` of the full-size gb_top has not run, because the models of
+  gb_auto, gb_xpose and gb_ntt were not built in time. Every unit meets
+  2,778 ps on its own (synthesis table), and gb_spad has no timing of its own.
+- `make pnr` has routed and signed off gb_modmul, gb_ntt_bfly, gb_ntt_sched
+  and gb_cmd (the last with KSR = 0 on an earlier commit; layout table). The
+  other units it lists have not finished.
+- The synthesized netlist has passed a top-level test only with the gb_cmd
+  netlist of an earlier commit in place of its RTL, and reset from unknown
+  state only with the gb_cmd and gb_seq netlists. The netlist of the whole
+  gb_top is too large to simulate here.
+- Use case 6 misses its target: 56.1 % of eight separate key switches
+  against 55 %.
+- Line and branch coverage was not measured again on this revision, two
+  test plan cover points (N = 2^15 and 2^16) have not been counted, and
+  several long targets have not completed on this revision (runs table
+  below).
+
+The figures, with the make target that measured each, are in Measured
+results, and every miss, waiver and run not made is in Known issues.
+
 ## Using the repository
 
 | command | what it does |
@@ -218,8 +247,8 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_ntt_bfly | full | 8c177e6 | 0 | 0 | +841.7 / +1,876.7 ps | +13.5 / +13.4 ps | 41 % | 8,552 | 26,040 | `pnr-ntt_bfly` |
 | gb_ntt_sched | full | 697e3ee | 0 | 0 | +341.0 / +758.5 ps | +63.9 / +42.4 ps | 44 % | 268 | 1,118 | `pnr-ntt_sched` |
 | gb_ntt_lead | full | 8c177e6 | not finished, queued behind gb_cmd after an earlier attempt reached detailed routing | | | | | | | `pnr-ntt_lead` |
-| gb_cmd | full, KSR = 0 | 8c177e6 | not finished, in the second iteration of detailed routing | | | | | | | `pnr-cmd` |
-| gb_cmd | full, KSR = 1 | 763b79b | not finished, in global placement | | | | | | | `pnr-cmd` |
+| gb_cmd | full, KSR = 0 | 8c177e6 | 0 | 0 | +66.9 / +610.0 ps | +40.9 / +25.3 ps | 43 % | 9,781 | 30,974 | `pnr-cmd` |
+| gb_cmd | full, KSR = 1 | 763b79b | stopped in global placement, to leave the machine to the KSR = 0 run | | | | | | | `pnr-cmd` |
 | gb_kexp_lane | full | 140df8a | not finished, in global routing | | | | | | | `pnr-kexp_lane` |
 | gb_bconv_mac_group | OUT_LANES = 1 | 140df8a | stopped after placement | | | | | | | `pnr-bconv_mac_group` |
 
@@ -321,12 +350,14 @@ report these without failing CI.
   top-level test has run on the gb_seq netlist or on the fixed gb_cmd
   netlist. gb_param has not been run as a netlist. gb_modmul and gb_cmd pass their unit tests
   as netlists (`gate-modmul`, `gate-cmd`).
-- Layout: gb_modmul, gb_ntt_bfly and gb_ntt_sched are routed and signed
-  off at both corners (layout table). The other layout runs had not
-  finished when this revision was made. gb_cmd with KSR = 0 on commit
-  8c177e6 was in the second iteration of detailed routing (7,307
-  violations after the first, 9.7 GB), and gb_ntt_lead, queued behind it,
-  had reached detailed routing in an earlier attempt that was stopped.
+- Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched and gb_cmd are routed and
+  signed off at both corners (layout table). gb_cmd was laid out with
+  KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN and
+  S_CONS changes of this revision, after 3 hours 13 minutes of detailed
+  routing on the shared machine (10.3 GB). Its KSR = 1 run on the fixed RTL
+  was stopped in global placement. The other layout runs had not finished
+  when this revision was made. gb_ntt_lead, queued behind gb_cmd, had
+  reached detailed routing in an earlier attempt that was stopped.
   gb_kexp_lane (commit 140df8a) was in the pin access of global routing,
   with +634 ps of setup slack and no hold violation at the slow corner after
   clock tree synthesis. gb_cmd with KSR = 1 and the record arbiter fix
