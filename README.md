@@ -187,7 +187,7 @@ state of the design than this revision, the row says so.
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
 | KSR top level (304 rows) with the gb_cmd (28,604 cells) and gb_seq (74,949 cells, 16 RAM macros) netlists of commit 140df8a, without their bound checkers | from unknown state in Icarus every port refuses transfers and irq is low during the 16-cycle reset, every control output of the ports, gb_cmd, gb_seq and gb_param is known in the 16 cycles after it, and ID and CONFIG read correctly from the first cycle; the same holds with the gb_cmd netlist of this revision (28,588 cells) and gb_seq as RTL; with the gb_cmd netlist of commit 140df8a and gb_seq as RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator (`TOP_SEED=1`); the Verilator build with both netlists has not completed (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-reset`, `gate-top-sim` |
-| CI (`bash .ci/run`) on a loaded shared machine | 23 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures); 56 minutes on two cores with `taskset` on an earlier revision (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
+| CI (`bash .ci/run`) in a fresh clone with an empty HOME | 22.7 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures), with two layout runs and one synthesis at the lowest scheduling priority on the same machine; 56 minutes on two cores with `taskset` on an earlier revision (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
 buffering. Every unit is synthesized at full size. Repeated blocks (lane
@@ -465,10 +465,12 @@ report these without failing CI.
   the gb_dma tag instead of bit 6 until commit cd8001e, so their hits in runs
   before it, including the `make test` hit of `c_rderr_key1_slverr_kmac`,
   are not valid.
-- CI was timed only on a machine loaded by other builds: 23 minutes on
-  eight cores on this revision's code, against an aim of about 15. The
-  two-core run (56 minutes) was made on an earlier revision, and CI has not
-  been timed on an idle two-core machine.
+- CI takes 22.7 minutes on eight cores on this revision's code, against an
+  aim of about 15, measured while two layout runs and one synthesis ran at
+  the lowest priority on the same machine. The quick top-level suites and
+  the short soak are the longest part (12 to 18 minutes each, side by side),
+  followed by the mutants (about 4 minutes). The two-core run (56 minutes)
+  was made on an earlier revision.
 - gb_ntt.v holds about 630 lines of logic, slightly over the 600-line split
   guideline.
 
