@@ -9,53 +9,6 @@ namespace gbtb {
 
 namespace {
 
-constexpr uint8_t kFill = 0x5A;
-
-// Galois elements 5^(2^r) mod 2N, the last one 2N-1
-std::vector<uint32_t> rotation_elements(int logn, int count) {
-  const uint64_t two_n = uint64_t(2) << logn;
-  std::vector<uint32_t> k;
-  uint64_t power = 5;
-  for (int r = 0; r < count; r++) {
-    k.push_back(r == 7 ? uint32_t(two_n - 1) : uint32_t(power));
-    power = power * power % two_n;
-  }
-  return k;
-}
-
-// Image whose key sets are rotation keys of one dnum and l_max, keys in both memories
-gbm::Image rotation_image(Env& env, int logn, int nq, int np, int dnum, int lmax,
-                          const std::vector<uint32_t>& galois, uint64_t seed) {
-  std::vector<KeyDef> keys(galois.size(), KeyDef{dnum, lmax});
-  gbm::Image img = make_image(env, logn, nq, np, keys, seed, false);
-  gbm::Rng rng(seed * 31 + 7);
-  gbm::IntPoly s = rng.ternary(img.n(), gbm::kSecretWeight);
-  const uint64_t lb = gbm::limb_bytes(logn);
-  for (size_t r = 0; r < galois.size(); r++) {
-    img.keyset[r].galois = galois[r];
-    gbm::store_keyset(env.model_mem, img, int(r), s, gbm::automorphism_coeff(s, galois[r]), rng);
-    env.sync_to_design(img.keyset[r].b_base, uint64_t(dnum) * img.basis() * lb);
-  }
-  return img;
-}
-
-gbm::Desc rotation_desc(Env& env, const gbm::Image& img, int slot, int keyset, int rots, int l,
-                        bool rescale, uint32_t tag, std::mt19937_64& rng) {
-  gbm::Desc d;
-  d.opcode = gbm::OP_ROT;
-  d.slot = uint8_t(slot);
-  d.keyset = uint8_t(keyset);
-  d.rots = uint8_t(rots);
-  d.level = uint8_t(l);
-  d.rescale = rescale;
-  d.input = make_poly(env, img, l + 1, rng);
-  d.c0 = make_poly(env, img, l + 1, rng);
-  d.stride = (2 * uint64_t(l + 1) * gbm::limb_bytes(img.logn) + 0xFFF) & ~0xFFFull;
-  d.dest = env.alloc(d.stride * rots);
-  env.host_write(d.dest, std::vector<uint8_t>(d.stride * rots, kFill));
-  d.host_tag = tag;
-  return d;
-}
 
 // A KS job that writes over its own c0
 gbm::Desc in_place_desc(Env& env, const gbm::Image& img, int slot, int l, uint32_t tag,
@@ -211,7 +164,7 @@ void test_review_abort_pair_sweep(Env& env) {
   const int offsets = int(plusarg_u64(env, "offsets", 16));
   env.set_deadline(uint64_t(offsets) * 90000 + 600000);
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
-  gbm::Image rot = rotation_image(env, 12, 4, 2, 2, 3, rotation_elements(12, 8), 311);
+  gbm::Image rot = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 311);
   load(env, 0, 0, rot, 0x300);
   progress("building a relinearization key (N = 2^12, l = 7, K = 4, dnum = 2)");
   gbm::Image relin = make_image(env, 12, 8, 4, {{2, 7}}, 312);
@@ -230,7 +183,7 @@ void test_review_abort_pair_sweep(Env& env) {
     const uint64_t ks_lag = (uint64_t(i) % 3) * 700;
     const int first_q = (i % 2) ? 1 : 0;
 
-    gbm::Desc rd = rotation_desc(env, rot, 0, 0, 8, 3, true, tag++, rng);
+    gbm::Desc rd = rot_desc(env, rot, 0, 0, 8, 3, true, tag++, rng);
     gbm::Desc kd = in_place_desc(env, relin, 1, 7, tag++, rng);
     std::vector<size_t> writes;
     for (int k = 0; k < rd.rots; k++)
@@ -285,7 +238,7 @@ void test_review_abort_pair_sweep(Env& env) {
     // whole scratchpad
     if (i % 8 == 7 || i == offsets - 1) {
       size_t n = env.records.size();
-      env.submit(0, rotation_desc(env, rot, 0, 0, 2, 3, true, tag++, rng));
+      env.submit(0, rot_desc(env, rot, 0, 0, 2, 3, true, tag++, rng));
       env.submit(1, in_place_desc(env, relin, 1, 7, tag++, rng));
       env.wait_records(n + 2);
       run_whole_scratchpad_job(env, big, 2, 2, tag++, rng);
@@ -304,12 +257,12 @@ void test_review_launch_ahead(Env& env) {
   std::mt19937_64 rng(env.seed + 302);
   standard_setup(env);
   progress("building eight rotation key sets and a relinearization key");
-  gbm::Image rot = rotation_image(env, 12, 4, 2, 2, 3, rotation_elements(12, 8), 321);
+  gbm::Image rot = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 321);
   load(env, 0, 0, rot, 0x320);
   gbm::Image relin = make_image(env, 12, 8, 4, {{2, 7}}, 322);
   load(env, 1, 1, relin, 0x321);
 
-  gbm::Desc rd = rotation_desc(env, rot, 0, 0, 8, 3, true, 0x322, rng);
+  gbm::Desc rd = rot_desc(env, rot, 0, 0, 8, 3, true, 0x322, rng);
   std::vector<PassWatch> passes = watch_passes(env, rot, rd);
   size_t n = env.records.size();
   env.submit(0, rd);
@@ -321,8 +274,8 @@ void test_review_launch_ahead(Env& env) {
   gbm::Desc over_input = ks_desc(env, relin, 1, 0, 6, false, true, 0x324, rng);
   over_input.dest = over_input.input;
   env.submit(1, over_input);
-  env.submit(2, rotation_desc(env, rot, 0, 3, 1, 3, true, 0x325, rng));
-  env.submit(3, rotation_desc(env, rot, 0, 6, 2, 3, false, 0x326, rng));
+  env.submit(2, rot_desc(env, rot, 0, 3, 1, 3, true, 0x325, rng));
+  env.submit(3, rot_desc(env, rot, 0, 6, 2, 3, false, 0x326, rng));
   env.wait_records(n + 5);
   for (size_t i = n; i < env.records.size(); i++)
     progress("tag %#llx: status %llu ROTS_DONE %llu", env.records[i].rec.host_tag,
@@ -338,12 +291,12 @@ void test_review_reset_ahead(Env& env) {
   std::mt19937_64 rng(env.seed + 303);
   standard_setup(env);
   progress("building eight rotation key sets and a relinearization key");
-  gbm::Image rot = rotation_image(env, 12, 4, 2, 2, 3, rotation_elements(12, 8), 331);
+  gbm::Image rot = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 331);
   load(env, 0, 0, rot, 0x330);
   gbm::Image relin = make_image(env, 12, 8, 4, {{2, 7}}, 332);
   load(env, 1, 1, relin, 0x331);
 
-  gbm::Desc rd = rotation_desc(env, rot, 0, 0, 8, 3, true, 0x332, rng);
+  gbm::Desc rd = rot_desc(env, rot, 0, 0, 8, 3, true, 0x332, rng);
   std::vector<PassWatch> passes = watch_passes(env, rot, rd);
   env.enqueue_unchecked(0, rd);
   env.doorbell(0);
@@ -379,14 +332,13 @@ void test_review_reset_ahead(Env& env) {
   load(env, 0, 0, rot, 0x334);
   load(env, 1, 1, relin, 0x335);
   size_t n = env.records.size();
-  env.submit(0, rotation_desc(env, rot, 0, 0, 8, 3, true, 0x336, rng));
+  env.submit(0, rot_desc(env, rot, 0, 0, 8, 3, true, 0x336, rng));
   env.submit(1, in_place_desc(env, relin, 1, 7, 0x337, rng));
   env.wait_records(n + 2);
   for (size_t i = n; i < env.records.size(); i++)
     progress("tag %#llx after the reset: status %llu ROTS_DONE %llu", env.records[i].rec.host_tag,
              env.records[i].rec.status, env.records[i].rec.rots_done);
 }
-
 
 // R = 2 at N = 2^12 with l+1 = 48 and K = 12: submit one job with key sets of the given dnum
 // and check it against the model
@@ -405,11 +357,11 @@ void run_wide_rotation(Env& env, int slot, int dnum, uint64_t seed, uint32_t tag
               (long long)capacity, keeps ? "kept" : "not kept, ModUp repeated");
   std::fflush(stdout);
   progress("building two rotation key sets (48 Q and 12 P primes)");
-  gbm::Image img = rotation_image(env, logn, nq, np, dnum, l, rotation_elements(logn, rots), seed);
+  gbm::Image img = rot_image(env, logn, nq, np, dnum, l, galois_elements(logn, rots), seed);
   load(env, 0, slot, img, tag);
   expect_eq(env, env.records.back().rec.status, gbm::ST_OK, "status of the image load");
   progress("running the model");
-  gbm::Desc d = rotation_desc(env, img, slot, 0, rots, l, true, tag + 1, rng);
+  gbm::Desc d = rot_desc(env, img, slot, 0, rots, l, true, tag + 1, rng);
   size_t n = env.records.size();
   const uint64_t c = env.cycle;
   env.submit(0, d);
@@ -462,10 +414,10 @@ void test_review_wide_dnum6(Env& env) {
   report("KS job, l+1 = 48, K = 12, dnum = 6");
 
   progress("building two rotation key sets with dnum = 6 (N = 2^12, 12 Q and 4 P primes)");
-  gbm::Image small = rotation_image(env, 12, 12, 4, 6, 11, rotation_elements(12, 2), 346);
+  gbm::Image small = rot_image(env, 12, 12, 4, 6, 11, galois_elements(12, 2), 346);
   load(env, 0, 2, small, 0x363);
   n = env.records.size();
-  env.submit(0, rotation_desc(env, small, 2, 0, 2, 11, true, 0x364, rng));
+  env.submit(0, rot_desc(env, small, 2, 0, 2, 11, true, 0x364, rng));
   env.wait_records(n + 1);
   report("ROT job, R = 2, l+1 = 12, K = 4, dnum = 6");
 

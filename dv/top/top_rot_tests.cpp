@@ -11,76 +11,6 @@ namespace gbtb {
 namespace {
 
 constexpr double kUc6CycleShare = 0.55;
-constexpr uint8_t kFill = 0x5A;
-
-// Galois elements of up to eight rotations: 5^(2^r) mod 2N, then 2N-1
-std::vector<uint32_t> galois_elements(int logn, int count) {
-  const uint64_t two_n = uint64_t(2) << logn;
-  std::vector<uint32_t> k;
-  uint64_t power = 5;
-  for (int r = 0; r < count; r++) {
-    k.push_back(r == 7 ? uint32_t(two_n - 1) : uint32_t(power));
-    power = power * power % two_n;
-  }
-  return k;
-}
-
-struct RotSet {
-  int dnum, lmax;
-  uint32_t galois;
-};
-
-// Image whose first key sets are rotation keys, each with the target sigma_k(s); key sets in
-// `extra` follow without stored keys
-gbm::Image rot_image(Env& env, int logn, int nq, int np, const std::vector<RotSet>& sets,
-                     uint64_t seed, const std::vector<KeyDef>& extra = {}) {
-  std::vector<KeyDef> keys;
-  for (const RotSet& r : sets) keys.push_back({r.dnum, r.lmax});
-  keys.insert(keys.end(), extra.begin(), extra.end());
-  gbm::Image img = make_image(env, logn, nq, np, keys, seed, false);
-  gbm::Rng rng(seed * 31 + 7);
-  gbm::IntPoly s = rng.ternary(img.n(), gbm::kSecretWeight);
-  uint64_t lb = gbm::limb_bytes(logn);
-  for (size_t r = 0; r < sets.size(); r++) {
-    img.keyset[r].galois = sets[r].galois;
-    gbm::store_keyset(env.model_mem, img, int(r), s, gbm::automorphism_coeff(s, sets[r].galois),
-                      rng);
-    env.sync_to_design(img.keyset[r].b_base, uint64_t(sets[r].dnum) * img.basis() * lb);
-  }
-  return img;
-}
-
-// The same with one dnum and l_max for every rotation key set
-gbm::Image rot_image(Env& env, int logn, int nq, int np, int dnum, int lmax,
-                     const std::vector<uint32_t>& galois, uint64_t seed,
-                     const std::vector<KeyDef>& extra = {}) {
-  std::vector<RotSet> sets;
-  for (uint32_t k : galois) sets.push_back({dnum, lmax, k});
-  return rot_image(env, logn, nq, np, sets, seed, extra);
-}
-
-// Distance between successive outputs, and the destination of R outputs filled with kFill
-uint64_t rot_stride(const gbm::Image& img, int l) {
-  return (2 * uint64_t(l + 1) * gbm::limb_bytes(img.logn) + 0xFFF) & ~0xFFFull;
-}
-
-gbm::Desc rot_desc(Env& env, const gbm::Image& img, int slot, int keyset, int rots, int l,
-                   bool rescale, uint32_t tag, std::mt19937_64& rng) {
-  gbm::Desc d;
-  d.opcode = gbm::OP_ROT;
-  d.slot = uint8_t(slot);
-  d.keyset = uint8_t(keyset);
-  d.rots = uint8_t(rots);
-  d.level = uint8_t(l);
-  d.rescale = rescale;
-  d.input = make_poly(env, img, l + 1, rng);
-  d.c0 = make_poly(env, img, l + 1, rng);
-  d.stride = rot_stride(img, l);
-  d.dest = env.alloc(d.stride * std::max(rots, 1));
-  env.host_write(d.dest, std::vector<uint8_t>(d.stride * std::max(rots, 1), kFill));
-  d.host_tag = tag;
-  return d;
-}
 
 // Check that outputs from `first` on still hold the fill pattern
 void expect_untouched(Env& env, const gbm::Desc& d, int first, const std::string& what) {
@@ -89,7 +19,7 @@ void expect_untouched(Env& env, const gbm::Desc& d, int first, const std::string
   for (int r = first; r < d.rots; r++) {
     std::vector<uint8_t> got(out_bytes);
     env.mem.read(d.dest + r * d.stride, got.data(), out_bytes);
-    bool fill = std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kFill; });
+    bool fill = std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kRotDestFill; });
     expect(env, fill, what + ": output " + std::to_string(r) + " is not the fill pattern");
   }
 }
@@ -690,7 +620,7 @@ void test_rot_abort_ahead(Env& env) {
       bool exact = env.compare_range(a, out_bytes, &why);
       std::vector<uint8_t> got(out_bytes);
       env.mem.read(a, got.data(), out_bytes);
-      bool fill = std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kFill; });
+      bool fill = std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kRotDestFill; });
       const char* state = exact ? "whole and exact" : fill ? "untouched" : "partly written";
       std::printf("    output %d: %s, %llu write beats\n", k, state,
                   (unsigned long long)env.ct.watch(passes[k].write).beats);

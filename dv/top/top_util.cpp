@@ -1,6 +1,7 @@
 // Shared helpers of the top-level tests
 #include "top_util.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 
@@ -223,6 +224,65 @@ uint64_t make_poly_below(Env& env, int logn, int limbs, uint64_t bound, std::mt1
   env.model_mem.store_poly(a, p);
   env.sync_to_design(a, limbs * lb);
   return a;
+}
+
+std::vector<uint32_t> galois_elements(int logn, int count) {
+  const uint64_t two_n = uint64_t(2) << logn;
+  std::vector<uint32_t> k;
+  uint64_t power = 5;
+  for (int r = 0; r < count; r++) {
+    k.push_back(r == 7 ? uint32_t(two_n - 1) : uint32_t(power));
+    power = power * power % two_n;
+  }
+  return k;
+}
+
+gbm::Image rot_image(Env& env, int logn, int nq, int np, const std::vector<RotSet>& sets,
+                     uint64_t seed, const std::vector<KeyDef>& extra) {
+  std::vector<KeyDef> keys;
+  for (const RotSet& r : sets) keys.push_back({r.dnum, r.lmax});
+  keys.insert(keys.end(), extra.begin(), extra.end());
+  gbm::Image img = make_image(env, logn, nq, np, keys, seed, false);
+  gbm::Rng rng(seed * 31 + 7);
+  gbm::IntPoly s = rng.ternary(img.n(), gbm::kSecretWeight);
+  uint64_t lb = gbm::limb_bytes(logn);
+  for (size_t r = 0; r < sets.size(); r++) {
+    img.keyset[r].galois = sets[r].galois;
+    gbm::store_keyset(env.model_mem, img, int(r), s, gbm::automorphism_coeff(s, sets[r].galois),
+                      rng);
+    env.sync_to_design(img.keyset[r].b_base, uint64_t(sets[r].dnum) * img.basis() * lb);
+  }
+  return img;
+}
+
+gbm::Image rot_image(Env& env, int logn, int nq, int np, int dnum, int lmax,
+                     const std::vector<uint32_t>& galois, uint64_t seed,
+                     const std::vector<KeyDef>& extra) {
+  std::vector<RotSet> sets;
+  for (uint32_t k : galois) sets.push_back({dnum, lmax, k});
+  return rot_image(env, logn, nq, np, sets, seed, extra);
+}
+
+uint64_t rot_stride(const gbm::Image& img, int l) {
+  return (2 * uint64_t(l + 1) * gbm::limb_bytes(img.logn) + 0xFFF) & ~0xFFFull;
+}
+
+gbm::Desc rot_desc(Env& env, const gbm::Image& img, int slot, int keyset, int rots, int l,
+                   bool rescale, uint32_t tag, std::mt19937_64& rng) {
+  gbm::Desc d;
+  d.opcode = gbm::OP_ROT;
+  d.slot = uint8_t(slot);
+  d.keyset = uint8_t(keyset);
+  d.rots = uint8_t(rots);
+  d.level = uint8_t(l);
+  d.rescale = rescale;
+  d.input = make_poly(env, img, l + 1, rng);
+  d.c0 = make_poly(env, img, l + 1, rng);
+  d.stride = rot_stride(img, l);
+  d.dest = env.alloc(d.stride * std::max(rots, 1));
+  env.host_write(d.dest, std::vector<uint8_t>(d.stride * std::max(rots, 1), kRotDestFill));
+  d.host_tag = tag;
+  return d;
 }
 
 }  // namespace gbtb

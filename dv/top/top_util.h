@@ -105,6 +105,32 @@ uint64_t make_dest(Env& env, const gbm::Image& img, int l);
 gbm::Desc ks_desc(Env& env, const gbm::Image& img, int slot, int keyset, int l, bool rescale,
                   bool add_c1, uint32_t tag, std::mt19937_64& rng);
 
+// Galois elements of up to eight rotations: 5^(2^r) mod 2N, then 2N-1
+std::vector<uint32_t> galois_elements(int logn, int count);
+
+struct RotSet {
+  int dnum, lmax;
+  uint32_t galois;
+};
+
+// Image whose first key sets are rotation keys, each with the target sigma_k(s); key sets in
+// `extra` follow without stored keys
+gbm::Image rot_image(Env& env, int logn, int nq, int np, const std::vector<RotSet>& sets,
+                     uint64_t seed, const std::vector<KeyDef>& extra = {});
+
+// The same with one dnum and l_max for every rotation key set
+gbm::Image rot_image(Env& env, int logn, int nq, int np, int dnum, int lmax,
+                     const std::vector<uint32_t>& galois, uint64_t seed,
+                     const std::vector<KeyDef>& extra = {});
+
+// Distance between successive rotation outputs
+uint64_t rot_stride(const gbm::Image& img, int l);
+
+// ROT descriptor whose destination of R outputs is filled with kRotDestFill in both memories
+constexpr uint8_t kRotDestFill = 0x5A;
+gbm::Desc rot_desc(Env& env, const gbm::Image& img, int slot, int keyset, int rots, int l,
+                   bool rescale, uint32_t tag, std::mt19937_64& rng);
+
 // Reset, both ring kinds, every queue running
 void standard_setup(Env& env, uint32_t status_log2 = 6, uint32_t queue_log2 = 4);
 
