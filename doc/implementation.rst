@@ -545,6 +545,16 @@ cells with the tap cells and without the fill cells.
      - 44 %
      - 268
      - 1,118
+   * - ``gb_ntt_lead``
+     - whole
+     - 8c177e6
+     - 0
+     - 0
+     - +205.3 / +645.8
+     - +59.1 / +39.6
+     - 41 %
+     - 5,781
+     - 17,533
    * - ``gb_cmd``
      - whole, ``KSR`` = 0
      - 8c177e6
@@ -561,7 +571,7 @@ kept. The ``gb_cmd`` run predates the ``KSR`` = 1 setting of ``PNR_UNITS``
 and the record arbiter, DRAIN and S_CONS changes of ``gb_cmd``. The other
 units of ``PNR_UNITS`` have not been signed off. ``gb_cmd`` with ``KSR`` = 1
 (28,588 cells) was stopped in global placement, ``gb_kexp_lane`` (32,660)
-and ``gb_ntt_lead`` had runs under way, and ``gb_bconv_mac_group`` at one lane
+had a run under way, and ``gb_bconv_mac_group`` at one lane
 (36,718 cells) was stopped after placement. ``gb_bconv_reduce_group`` and
 the one-lane ``gb_kmac_group`` and ``gb_mdown_group`` have not been started.
 The group runs of ``gb_kmac`` and ``gb_mdown`` miss in synthesis on the path
@@ -783,8 +793,8 @@ Not yet run
   synthesized. ``gb_spad`` itself can only be timed inside ``gb_top``, which
   ``make synth`` builds with 304 rows.
 - ``make pnr`` as a whole. Of its units only ``gb_modmul``,
-  ``gb_ntt_bfly``, ``gb_ntt_sched`` and ``gb_cmd`` (``KSR`` = 0, earlier
-  commit) have been signed off (Layout).
+  ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead`` and ``gb_cmd``
+  (``KSR`` = 0, earlier commit) have been signed off (Layout).
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
   to simulate here, and the top-level tests on the ``gb_seq`` netlist and on
   the ``gb_cmd`` netlist after its DESC_ERROR fix (``gate-top-sim``). Apart from the reset check of ``gb_seq`` in

@@ -82,9 +82,10 @@ release and that have not passed here:
 - `make synth` of the full-size gb_top has not run, because the models of
   gb_auto, gb_xpose and gb_ntt were not built in time. Every unit meets
   2,778 ps on its own (synthesis table), and gb_spad has no timing of its own.
-- `make pnr` has routed and signed off gb_modmul, gb_ntt_bfly, gb_ntt_sched
-  and gb_cmd (the last with KSR = 0 on an earlier commit; layout table). The
-  other units it lists have not finished.
+- `make pnr` has routed and signed off gb_modmul and the three NTT blocks
+  it lists, and gb_cmd with KSR = 0 on an earlier commit (layout table).
+  gb_kexp_lane, the one-lane groups, gb_bconv_reduce_group and gb_cmd with
+  KSR = 1 have not finished.
 - The synthesized netlist has passed a top-level test only with the gb_cmd
   netlist of an earlier commit in place of its RTL, and reset from unknown
   state only with the gb_cmd and gb_seq netlists. The netlist of the whole
@@ -246,7 +247,7 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_modmul | full | earlier revision | 0 | 0 | +535.5 / +1,313.2 ps | +88.5 / +35.1 ps | 41 % | 7,381 | not recorded | `pnr-modmul` |
 | gb_ntt_bfly | full | 8c177e6 | 0 | 0 | +841.7 / +1,876.7 ps | +13.5 / +13.4 ps | 41 % | 8,552 | 26,040 | `pnr-ntt_bfly` |
 | gb_ntt_sched | full | 697e3ee | 0 | 0 | +341.0 / +758.5 ps | +63.9 / +42.4 ps | 44 % | 268 | 1,118 | `pnr-ntt_sched` |
-| gb_ntt_lead | full | 8c177e6 | not finished, queued behind gb_cmd after an earlier attempt reached detailed routing | | | | | | | `pnr-ntt_lead` |
+| gb_ntt_lead | full | 8c177e6 (its RTL unchanged since) | 0 | 0 | +205.3 / +645.8 ps | +59.1 / +39.6 ps | 41 % | 5,781 | 17,533 | `pnr-ntt_lead` |
 | gb_cmd | full, KSR = 0 | 8c177e6 | 0 | 0 | +66.9 / +610.0 ps | +40.9 / +25.3 ps | 43 % | 9,781 | 30,974 | `pnr-cmd` |
 | gb_cmd | full, KSR = 1 | 763b79b | stopped in global placement, to leave the machine to the KSR = 0 run | | | | | | | `pnr-cmd` |
 | gb_kexp_lane | full | 140df8a | not finished, in global routing | | | | | | | `pnr-kexp_lane` |
@@ -350,14 +351,13 @@ report these without failing CI.
   top-level test has run on the gb_seq netlist or on the fixed gb_cmd
   netlist. gb_param has not been run as a netlist. gb_modmul and gb_cmd pass their unit tests
   as netlists (`gate-modmul`, `gate-cmd`).
-- Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched and gb_cmd are routed and
-  signed off at both corners (layout table). gb_cmd was laid out with
+- Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead and gb_cmd are
+  routed and signed off at both corners (layout table). gb_cmd was laid out with
   KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN and
   S_CONS changes of this revision, after 3 hours 13 minutes of detailed
   routing on the shared machine (10.3 GB). Its KSR = 1 run on the fixed RTL
   was stopped in global placement. The other layout runs had not finished
-  when this revision was made. gb_ntt_lead, queued behind gb_cmd, had
-  reached detailed routing in an earlier attempt that was stopped.
+  when this revision was made.
   gb_kexp_lane (commit 140df8a) was in the pin access of global routing,
   with +634 ps of setup slack and no hold violation at the slow corner after
   clock tree synthesis. gb_cmd with KSR = 1 and the record arbiter fix
