@@ -279,7 +279,7 @@ the Design review chapter says so (R4-1, R4-3).
 | `top_rot_n16_r8` of `test-top-rot-long` | 140df8a | killed at about cycle 300,000 of 30 million |
 | `test-top-cov-long` (with coverage) | 683bd71 | 8 of 8 pass |
 | review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
-| `make formal` (gb_param, gb_cmd, gb_spad), `test-top-rand-ksr107` | this revision | pass |
+| `make formal` (gb_param, gb_cmd, gb_spad), `test-top-rand-ksr107` | 088ab17, this revision's RTL before the gb_seq region fixes | pass |
 | `test-seq-perf` | 140df8a | pass, figures above |
 | `gate-top-reset` | 140df8a (gb_cmd and gb_seq netlists), 683bd71 (gb_cmd netlist) | pass |
 | `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a | 4 of 4 pass |
