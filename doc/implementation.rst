@@ -769,9 +769,21 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
        bit-exactly (210,841 cycles at about 1,000 cycles per second). The
        build was finished by running ``make`` in its Verilator folder after
        the out-of-memory handler had killed Verilator while it compiled.
-   * - Verilator top-level tests with both netlists
-     - not completed. The out-of-memory handler killed both builds in
-       Verilator itself on the shared machine.
+   * - Verilator top-level tests with the ``gb_cmd`` netlist of
+       this revision (28,606 cells) and ``gb_seq`` as RTL
+       (``gate-top-sim GATE_TOP_UNITS=cmd``)
+     - ``top_ks``, ``top_mem_error``, ``top_abort`` and ``top_rot`` pass
+       bit-exactly
+   * - Icarus from unknown state with the ``gb_cmd`` and ``gb_seq``
+       (74,870 cells) netlists of this revision (``gate-top-reset``)
+     - the same three checks pass
+   * - Verilator top-level tests with both netlists of this revision
+       (``gate-top-sim``)
+     - ``top_ks`` and ``top_mem_error`` fail: every KS job ends at once with
+       TOO_LARGE, which the RTL does not give for these jobs. The cause
+       (the ``gb_seq`` netlist, the RAM macro models or the parameters fixed
+       at synthesis) was not found. Earlier builds of this design were killed
+       by the out-of-memory handler.
 
 The Verilator model is compiled in 32 groups (``GATE_TOP_GROUPS``), because
 the default of one group per compile job needed more memory per compiler than
@@ -796,7 +808,7 @@ Not yet run
   ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead`` and ``gb_cmd``
   (``KSR`` = 0, earlier commit) have been signed off (Layout).
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
-  to simulate here, and the top-level tests on the ``gb_seq`` netlist and on
-  the ``gb_cmd`` netlist after its DESC_ERROR fix (``gate-top-sim``). Apart from the reset check of ``gb_seq`` in
+  to simulate here, and a passing top-level test on the ``gb_seq`` netlist
+  (``gate-top-sim``). Apart from the reset check of ``gb_seq`` in
   ``gate-top-reset``, no unit other than ``gb_modmul`` and ``gb_cmd`` has
   been simulated as a netlist.

@@ -86,10 +86,11 @@ release and that have not passed here:
   it lists, and gb_cmd with KSR = 0 on an earlier commit (layout table).
   gb_kexp_lane, the one-lane groups, gb_bconv_reduce_group and gb_cmd with
   KSR = 1 have not finished.
-- The synthesized netlist has passed a top-level test only with the gb_cmd
-  netlist of an earlier commit in place of its RTL, and reset from unknown
-  state only with the gb_cmd and gb_seq netlists. The netlist of the whole
-  gb_top is too large to simulate here.
+- The synthesized netlist has passed top-level tests with the gb_cmd
+  netlist in place of its RTL, and reset from unknown state with the gb_cmd
+  and gb_seq netlists. With the gb_seq netlist as well, the top-level tests
+  fail (every KS job rejected as TOO_LARGE), for a reason not yet found.
+  The netlist of the whole gb_top is too large to simulate here.
 - Use case 6 misses its target: 56.1 % of eight separate key switches
   against 55 %.
 - Line and branch coverage was not measured again on this revision, two
@@ -187,7 +188,7 @@ state of the design than this revision, the row says so.
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
-| KSR top level (304 rows) with the gb_cmd (28,604 cells) and gb_seq (74,949 cells, 16 RAM macros) netlists of commit 140df8a, without their bound checkers | from unknown state in Icarus every port refuses transfers and irq is low during the 16-cycle reset, every control output of the ports, gb_cmd, gb_seq and gb_param is known in the 16 cycles after it, and ID and CONFIG read correctly from the first cycle; the same holds with the gb_cmd netlist of this revision (28,588 cells) and gb_seq as RTL; with the gb_cmd netlist of commit 140df8a and gb_seq as RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator (`TOP_SEED=1`); the Verilator build with both netlists has not completed (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-reset`, `gate-top-sim` |
+| KSR top level (304 rows) with synthesized gb_cmd and gb_seq netlists in place of their RTL, without their bound checkers | on this revision's RTL: with the gb_cmd netlist (28,606 cells) and gb_seq as RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator; with the gb_cmd and gb_seq (74,870 cells, 16 RAM macros) netlists, reset from unknown state in Icarus leaves every port idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param known after it; with both netlists in Verilator `top_ks` and `top_mem_error` fail (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-sim GATE_TOP_UNITS=cmd`, `gate-top-reset`, `gate-top-sim` |
 | CI (`bash .ci/run`) in a fresh clone with an empty HOME | 22.7 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures), with two layout runs and one synthesis at the lowest scheduling priority on the same machine; 56 minutes on two cores with `taskset` on an earlier revision (185 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
@@ -281,8 +282,9 @@ the Design review chapter says so (R4-1, R4-3).
 | review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
 | `make formal` (gb_param, gb_cmd, gb_spad), `test-top-rand-ksr107` | 088ab17, this revision's RTL before the gb_seq region fixes | pass |
 | `test-seq-perf` | 140df8a | pass, figures above |
-| `gate-top-reset` | 140df8a (gb_cmd and gb_seq netlists), 683bd71 (gb_cmd netlist) | pass |
-| `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a | 4 of 4 pass |
+| `gate-top-reset` (gb_cmd and gb_seq netlists) | 140df8a, this revision | pass |
+| `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a, this revision | 4 of 4 pass |
+| `gate-top-sim` (gb_cmd and gb_seq netlists) | this revision | `top_ks` and `top_mem_error` fail |
 | `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
 | `test-top-rings`, `test-top-corners`, `test-top-uc3`, `test-top-commit-race`, `test-top-long-rules`, `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`, `formal-param` | earlier revisions, before this revision's changes to gb_seq, gb_dma, gb_twid and the lane groups | pass |
 
@@ -342,16 +344,19 @@ report these without failing CI.
   shared machine. The other models exist.
 - The release check of the synthesized netlist is made on the control units
   only, because the netlist of the whole gb_top is too large to simulate.
-  With the gb_cmd and gb_seq netlists in the KSR top level, reset from
-  unknown state in Icarus passes (`gate-top-reset`, on commit 140df8a, and
-  with the gb_cmd netlist alone on this revision). `top_ks`, `top_rot`,
-  `top_mem_error` and `top_abort` pass with the gb_cmd netlist of commit
-  140df8a, before its DESC_ERROR fix, and gb_seq as RTL
-  (`gate-top-sim GATE_TOP_UNITS=cmd`). The builds with both netlists were
-  killed by the kernel's out-of-memory handler on the shared machine, so no
-  top-level test has run on the gb_seq netlist or on the fixed gb_cmd
-  netlist. gb_param has not been run as a netlist. gb_modmul and gb_cmd pass their unit tests
-  as netlists (`gate-modmul`, `gate-cmd`).
+  On this revision's RTL, `top_ks`, `top_rot`, `top_mem_error` and
+  `top_abort` pass bit-exactly with the gb_cmd netlist in the KSR top level
+  (`gate-top-sim GATE_TOP_UNITS=cmd`), and reset from unknown state in
+  Icarus passes with the gb_cmd and gb_seq netlists (`gate-top-reset`). With
+  both netlists in Verilator (`gate-top-sim`, the first build of it that
+  completed), `top_ks` and `top_mem_error` fail: every KS job ends with
+  TOO_LARGE at once (a job of 27 limbs at N = 2^12 on the 304-row
+  scratchpad, which the RTL runs). Either the gb_seq netlist decides
+  differently from its RTL, or its RAM macros' simulation models (written
+  for `gate-top`) or the parameters fixed at synthesis differ from what the
+  RTL build uses. The cause was not found. gb_param has not been run as
+  a netlist. gb_modmul and gb_cmd pass their unit tests as netlists
+  (`gate-modmul`, `gate-cmd`).
 - Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead and gb_cmd are
   routed and signed off at both corners (layout table). gb_cmd was laid out with
   KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN and
