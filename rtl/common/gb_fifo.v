@@ -1,18 +1,18 @@
 // Synchronous FIFO
 module gb_fifo #(
-    parameter integer WIDTH = 8,
-    parameter integer DEPTH = 4,
+    parameter integer WIDTH  = 8,
+    parameter integer DEPTH  = 4,
     parameter integer ADDR_W = 2
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              push_valid,
-    output wire              push_ready,
-    input  wire [WIDTH-1:0]  push_data,
-    output wire              pop_valid,
-    input  wire              pop_ready,
-    output wire [WIDTH-1:0]  pop_data,
-    output wire [ADDR_W:0]   count
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             push_valid,
+    output wire             push_ready,
+    input  wire [WIDTH-1:0] push_data,
+    output wire             pop_valid,
+    input  wire             pop_ready,
+    output wire [WIDTH-1:0] pop_data,
+    output wire [ ADDR_W:0] count
 );
 
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
@@ -33,7 +33,7 @@ module gb_fifo #(
     if (!rst_n) begin
       wr_ptr_reg <= {ADDR_W{1'b0}};
       rd_ptr_reg <= {ADDR_W{1'b0}};
-      count_reg <= {(ADDR_W + 1) {1'b0}};
+      count_reg  <= {(ADDR_W + 1) {1'b0}};
     end else begin
       if (push_fire) begin
         wr_ptr_reg <= (wr_ptr_reg == DEPTH[ADDR_W-1:0] - 1'b1) ? {ADDR_W{1'b0}} : wr_ptr_reg + 1'b1;

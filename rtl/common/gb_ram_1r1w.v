@@ -1,16 +1,16 @@
 // Two-port RAM wrapper, one read and one write port
 module gb_ram_1r1w #(
-    parameter integer WIDTH = 32,
-    parameter integer DEPTH = 256,
+    parameter integer WIDTH  = 32,
+    parameter integer DEPTH  = 256,
     parameter integer ADDR_W = 8
 ) (
     input  wire              clk,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output wire [WIDTH-1:0]  rd_data,
+    output wire [ WIDTH-1:0] rd_data,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [WIDTH-1:0]  wr_data
+    input  wire [ WIDTH-1:0] wr_data
 );
 
 `ifdef SYNTHESIS

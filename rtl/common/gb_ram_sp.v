@@ -1,15 +1,15 @@
 // Single-port RAM wrapper
 module gb_ram_sp #(
-    parameter integer WIDTH = 32,
-    parameter integer DEPTH = 256,
+    parameter integer WIDTH  = 32,
+    parameter integer DEPTH  = 256,
     parameter integer ADDR_W = 8
 ) (
     input  wire              clk,
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
-    input  wire [WIDTH-1:0]  wdata,
-    output wire [WIDTH-1:0]  rdata
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
 );
 
 `ifdef SYNTHESIS

@@ -177,7 +177,7 @@ module gb_param_chk #(
   logic [SLOTS-1:0] past_active_reg;
   logic [SLOTS*64-1:0] past_slot_state_reg;
   always_ff @(posedge clk) begin
-    past_valid_reg  <= valid_reg;
+    past_valid_reg <= valid_reg;
     past_active_reg <= active_reg;
     past_slot_state_reg <= slot_state;
   end
@@ -219,7 +219,11 @@ module gb_param_chk #(
   a_failed_keeps_gen :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(load_done_valid && (load_done_status != `GB_ST_OK))
-      || (gen(load_done_slot) == past_gen(load_done_slot)));
+      || (gen(
+      load_done_slot
+  ) == past_gen(
+      load_done_slot
+  )));
 
 endmodule
 
