@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Lint every unit and every shipped build with Verilator -Wall and slang, and compile the register header."""
+"""Lint every unit and every shipped build with Verilator -Wall and slang, check the Verible format of the RTL
+and its checkers, and compile the register header."""
 import concurrent.futures
 import glob
 import os
@@ -38,6 +39,15 @@ def unit_checks(path):
     ]
 
 
+# A file that verible-verilog-format would change fails, and so does a missing formatter
+def format_checks():
+    sources = sorted(set(glob.glob(os.path.join(ROOT, "rtl/**/*.v"), recursive=True)
+                         + glob.glob(os.path.join(ROOT, "rtl/**/*.sv"), recursive=True)
+                         + glob.glob(os.path.join(ROOT, "rtl/include/*.vh"))))
+    return [(f"verible {os.path.relpath(path, ROOT)}",
+             ["verible-verilog-format", "--verify", os.path.relpath(path, ROOT)]) for path in sources]
+
+
 def build_checks(name, flist, ksr):
     params = [f"-GKSR={ksr}"]
     checks = [
@@ -59,7 +69,7 @@ def main(args):
         shipped = builds(args)
     except ValueError as err:
         return fail(f"FAIL {err}")
-    checks = header_checks()
+    checks = header_checks() + format_checks()
     for name, flist, ksr in shipped:
         checks += build_checks(name, flist, ksr)
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl/common/*.v")) + glob.glob(os.path.join(ROOT, "rtl/units/*.v"))):
