@@ -109,9 +109,13 @@ def read_table():
 
 def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+
+    # Keep the notes at the head of the table
+    notes = [l for l in open(TABLE) if l.startswith("#")] if os.path.exists(TABLE) else []
+    notes = notes or ["# Deliberate test bugs. Each row is a one-line fault that is applied to a copy of the\n",
+                      "# design and run against the named test; none is ever applied to the product.\n"]
     with open(TABLE, "w") as handle:
-        handle.write("# Deliberate test bugs. Each row is a one-line fault that is applied to a copy of the\n")
-        handle.write("# design and run against the named test; none is ever applied to the product.\n")
+        handle.writelines(notes)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -205,11 +209,60 @@ def make_copy(row, work):
     return copy
 
 
+# Elaborate one module of a tree with make elab's own script, at the module's defaults
+ELAB_ONE = """
+import glob, sys
+sys.path.insert(0, "dv/scripts")
+from elab import elaborate, script_for
+sources = sorted(glob.glob("rtl/common/*.v") + glob.glob("rtl/units/*.v"))
+rc, out, took = elaborate(sys.argv[1], script_for([sys.argv[1]], sources))
+print(out)
+sys.exit(rc)
+"""
+
+# A failed check or latch assertion is a kill; a crash, a killed yosys or a time-out is not
+ELAB_KILL = re.compile(r"problems? in 'check -assert'|Assertion failed: selection is not empty")
+
+
+def elab_module(tree, module, timeout):
+    """Return (status, lines) of the elaboration of module in tree; status ok, failed, error or time-out."""
+    try:
+        proc = subprocess.run([sys.executable, "-c", ELAB_ONE, module], cwd=tree, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, errors="replace", timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out", []
+    lines = proc.stdout.splitlines()
+    if proc.returncode == 0 and not any("Warning" in l or "ERROR" in l for l in lines):
+        return "ok", lines
+    return ("failed" if any(ELAB_KILL.search(l) for l in lines) else "error"), lines
+
+
+def target(test):
+    """Return the check that a table test names: elab is the elaboration check, anything else a make test."""
+    return "the elaboration check" if test == "elab" else f"test-{test}"
+
+
 def run_one(row, work, timeout, test=None, make_args=()):
     """Run one mutant against its own test, or against another make target when test is given."""
     copy = make_copy(row, work)
     if not mutate(row, copy):
         return row, "line gone", ""
+
+    # A fault that only elaboration can see is elaborated in its own module, which must pass unmutated
+    if (test or row["test"]) == "elab":
+        module = os.path.splitext(os.path.basename(row["file"]))[0]
+        status, lines = elab_module(ROOT, module, timeout)
+        if status != "ok":
+            return row, f"not run (the unmutated {module} does not elaborate cleanly)", "\n".join(lines[-20:])
+        status, lines = elab_module(copy, module, timeout)
+        if status == "failed":
+            shutil.rmtree(copy, ignore_errors=True)
+            first = next(i for i, l in enumerate(lines) if "Warning" in l or "ERROR" in l)
+            found = [l.strip() for l in lines if "ERROR" in l][:1]
+            return row, "killed", f"elaboration of {module} fails:\n" + "\n".join(found + lines[first:first + 4])
+        if status == "ok":
+            return row, "SURVIVED", ""
+        return row, f"{status} (no kill)", "\n".join(lines[-20:])
 
     # Build first, so that a build error is never taken for a kill; another target builds itself
     if test is None:
@@ -253,9 +306,14 @@ def test_results():
 def gate(test, passed, failed):
     """Run the test first when make test has not; return why its mutants cannot run, or None."""
     if test in failed:
-        return f"test-{test} failed"
+        return f"{target(test)} failed"
+
+    # An elaboration row checks its unmutated module itself, in well under a minute
+    if test == "elab":
+        passed[test] = 60
+        return None
     if test not in passed:
-        print(f"test-{test} has no result from make test; running it first", flush=True)
+        print(f"{target(test)} has no result from make test; running it first", flush=True)
         log = os.path.join(BUILD, "logs", test + ".log")
         os.makedirs(os.path.dirname(log), exist_ok=True)
         start = time.time()
@@ -263,12 +321,12 @@ def gate(test, passed, failed):
             rc = subprocess.call(["make", "--no-print-directory", f"test-{test}"], cwd=ROOT,
                                  stdout=handle, stderr=subprocess.STDOUT)
         if rc != 0:
-            return f"test-{test} failed (see {os.path.relpath(log, ROOT)})"
+            return f"{target(test)} failed (see {os.path.relpath(log, ROOT)})"
         passed[test] = time.time() - start
     # A stop line in a passing run would count every mutant as killed
     for line in open(os.path.join(BUILD, "logs", test + ".log"), errors="replace"):
         if STOP.search(line):
-            return f"the passing run of test-{test} prints a stop line: {line.strip()}"
+            return f"the passing run of {target(test)} prints a stop line: {line.strip()}"
     return None
 
 
@@ -397,8 +455,8 @@ def run_single(mutant, test, make_args, timeout):
     if mutant not in rows:
         return fail(f"{mutant} is not in the mutant table")
     row = rows[mutant]
-    target = test or row["test"]
-    print(f"[{time.strftime('%H:%M:%S')}] {mutant} {row['file']}:{row['line']} against test-{target} "
+    chosen = test or row["test"]
+    print(f"[{time.strftime('%H:%M:%S')}] {mutant} {row['file']}:{row['line']} against {target(chosen)} "
           f"{' '.join(make_args)}", flush=True)
     _, verdict, detail = run_one(row, os.path.join(BUILD, "mutants"), timeout, test, make_args)
     print(f"[{time.strftime('%H:%M:%S')}] {mutant} {verdict}", flush=True)
