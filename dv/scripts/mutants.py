@@ -41,6 +41,12 @@ UNITS = {
 }
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 
+# eqy configurations of the mutants that are proved equivalent rather than killed. A survivor
+# named in PROVED counts only when its proof passes again in the same run, within PROOF_TIMEOUT.
+EQY_DIR = os.path.join(ROOT, "dv", "mutants", "eqy")
+PROVED = {"M07"}
+PROOF_TIMEOUT = 600
+
 CONTROL = re.compile(r"valid|ready|state|count|ptr|busy|done|grant|req|fire|credit|full|empty|abort|error|last|age|pending", re.I)
 
 # Fixed operator list, tried in this order on the drawn line
@@ -368,6 +374,9 @@ def run(units, jobs):
             if verdict == "SURVIVED" and row["id"] in waived:
                 print(f"    waived: {waived[row['id']]}")
                 killed += 1
+            elif verdict == "SURVIVED" and row["id"] in PROVED and prove_one(row, PROOF_TIMEOUT):
+                print("    equivalent to the original, so no test can kill it")
+                killed += 1
             elif verdict != "killed" and row["id"] in known:
                 print(f"    known survivor, listed in dv/known_failures.txt: {known[row['id']]}")
                 known_survivors += 1
@@ -380,70 +389,76 @@ def run(units, jobs):
     return 1 if other else 0
 
 
-# eqy configurations of the mutants that are proved equivalent rather than killed
-EQY_DIR = os.path.join(ROOT, "dv", "mutants", "eqy")
+
+
+def prove_one(row, timeout):
+    """Prove one mutant equivalent to the original; return True, or False with the reason printed."""
+    mutant = row["id"]
+
+    # An eqy configuration, or an sby miter where eqy's partitioning does not finish
+    configs = [os.path.join(EQY_DIR, mutant + ext) for ext in (".eqy", ".sby")]
+    configs = [c for c in configs if os.path.exists(c)]
+    if not configs:
+        print(f"{mutant} not proved: no configuration in {os.path.relpath(EQY_DIR, ROOT)}", flush=True)
+        return False
+    config = configs[0]
+    tool = "eqy" if config.endswith(".eqy") else "sby"
+    if shutil.which(tool) is None:
+        print(f"{mutant} not proved: {tool} is not installed", flush=True)
+        return False
+
+    # Write the mutated file and the configuration that reads it
+    work = os.path.join(BUILD, "mutants-eqy", mutant)
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(os.path.join(work, "gate", os.path.dirname(row["file"])))
+    shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(work, "gate", row["file"]))
+    if not mutate(row, os.path.join(work, "gate")):
+        print(f"{mutant} not proved: its line is gone from {row['file']}", flush=True)
+        return False
+    text = open(config).read().replace("@ROOT@", ROOT).replace("@GATE@", os.path.join(work, "gate"))
+    name = os.path.basename(config)
+    with open(os.path.join(work, name), "w") as handle:
+        handle.write(text)
+
+    # Run the prover and take its closing verdict
+    print(f"[{time.strftime('%H:%M:%S')}] {mutant} {row['file']}:{row['line']} {tool} started", flush=True)
+    log = os.path.join(work, tool + ".log")
+    command = [tool, "-f", "-j", "2"] if tool == "eqy" else [tool, "-f"]
+    with open(log, "w") as handle:
+        proc = subprocess.Popen(command + ["-d", os.path.join(work, tool), name], cwd=work, stdout=handle,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            rc = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            rc = None
+    lines = open(log, errors="replace").read().splitlines()
+    closing = [l for l in lines if "DONE (" in l]
+    unproved = [l.split("] ", 1)[-1] for l in lines if "Failed to prove" in l or "Could not prove" in l]
+    if rc == 0 and closing and "DONE (PASS" in closing[-1]:
+        print(f"[{time.strftime('%H:%M:%S')}] {mutant} proved equivalent", flush=True)
+        return True
+    verdict = "timed out" if rc is None else (closing[-1].split("] ", 1)[-1] if closing else "no verdict")
+    print(f"[{time.strftime('%H:%M:%S')}] {mutant} NOT PROVED: {verdict} "
+          f"(log {os.path.relpath(log, ROOT)})", flush=True)
+    for line in unproved[:5]:
+        print("    " + line)
+    return False
 
 
 def prove(ids, timeout):
     """Prove each mutant equivalent to the original; an undecided or failed proof fails."""
-    for tool in ("eqy", "sby"):
-        if shutil.which(tool) is None:
-            return fail(f"{tool} is not installed")
     rows = {r["id"]: r for r in read_table()}
     proved = failed = 0
     for mutant in ids:
-        # An eqy configuration, or an sby miter where eqy's partitioning does not finish
-        configs = [os.path.join(EQY_DIR, mutant + ext) for ext in (".eqy", ".sby")]
-        configs = [c for c in configs if os.path.exists(c)]
-        row = rows.get(mutant)
-        if row is None or not configs:
-            print(f"{mutant} not proved: no table row or no configuration in "
-                  f"{os.path.relpath(EQY_DIR, ROOT)}", flush=True)
+        if mutant not in rows:
+            print(f"{mutant} not proved: it is not in the mutant table", flush=True)
             failed += 1
-            continue
-        config = configs[0]
-        tool = "eqy" if config.endswith(".eqy") else "sby"
-
-        # Write the mutated file and the configuration that reads it
-        work = os.path.join(BUILD, "mutants-eqy", mutant)
-        if os.path.exists(work):
-            shutil.rmtree(work)
-        os.makedirs(os.path.join(work, "gate", os.path.dirname(row["file"])))
-        shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(work, "gate", row["file"]))
-        if not mutate(row, os.path.join(work, "gate")):
-            print(f"{mutant} not proved: its line is gone from {row['file']}", flush=True)
-            failed += 1
-            continue
-        text = open(config).read().replace("@ROOT@", ROOT).replace("@GATE@", os.path.join(work, "gate"))
-        name = os.path.basename(config)
-        with open(os.path.join(work, name), "w") as handle:
-            handle.write(text)
-
-        # Run the prover and take its closing verdict
-        print(f"[{time.strftime('%H:%M:%S')}] {mutant} {row['file']}:{row['line']} {tool} started", flush=True)
-        log = os.path.join(work, tool + ".log")
-        command = [tool, "-f", "-j", "2"] if tool == "eqy" else [tool, "-f"]
-        with open(log, "w") as handle:
-            proc = subprocess.Popen(command + ["-d", os.path.join(work, tool), name], cwd=work, stdout=handle,
-                                    stderr=subprocess.STDOUT, start_new_session=True)
-            try:
-                rc = proc.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                rc = None
-        lines = open(log, errors="replace").read().splitlines()
-        closing = [l for l in lines if "DONE (" in l]
-        unproved = [l.split("] ", 1)[-1] for l in lines if "Failed to prove" in l or "Could not prove" in l]
-        if rc == 0 and closing and "DONE (PASS" in closing[-1]:
-            print(f"[{time.strftime('%H:%M:%S')}] {mutant} proved equivalent", flush=True)
+        elif prove_one(rows[mutant], timeout):
             proved += 1
         else:
-            verdict = "timed out" if rc is None else (closing[-1].split("] ", 1)[-1] if closing else "no verdict")
-            print(f"[{time.strftime('%H:%M:%S')}] {mutant} NOT PROVED: {verdict} "
-                  f"(log {os.path.relpath(log, ROOT)})", flush=True)
-            for line in unproved[:5]:
-                print("    " + line)
             failed += 1
     print(f"{proved} passed, {failed} failed")
     return 1 if failed else 0
