@@ -52,7 +52,7 @@ bound checkers of ``rtl/sva`` enabled.
      - ``formal``
    * - mutants
      - one-line RTL faults drawn across the units, each run on a copy against
-       its unit test
+       its unit test or the elaboration check (see Mutants)
      - ``mutants``
 
 ``make test`` runs the unit testbenches, the model's self-checks, the quick
@@ -189,6 +189,67 @@ starts at launch and only moves forward.
 A read error is classified by the phase in which gb_dma reports the failed
 limb. A rotation job that reaches write-back stays in that phase for its
 later rotations.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each
+row is a one-line fault with its file, line, old and new text, and the check
+that must catch it. ``make mutants`` applies each fault to a copy of the tree
+in ``build/mutants``, builds the copy, and runs the row's unit test until its
+first failing check. A failed check or the testbench's cycle watchdog kills
+the mutant. A build error, a crash or a time-out does not.
+
+A fault that leaves a combinational loop stops Verilator before any check
+runs, so its row names ``elab`` in place of a test. Its module is then
+elaborated with the script of ``make elab``, at the module's default
+parameters, first unmutated and then mutated. The unmutated module must pass,
+and the mutant is killed when the mutated one fails ``check -assert`` or the
+latch check. This is cheaper than ``make elab`` on both builds, which needs
+more memory than the shared machine had free for a copy.
+
+A surviving mutant fails the run unless it is waived or listed in
+``dv/known_failures.txt``. At most two survivors are waived, each with its
+reason in ``dv/mutants/waivers.tsv``. A survivor that has an equivalence
+proof in ``dv/mutants/eqy`` and is named in ``PROVED`` of ``mutants.py``
+counts as equivalent only when the proof passes again in the same run. An
+undecided or failed proof fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mutant
+     - module
+     - outcome
+   * - M07
+     - gb_cmd_stat
+     - survives ``test-cmd``, proved equivalent by eqy in every run
+   * - M16
+     - gb_kmac
+     - survives ``test-kmac``, waived as equivalent by argument
+   * - M27
+     - gb_spad
+     - survives ``test-spad``, waived as equivalent by argument. Its sby
+       miter was undecided after 40 minutes (abc pdr at frame 2).
+   * - M30
+     - gb_keccak_round
+     - killed by the elaboration check: 64 logic loops through the iota
+       ``$xor`` on ``state_out[63:0]``
+   * - M32
+     - gb_seq_overlap
+     - killed by ``top_long_rot_ranges`` of ``test-top-long-rules`` after
+       106,755 cycles (93,945 cycles unmutated, pass), outside CI
+
+You can run one mutant against another target outside CI, for example M32
+against one test of ``test-top-long-rules``:
+
+.. code-block:: sh
+
+   python3 dv/scripts/mutants.py run-one M32 --test top-long-rules \
+       --make-arg LONG_RULE_TESTS=top_long_rot_ranges
+
+``python3 dv/scripts/mutants.py prove M27`` runs the sby miter of M27, at
+two rows and one coefficient per bank.
 
 Test plan
 ---------

@@ -105,11 +105,11 @@ results, and every miss, waiver and run not made is in Known issues.
 
 | command | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every unit and on every build in `BUILDS` (default `ks ksr`) |
+| `make lint` | Verilator `-Wall` and slang on every unit and on every build in `BUILDS` (default `ks ksr`), and `verible-verilog-format --verify` on every RTL, checker and include file |
 | `make test` | every unit test, the model's self-checks, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) and a short random soak on both builds (`test-top-rand`) |
 | `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
-| `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check |
-| `make mutants-eqy` | eqy equivalence proofs of the surviving mutants that are waived as equivalent (not in CI) |
+| `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check, or through the elaboration check of its module where the table names `elab` |
+| `make mutants-eqy` | the eqy proof of M07, the surviving mutant that `make mutants` also proves equivalent (not in CI); `python3 dv/scripts/mutants.py prove M27` runs the sby miter of M27 |
 | `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets named in `COV_LONG`, for example `top-cov-long top-rings` (not in CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
 | `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
@@ -379,36 +379,48 @@ report these without failing CI.
   attempts stopped in clock tree synthesis, when hold repair hit its buffer
   limit before the ports were timed against a register clock pin, and in
   detailed routing, killed by the out-of-memory handler.
-- Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
-  did not finish partitioning gb_spad, even at two rows and one coefficient
-  per bank, and the first run of the sby miter in `dv/mutants/eqy/M27.sby`
-  (`python3 dv/scripts/mutants.py prove M27`) was undecided after 20
-  minutes. A second attempt gave the miter to abc pdr, but the miter no
-  longer elaborates on this revision: it renames `access_wdata_reg`, which
-  gb_spad no longer has (its top level keeps `access_valid_reg` and
-  `access_write_reg` but no data register), and yosys stopped with
-  `Object access_wdata_reg not found` after 14 minutes of reading and
-  flattening on the loaded machine, before the engine started. Neither
-  attempt decided anything, and the miter must be rebuilt around the
-  register that `write_en` now enables. M30 (gb_keccak_round) makes the
-  simulator stop on a combinational loop, which is not a kill. Both waivers
-  are used. M07 (gb_cmd) is proved equivalent by `make mutants-eqy`, and M16
-  (gb_kmac) is equivalent by argument only. M18's line left gb_mdown with
-  its hand-written output queue, and M28's line left gb_spad's arbiter, so
-  their rows were dropped; M33 was written for the new arbiter. M31 and M32,
-  drawn for the rotation path of gb_seq, and M34 to M37, drawn for its key
-  streams and pass control, run in `make mutants` against gb_seq's unit test
-  (`test-seq` kills M34 to M37 on this revision, where M36 survived before the
-  per-port read limits), because a top-level build for each mutant does not
-  fit CI's time. Outside CI, on
-  this revision, `mutants.py run-one` ran M31 and M34 to M37 once each
-  against the nine rotation tests of `test-top-ksr` (`TOP_TESTS`). M34 to
-  M37 were all killed in `top_rot`, the first of them: M34 by the watchdog
-  (the job hangs, 1,200,001 cycles), M35 by a failed check after 154,003
-  cycles, M36 by `a_dma_in_job` and M37 by `a_pass_order`. M31 survived all
-  nine, as it had the seven run on an earlier revision, and M32 was not run
-  again. Both are killed by `top_long_rot_ranges` of `test-top-long-rules`
-  (an overlapping output range accepted with status OK).
+- Mutants: M16 (gb_kmac) and M27 (gb_spad) survive their unit tests and are
+  the two waivers, both equivalent by argument only. M07 (gb_cmd) also
+  survives, but `make mutants` proves it equivalent with eqy again in every
+  run. eqy does not finish partitioning gb_spad, so M27 has an sby miter
+  (`dv/mutants/eqy/M27.sby`, `python3 dv/scripts/mutants.py prove M27`),
+  now built around the line slices' write-data register that `write_en`
+  enables, at two rows and one coefficient per bank. Its one run on this
+  revision was undecided: yosys took 14 minutes to build the model on the
+  loaded machine, and abc pdr had reached frame 2 without a verdict when the
+  40-minute limit stopped it. M30 (gb_keccak_round) leaves a combinational
+  loop that stops Verilator, so its row names the elaboration check instead
+  of `test-kexp`. The check elaborates gb_keccak_round with the script of
+  `make elab` and kills M30 with 64 logic loops through the iota XOR on
+  `state_out[63:0]`. `make elab` on both builds of a mutated copy was tried
+  and did not finish, because the out-of-memory handler killed both yosys
+  runs. `make mutants` of gb_kexp, gb_cmd and gb_spad passed 8 of 8 on this
+  revision. M18's line left gb_mdown with its hand-written output queue,
+  and M28's line left gb_spad's arbiter, so their rows were dropped; M33 was
+  written for the new arbiter. M31 and M32, drawn for the rotation path of
+  gb_seq, and M34 to M37, drawn for its key streams and pass control, run in
+  `make mutants` against gb_seq's unit test (`test-seq` kills M34 to M37 on
+  this revision, where M36 survived before the per-port read limits),
+  because a top-level build for each mutant does not fit CI's time. Outside
+  CI, on this revision, `mutants.py run-one` ran M31 and M34 to M37 once
+  each against the nine rotation tests of `test-top-ksr` (`TOP_TESTS`). M34
+  to M37 were all killed in `top_rot`, the first of them: M34 by the
+  watchdog (the job hangs, 1,200,001 cycles), M35 by a failed check after
+  154,003 cycles, M36 by `a_dma_in_job` and M37 by `a_pass_order`. M31
+  survived all nine, as it had the seven run on an earlier revision. M32 is
+  killed by `top_long_rot_ranges` of `test-top-long-rules` on this revision:
+  the test fails after 106,755 cycles, and it passes unmutated in 93,945
+  cycles. M31 was not run against it on this revision, and on an earlier
+  revision it was killed there (an overlapping output range accepted with
+  status OK).
+- `make lint` fails its Verible check on this revision. `verible-verilog-format
+  --verify` rejects gb_ntt.v, gb_ntt_sched.v, gb_seq_const.v, gb_seq_ctx.v,
+  gb_seq_dma_gen.v, gb_seq_pass.v, gb_twid.v and gb_xpose.v, the checkers
+  gb_ntt_chk.sv, gb_perf_chk.sv and gb_seq_chk.sv, and the include file
+  gb_defs.vh, and every other check of `make lint` passes (235 passed, 12
+  failed). The eleven RTL and checker files have pending changes and are to
+  be formatted with them. Formatting gb_defs.vh would close up the aligned
+  values of its `` `define `` lines.
 - The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) has a
   directed test, `top_review_abort_pair_sweep`
   (`make test-top-ksr TOP_TESTS=top_review_abort_pair_sweep`, 16 offsets,
