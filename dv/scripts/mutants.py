@@ -389,8 +389,6 @@ def run(units, jobs):
     return 1 if other else 0
 
 
-
-
 def prove_one(row, timeout):
     """Prove one mutant equivalent to the original; return True, or False with the reason printed."""
     mutant = row["id"]
