@@ -139,7 +139,7 @@ chapter of the user guide.
 
 `bash .ci/run` is the CI entry point and the test command. It checks that the
 tools it needs are on the path (Verilator 5.05x, slang, Yosys with
-`read_slang`, Verible), installs the distribution packages it calls (make,
+`read_slang`, eqy for the equivalence proof that `make mutants` runs, Verible), installs the distribution packages it calls (make,
 g++, python3, coreutils and ccache), runs `make lint` and `make elab` beside
 `make test` and then `make mutants`, and compiles through ccache. The tests
 need only Python's standard library.
