@@ -72,7 +72,8 @@ module gb_seq_chk #(
     input logic [              11:0] limbs,
     input logic [               7:0] specials,
     input logic [               7:0] shift,
-    input logic [              15:0] region_grains
+    input logic [              15:0] region_grains,
+    input logic [              23:0] open_reads
 );
 
   localparam int TagCtx = `GB_TAG_W - 1;
@@ -326,6 +327,54 @@ module gb_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dma_fire && dma_write) || !bad_read_reg[dma_issue_tag[TagCtx]]);
 
+  // Keep the open reads of each port within gb_dma's read engine queue
+  // Each context may hold GB_SEQ_RD_OPEN reads open per port, so the two contexts together
+  // must fit the GB_DMA_RD_LIMBS commands that a read engine queues. The counts of the
+  // scoreboard are recounted here from the commands and completions.
+  if (2 * `GB_SEQ_RD_OPEN > `GB_DMA_RD_LIMBS) begin : g_open_limit
+    $error("gb_seq_chk: two contexts of %0d open reads exceed a read engine queue of %0d",
+           `GB_SEQ_RD_OPEN, `GB_DMA_RD_LIMBS);
+  end
+
+  localparam int Ports = 3;
+  logic [3:0] open_reg[2][Ports];
+  wire dma_done_any_read = dma_done_valid && (dma_done_tag[10:7] != 4'd3);
+  wire [1:0] dma_done_port = (dma_done_tag[10:7] != 4'd1) ? `GB_PORT_CT :
+                             dma_done_tag[6] ? `GB_PORT_KEY1 : `GB_PORT_KEY0;
+  wire [1:0] dma_issue_port = dma_cmd_data[`GB_DMC_PORT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int p = 0; p < Ports; p++) open_reg[c][p] <= 4'd0;
+      end
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        for (int p = 0; p < Ports; p++) begin
+          open_reg[c][p] <= open_reg[c][p] +
+              4'((dma_fire && !dma_write && (dma_issue_tag[TagCtx] == 1'(c)) &&
+                  (dma_issue_port == 2'(p))) ? 1 : 0) -
+              4'((dma_done_any_read && (dma_done_tag[TagCtx] == 1'(c)) &&
+                  (dma_done_port == 2'(p))) ? 1 : 0);
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_open
+    a_open_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (open_reads[p*4+:4] == open_reg[0][p]) && (open_reads[12+p*4+:4] == open_reg[1][p]));
+
+    a_open_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (open_reg[0][p] <= 4'(`GB_SEQ_RD_OPEN)) && (open_reg[1][p] <= 4'(`GB_SEQ_RD_OPEN)));
+
+    a_open_engine :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ({1'b0, open_reg[0][p]} + {1'b0, open_reg[1][p]}) <= 5'(`GB_DMA_RD_LIMBS));
+  end
+
   // Offer the younger job's transform only while fewer than two are in flight
   logic [9:0] ntt_open_reg;
   wire ntt_fire = ntt_cmd_valid && ntt_cmd_ready;
@@ -533,5 +582,13 @@ bind gb_seq gb_seq_chk #(
     .limbs          ({g_ctx[1].u_ctx.limbs, g_ctx[0].u_ctx.limbs}),
     .specials       ({g_ctx[1].u_ctx.specials, g_ctx[0].u_ctx.specials}),
     .shift          ({g_ctx[1].u_ctx.shift, g_ctx[0].u_ctx.shift}),
-    .region_grains  ({region_grains_reg[1], region_grains_reg[0]})
+    .region_grains  ({region_grains_reg[1], region_grains_reg[0]}),
+    .open_reads     ({
+      g_ctx[1].u_ctx.open_key1,
+      g_ctx[1].u_ctx.open_key0,
+      g_ctx[1].u_ctx.open_ct,
+      g_ctx[0].u_ctx.open_key1,
+      g_ctx[0].u_ctx.open_key0,
+      g_ctx[0].u_ctx.open_ct
+    })
 );

@@ -53,8 +53,9 @@ module gb_seq_board (
     output reg  [          9:0] tr_use_done,
     output reg  [          9:0] kmac_done,
     output reg  [          9:0] kmac_all,
-    output reg  [          3:0] kb_flight0,
-    output reg  [          3:0] kb_flight1,
+    output reg  [          3:0] open_ct,
+    output reg  [          3:0] open_key0,
+    output reg  [          3:0] open_key1,
     output reg  [          9:0] md_intt_done,
     output reg  [          9:0] md_ystep_done,
     output reg  [          1:0] md_pass_done,
@@ -191,19 +192,23 @@ module gb_seq_board (
     end
   end
 
-  // Count the key b reads in flight on each key port
-  wire kb_issue0 = dma_issue && dma_issue_key && !dma_issue_key1;
-  wire kb_issue1 = dma_issue && dma_issue_key1;
-  wire kb_done0 = dma_done && (dma_kind == DMA_KB) && !dma_tag[6];
-  wire kb_done1 = dma_done && (dma_kind == DMA_KB) && dma_tag[6];
+  // Count the open reads of each port from issue to completion
+  wire ct_issue = dma_issue && !dma_issue_write && !dma_issue_key;
+  wire key0_issue = dma_issue && dma_issue_key && !dma_issue_key1;
+  wire key1_issue = dma_issue && dma_issue_key1;
+  wire ct_done = dma_read_done && (dma_kind != DMA_KB);
+  wire key0_done = dma_read_done && (dma_kind == DMA_KB) && !dma_tag[6];
+  wire key1_done = dma_read_done && (dma_kind == DMA_KB) && dma_tag[6];
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      kb_flight0 <= 4'd0;
-      kb_flight1 <= 4'd0;
+      open_ct   <= 4'd0;
+      open_key0 <= 4'd0;
+      open_key1 <= 4'd0;
     end else begin
-      kb_flight0 <= kb_flight0 + {3'd0, kb_issue0} - {3'd0, kb_done0};
-      kb_flight1 <= kb_flight1 + {3'd0, kb_issue1} - {3'd0, kb_done1};
+      open_ct   <= open_ct + {3'd0, ct_issue} - {3'd0, ct_done};
+      open_key0 <= open_key0 + {3'd0, key0_issue} - {3'd0, key0_done};
+      open_key1 <= open_key1 + {3'd0, key1_issue} - {3'd0, key1_done};
     end
   end
 

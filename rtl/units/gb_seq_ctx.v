@@ -211,8 +211,9 @@ module gb_seq_ctx #(
   wire [9:0] tr_use_done;
   wire [9:0] kmac_done;
   wire [9:0] kmac_all;
-  wire [3:0] kb_flight0;
-  wire [3:0] kb_flight1;
+  wire [3:0] open_ct;
+  wire [3:0] open_key0;
+  wire [3:0] open_key1;
   wire [9:0] md_intt_done;
   wire [9:0] md_ystep_done;
   wire [1:0] md_pass_done;
@@ -882,8 +883,9 @@ module gb_seq_ctx #(
       .tr_use_done    (tr_use_done),
       .kmac_done      (kmac_done),
       .kmac_all       (kmac_all),
-      .kb_flight0     (kb_flight0),
-      .kb_flight1     (kb_flight1),
+      .open_ct        (open_ct),
+      .open_key0      (open_key0),
+      .open_key1      (open_key1),
       .md_intt_done   (md_intt_done),
       .md_ystep_done  (md_ystep_done),
       .md_pass_done   (md_pass_done),
@@ -1147,14 +1149,13 @@ module gb_seq_ctx #(
       .addr_dest (dest_pass),
       .addr_bbase(bbase_pass),
       .kmac_all  (kmac_all),
-      .kb_flight0(kb_flight0),
-      .kb_flight1(kb_flight1),
+      .open_ct   (open_ct),
+      .open_key0 (open_key0),
+      .open_key1 (open_key1),
       .c_use_done(c_use_done),
       .comb_done (comb_done_tail),
       .wr_done   (wr_done),
       .write_ok  (write_ok),
-      .done_valid(dma_done_valid),
-      .done_tag  (dma_done_tag),
       .key_done  (kb_pass_done),
       .cmd_valid (dma_cmd_valid),
       .cmd_data  (dma_cmd_data),

@@ -40,17 +40,13 @@ module gb_seq_dma_gen #(
     input  wire [`GB_AXI_ADDR_W-1:0] addr_dest,
     input  wire [`GB_AXI_ADDR_W-1:0] addr_bbase,
     input  wire [               9:0] kmac_all,
-    input  wire [               3:0] kb_flight0,
-    input  wire [               3:0] kb_flight1,
+    input  wire [               3:0] open_ct,
+    input  wire [               3:0] open_key0,
+    input  wire [               3:0] open_key1,
     input  wire [               9:0] c_use_done,
     input  wire [               9:0] comb_done,
     input  wire [               6:0] wr_done,
     input  wire                      write_ok,
-    input  wire                      done_valid,
-    // Only the kind of a completion is used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [     `GB_TAG_W-1:0] done_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                      key_done,
     output wire                      cmd_valid,
     output wire [     `GB_DMC_W-1:0] cmd_data,
@@ -62,8 +58,7 @@ module gb_seq_dma_gen #(
   // holds back the reads and writes of the other ports, so the two contexts together must
   // not exceed the queue. Two open limbs still keep a port busy at 500 cycles of latency.
   localparam integer READS_OPEN = `GB_SEQ_RD_OPEN;
-  localparam [3:0] KB_FLIGHT_MAX = READS_OPEN[3:0];
-  localparam [2:0] CT_OPEN_MAX = READS_OPEN[2:0];
+  localparam [3:0] OPEN_MAX = READS_OPEN[3:0];
 
   localparam [3:0] KIND_IN = 4'd0;
   localparam [3:0] KIND_KB = 4'd1;
@@ -110,7 +105,6 @@ module gb_seq_dma_gen #(
   reg have_reg;
   reg held_reg;
   reg [1:0] part_reg;
-  reg [2:0] ct_open_reg;
   reg [`GB_DMC_W-1:0] cmd_reg;
 
   wire [`GB_BASIS_W-1:0] walk_pos;
@@ -133,10 +127,10 @@ module gb_seq_dma_gen #(
   wire wr_acc1 = (wr_reg >= {1'b0, out_limbs});
   wire [`GB_BASIS_W-1:0] wr_limb = wr_acc1 ? (wr_reg[5:0] - out_limbs) : wr_reg[5:0];
 
-  wire ct_room = (ct_open_reg < CT_OPEN_MAX);
+  wire ct_room = (open_ct < OPEN_MAX);
   wire want_in = !in_done_reg && ct_room;
   // The key b ring runs in key order across passes, so its count is the job's
-  wire kb_port_room = kb_reg[0] ? (kb_flight1 < KB_FLIGHT_MAX) : (kb_flight0 < KB_FLIGHT_MAX);
+  wire kb_port_room = kb_reg[0] ? (open_key1 < OPEN_MAX) : (open_key0 < OPEN_MAX);
   wire want_kb = !walk_done && kb_prep_reg[1] && (kb_ahead < {4'd0, kb_depth}) && kb_port_room;
   wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg) && ct_room;
   // Write each output limb once its own COMBINE has completed
@@ -246,19 +240,6 @@ module gb_seq_dma_gen #(
     end else if (wr_step) begin
       wr_reg      <= wr_reg + 7'd1;
       wr_done_reg <= (wr_reg == wr_total - 7'd1);
-    end
-  end
-
-  // Count the open ciphertext reads from issue to completion
-  wire [3:0] done_kind = done_tag[10:7];
-  wire done_ct = done_valid && ((done_kind == KIND_IN) || (done_kind == KIND_C));
-  wire issue_ct = cmd_issue && (part_reg == PART_BACK);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ct_open_reg <= 3'd0;
-    end else begin
-      ct_open_reg <= ct_open_reg + {2'd0, issue_ct} - {2'd0, done_ct};
     end
   end
 
