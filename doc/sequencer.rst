@@ -348,7 +348,10 @@ tag tells the scoreboard which count or ring limb the completion updates.
 The scoreboard keeps a completion bit per input limb, a full bit per ring
 limb of the out-of-order producers (gb_dma and gb_kexp), and completion
 counts for everything produced in order. A generator's next command is ready
-when the counts reach thresholds computed with the command.
+when the counts reach thresholds computed with the command. It also counts
+the open reads of the context on each port (ciphertext, key 0 and key 1) from
+issue to completion, and every read that the DMA generator builds is checked
+against its port's count.
 
 .. list-table::
    :header-rows: 1
@@ -415,7 +418,13 @@ and holds back the reads of the other ports, so that a job's input or c
 fetches could stop the other job's key b fetches and, through the key inner
 product and the target ring, its transforms. Both numbers come from one
 definition in ``gb_defs.vh`` (``GB_DMA_RD_LIMBS``, with ``GB_SEQ_RD_OPEN``
-half of it), so that they cannot drift apart.
+half of it), so that they cannot drift apart. The bound checker recounts the
+open reads of every port and context from the commands and completions,
+checks the scoreboard's counts against them (``a_open_count``), and checks
+that no context exceeds ``GB_SEQ_RD_OPEN`` (``a_open_limit``) and that both
+contexts together never exceed the ``GB_DMA_RD_LIMBS`` commands a read engine
+queues (``a_open_engine``). It stops elaboration if two contexts' limits
+would not fit that queue.
 
 No command relies on the order in which a unit executes its own commands.
 Every consumer waits for its producer's completion, and a key inner product

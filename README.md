@@ -440,11 +440,10 @@ report these without failing CI.
   follows the job's reads count input reads only, because the next rotation's
   key b and c reads are in flight during a rotation's write-back by design.
   The per-rotation rule is covered end to end by the rotation error tests.
-- gb_seq counts its open reads in two places: key b reads per key port in
-  gb_seq_board, and ciphertext reads inside gb_seq_dma_gen from the
-  completion tags. One counter per port in gb_seq_board would serve both.
-  The limit itself would be better placed in gb_dma, as per-engine command
-  intake with a ready per port, than as credits kept by gb_seq.
+- The open-read limit is kept as credits in gb_seq, one counter per port in
+  gb_seq_board, and gb_seq_chk checks it against the read engine queue of
+  gb_dma. It would be better placed in gb_dma, as per-engine command intake
+  with a ready per port.
 - Key expansion runs at 167.91 bytes per cycle, 99.95 % of 168, because a lane
   is offered one cycle after it goes idle and loses a round when two lanes
   finish in the same cycle. Its test accepts this with a stated tolerance.
