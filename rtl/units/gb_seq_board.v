@@ -7,11 +7,10 @@ module gb_seq_board (
     input  wire                 start,
     input  wire                 front_start,
     input  wire                 back_start,
-    input  wire                 tail_start,
     input  wire                 rot,
+    input  wire [          6:0] wr_total,
     input  wire [          2:0] kb_pass,
     input  wire [          2:0] back_pass,
-    input  wire [          2:0] tail_pass,
     input  wire                 ntt_issue,
     input  wire                 bconv_issue,
     // Every unit gets the whole tag; each counter decodes only its own fields
@@ -70,7 +69,9 @@ module gb_seq_board (
     output reg  [          7:0] ac_full,
     output reg  [          9:0] rd_issued,
     output reg  [          9:0] rd_done,
-    output reg  [          6:0] wr_done,
+    output reg  [          2:0] wr_open,
+    output reg  [          3:0] written_passes,
+    output wire                 pass_whole,
     output reg                  rd_error,
     output reg                  wr_error,
     output reg  [          2:0] fail_pass,
@@ -107,7 +108,6 @@ module gb_seq_board (
   wire auto_tr = auto_done && auto_tag[9];
   wire front_next = start || front_start;
   wire back_next = start || back_start;
-  wire tail_next = start || tail_start;
 
   // Count the commands in flight
   always @(posedge clk) begin
@@ -306,21 +306,47 @@ module gb_seq_board (
     end
   end
 
-  // Count the write-back of the tail
+  // Count the write-back by the pass it completes
+  // The tail of a job with two pairs moves on once its writes are issued, so the last writes
+  // of a pass can complete behind it. The ciphertext port completes in command order, so the
+  // completions are counted oldest pass first.
+  wire wr_issue = dma_issue && dma_issue_write;
+  wire wr_complete = dma_done && (dma_kind == DMA_WR);
+  wire pass_written;
+  reg [6:0] wr_done_reg;
+  reg wr_bad_reg;
+
+  assign pass_written = wr_complete && (wr_done_reg == wr_total - 7'd1);
+
   always @(posedge clk) begin
-    if (!rst_n || tail_next) begin
-      wr_done <= 7'd0;
-    end else if (dma_done && (dma_kind == DMA_WR)) begin
-      wr_done <= wr_done + 7'd1;
+    if (!rst_n || start) begin
+      wr_open        <= 3'd0;
+      wr_done_reg    <= 7'd0;
+      written_passes <= 4'd0;
+      wr_bad_reg     <= 1'b0;
+    end else begin
+      wr_open <= wr_open + {2'd0, wr_issue} - {2'd0, wr_complete};
+      if (wr_complete) begin
+        wr_done_reg <= pass_written ? 7'd0 : wr_done_reg + 7'd1;
+      end
+      if (pass_written) begin
+        written_passes <= written_passes + 4'd1;
+      end
+      if (wr_complete && dma_bad) begin
+        wr_bad_reg <= 1'b1;
+      end
     end
   end
 
+  // A pass is written whole when no write of the job has failed up to its last completion
+  assign pass_whole = pass_written && !dma_bad && !wr_bad_reg;
+
   // Keep the first error response for the record, and the earliest pass that failed
   // A key b read belongs to the pass it was fetched for, which can be ahead of the key inner
-  // product. A c or input read belongs to the back's pass and a write to the tail's, because
-  // neither part moves on while its own transfers are in flight.
+  // product. A c or input read belongs to the back's pass, because the back does not move on
+  // while its reads are in flight, and a write to the oldest pass not yet written.
   wire [2:0] bad_pass = (dma_kind == DMA_KB) ? kb_pass_reg[dma_tag[4:0]] :
-                        (dma_kind == DMA_WR) ? tail_pass : back_pass;
+                        (dma_kind == DMA_WR) ? written_passes[2:0] : back_pass;
 
   always @(posedge clk) begin
     if (!rst_n || start) begin

@@ -228,7 +228,11 @@ module gb_seq_ctx #(
   wire [9:0] ac_use_done;
   wire [9:0] rd_issued;
   wire [9:0] rd_done;
-  wire [6:0] wr_done;
+  wire [2:0] wr_open;
+  wire [3:0] written_passes;
+  wire prior_written;
+  wire pass_whole;
+  wire wr_all;
   wire rd_error;
   wire wr_error;
   wire [2:0] fail_pass;
@@ -292,6 +296,7 @@ module gb_seq_ctx #(
       .start         (start_pulse_reg),
       .running       (running),
       .tail_step     (tail_step),
+      .prior_written (prior_written),
       .restart       (restart),
       .two           (two_job_reg),
       .keep          (keep_job_reg),
@@ -368,7 +373,12 @@ module gb_seq_ctx #(
   wire                       write_ok = (back_ahead || ((rd_issued == rd_total_pass_reg) &&
                                                         (rd_done == rd_total_pass_reg))) &&
                                         !tail_fail && !order_block;
-  wire writes_done = (wr_done == {out_limbs, 1'b0});
+  // A job with two pairs moves its tail on once the writes of a pass are issued, and the
+  // front waits for them to complete before it reuses their pair. The last pass, and every pass
+  // with one pair, ends when its writes have completed.
+  wire tail_written = (written_passes > {1'b0, tail_pass});
+  assign prior_written = (written_passes >= {1'b0, tail_pass});
+  wire writes_done = (two_job_reg && !last_pass) ? wr_all : tail_written;
 
   // Decode the rotation fields of the offered descriptor
   wire desc_ks = (job_desc[`GB_DESC_OPCODE] == `GB_OP_KS);
@@ -529,6 +539,10 @@ module gb_seq_ctx #(
       if (abort_valid && (abort_queue == queue_reg) && !decided_reg && (state_reg != ST_IDLE)) begin
         abort_reg <= 1'b1;
       end
+      // Count the outputs written whole, which can complete behind the tail
+      if (pass_whole) begin
+        rots_done_reg <= rots_done_reg + 4'd1;
+      end
       case (state_reg)
         ST_IDLE: begin
           if (accept) begin
@@ -656,7 +670,6 @@ module gb_seq_ctx #(
               decided_reg <= 1'b1;
               state_reg   <= ST_DRAIN;
             end else if (writes_done) begin
-              rots_done_reg <= rots_done_reg + 4'd1;
               if (last_pass) begin
                 decided_reg <= 1'b1;
                 state_reg   <= ST_DRAIN;
@@ -840,11 +853,10 @@ module gb_seq_ctx #(
       .start          (start_pulse_reg),
       .front_start    (front_start),
       .back_start     (back_start),
-      .tail_start     (tail_start),
       .rot            (rot_reg),
+      .wr_total       ({out_limbs, 1'b0}),
       .kb_pass        (kb_pass),
       .back_pass      (back_pass),
-      .tail_pass      (tail_pass),
       .ntt_issue      (ntt_issue),
       .bconv_issue    (bconv_issue),
       .kmac_issue     (kmac_issue),
@@ -900,7 +912,9 @@ module gb_seq_ctx #(
       .ac_full        (ac_full),
       .rd_issued      (rd_issued),
       .rd_done        (rd_done),
-      .wr_done        (wr_done),
+      .wr_open        (wr_open),
+      .written_passes (written_passes),
+      .pass_whole     (pass_whole),
       .rd_error       (rd_error),
       .wr_error       (wr_error),
       .fail_pass      (fail_pass),
@@ -1154,8 +1168,9 @@ module gb_seq_ctx #(
       .open_key1 (open_key1),
       .c_use_done(c_use_done),
       .comb_done (comb_done_tail),
-      .wr_done   (wr_done),
+      .wr_open   (wr_open),
       .write_ok  (write_ok),
+      .wr_all    (wr_all),
       .key_done  (kb_pass_done),
       .cmd_valid (dma_cmd_valid),
       .cmd_data  (dma_cmd_data),

@@ -45,8 +45,9 @@ module gb_seq_dma_gen #(
     input  wire [               3:0] open_key1,
     input  wire [               9:0] c_use_done,
     input  wire [               9:0] comb_done,
-    input  wire [               6:0] wr_done,
+    input  wire [               2:0] wr_open,
     input  wire                      write_ok,
+    output wire                      wr_all,
     output wire                      key_done,
     output wire                      cmd_valid,
     output wire [     `GB_DMC_W-1:0] cmd_data,
@@ -136,8 +137,8 @@ module gb_seq_dma_gen #(
   // Write each output limb once its own COMBINE has completed
   // Keep at most two writes outstanding, which is enough to fill the write channel, so that
   // the write-back never takes the DMA command queue from the key b fetch of a pass ahead.
-  wire want_wr = !wr_done_reg && write_ok && (comb_done > {3'd0, wr_reg}) &&
-                 (wr_reg < wr_done + 7'd2);
+  // The two may belong to the pass before, which completes behind the tail.
+  wire want_wr = !wr_done_reg && write_ok && (comb_done > {3'd0, wr_reg}) && (wr_open < 3'd2);
   localparam [1:0] PART_KEY = 2'd0;
   localparam [1:0] PART_BACK = 2'd1;
   localparam [1:0] PART_TAIL = 2'd2;
@@ -295,6 +296,7 @@ module gb_seq_dma_gen #(
   assign key_done = walk_done && !(have_reg && (part_reg == PART_KEY));
 
   assign cmd_valid = have_reg && (held_reg || !stop_part);
+  assign wr_all = wr_done_reg;
   assign cmd_data  = cmd_reg;
 
 endmodule

@@ -8,6 +8,7 @@ module gb_seq_pass (
     input  wire                        start,
     input  wire                        running,
     input  wire                        tail_step,
+    input  wire                        prior_written,
     input  wire                        restart,
     input  wire                        two,
     input  wire                        keep,
@@ -107,8 +108,9 @@ module gb_seq_pass (
   wire front_done = (kmac_done == kmac_total) && !front_start;
   wire back_done = (comb_done == comb_total) && !back_start;
   wire front_last = ({1'b0, front_pass} == rots - 4'd1);
+  // The front reuses the pair of the pass before the tail's, so that pass must be written
   wire front_next = two && running && front_done && !front_ahead && (front_pass == tail_pass) &&
-                    !front_last && !job_abort && front_open;
+                    prior_written && !front_last && !job_abort && front_open;
   wire back_next = two && running && back_done && front_ahead && !back_ahead && !front_start &&
                    !job_abort && back_open;
 
