@@ -7,6 +7,8 @@
 
 namespace gbtb {
 
+SlotCounts slots_lost[4];
+
 namespace {
 
 // Copy a 512-bit bus between Verilator words and bytes
@@ -462,3 +464,8 @@ void Env::begin_test() {
 }
 
 }  // namespace gbtb
+
+// Count one lost slot from the checker
+extern "C" void gb_tb_slot_lost(int channel, const char* cause) {
+  if (channel >= 0 && channel < 4) gbtb::slots_lost[channel][cause]++;
+}

@@ -19,6 +19,12 @@
 
 namespace gbtb {
 
+// Lost slots by cause as the gb_perf_chk checker reports them: channel 0 is the ciphertext
+// write channel, 1 and 2 the read channels of key ports 0 and 1, and 3 the idle cycles of the
+// butterflies by what the older job's next transform waits for
+using SlotCounts = std::map<std::string, uint64_t>;
+extern SlotCounts slots_lost[4];
+
 struct Timeout : std::runtime_error {
   explicit Timeout(const std::string& m) : std::runtime_error(m) {}
 };

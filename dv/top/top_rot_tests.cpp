@@ -692,6 +692,50 @@ void rot_n16(Env& env, int rots) {
 [[maybe_unused]] void test_rot_n16_r1(Env& env) { rot_n16(env, 1); }
 [[maybe_unused]] void test_rot_n16_r8(Env& env) { rot_n16(env, 8); }
 
+// Sum the lost key read slots of both key ports by cause
+[[maybe_unused]] SlotCounts key_slots() {
+  SlotCounts sum = slots_lost[1];
+  for (const auto& [cause, count] : slots_lost[2]) sum[cause] += count;
+  return sum;
+}
+
+[[maybe_unused]] SlotCounts slot_delta(const SlotCounts& now, const SlotCounts& mark) {
+  SlotCounts d;
+  for (const auto& [cause, count] : now) {
+    auto it = mark.find(cause);
+    uint64_t before = it == mark.end() ? 0 : it->second;
+    if (count > before) d[cause] = count - before;
+  }
+  return d;
+}
+
+[[maybe_unused]] uint64_t slot_total(const SlotCounts& counts) {
+  uint64_t t = 0;
+  for (const auto& [cause, count] : counts) t += count;
+  return t;
+}
+
+// Print one rotation's lost slots, largest cause first, as the mean over the channel's ports;
+// memory gaps are taken out of the bursts in flight
+[[maybe_unused]] void print_slots(int r, uint64_t used, const SlotCounts& lost, uint64_t gaps,
+                                  uint64_t ports) {
+  const uint64_t div = ports;
+  std::vector<std::pair<uint64_t, std::string>> rows;
+  for (const auto& [cause, count] : lost) rows.push_back({count, cause});
+  std::sort(rows.rbegin(), rows.rend());
+  std::printf("    rotation %d: %llu used, %llu lost", r, (unsigned long long)used,
+              (unsigned long long)(slot_total(lost) / div));
+  for (const auto& [count, cause] : rows) {
+    uint64_t c = count;
+    if (cause == "bursts in flight") {
+      std::printf("; memory gap %llu", (unsigned long long)(std::min(gaps, c) / div));
+      c -= std::min(gaps, c);
+    }
+    std::printf("; %s %llu", cause.c_str(), (unsigned long long)(c / div));
+  }
+  std::printf("\n");
+}
+
 // Use case 6: eight hoisted rotations against eight separate key switches
 // Run one rotation job and print, per rotation, the cycles in which the key ports, the
 // butterflies and the ciphertext write channel were busy; a rotation ends with its last write
@@ -702,9 +746,20 @@ void rot_n16(Env& env, int rots) {
   uint64_t key_last = env.key0.read_beats + env.key1.read_beats;
   uint64_t write_base = env.ct.write_beats, write_last = write_base;
   uint64_t ntt_mark = read_counters(env).ntt_busy;
+  std::vector<SlotCounts> write_lost(rots + 1), key_lost(rots + 1), ntt_idle(rots + 1);
+  std::vector<uint64_t> key_gaps(rots + 1, 0);
+  SlotCounts write_mark = slots_lost[0], key_mark = key_slots(), job_key_mark = key_mark;
+  SlotCounts ntt_idle_mark = slots_lost[3];
+  uint64_t gap_mark = env.key0.r_gaps + env.key1.r_gaps;
+  bool writing = false;
   int pass = 0;
   while (env.records.size() < n + 1) {
     env.step();
+    // Charge write slots from the job's first write beat, key slots from the doorbell
+    if (!writing && env.ct.write_beats != write_base) {
+      writing = true;
+      write_mark = slots_lost[0];
+    }
     uint64_t k = env.key0.read_beats + env.key1.read_beats;
     uint64_t w = env.ct.write_beats;
     cycles[pass]++;
@@ -720,6 +775,16 @@ void rot_n16(Env& env, int rots) {
       uint64_t b = read_counters(env).ntt_busy;
       ntt[pass] = b - ntt_mark;
       ntt_mark = b;
+      SlotCounts k = key_slots();
+      uint64_t g = env.key0.r_gaps + env.key1.r_gaps;
+      write_lost[pass] = slot_delta(slots_lost[0], write_mark);
+      key_lost[pass] = slot_delta(k, key_mark);
+      key_gaps[pass] = g - gap_mark;
+      ntt_idle[pass] = slot_delta(slots_lost[3], ntt_idle_mark);
+      ntt_idle_mark = slots_lost[3];
+      write_mark = slots_lost[0];
+      key_mark = k;
+      gap_mark = g;
       pass++;
     }
   }
@@ -734,6 +799,19 @@ void rot_n16(Env& env, int rots) {
                 (unsigned long long)write[r],
                 (unsigned long long)(write_last_cycle[r] - write_first[r] + 1));
   }
+
+  // Lost slots of both channels, per rotation and by cause
+  std::printf("  lost write slots (WREADY high, no beat) per rotation, from the job's first write "
+              "beat, by cause\n");
+  for (int r = 0; r < rots; r++) print_slots(r, write[r], write_lost[r], 0, 1);
+  std::printf("  lost key read slots (no beat taken, mean of two ports) per rotation, by cause; "
+              "memory gaps are the model's idle R cycles with a burst ready\n");
+  for (int r = 0; r < rots; r++) print_slots(r, key[r] / 2, key_lost[r], key_gaps[r], 2);
+  std::printf("  idle butterfly cycles per rotation, by what the next transform waits for\n");
+  for (int r = 0; r < rots; r++) print_slots(r, ntt[r], ntt_idle[r], 0, 1);
+  std::printf("  lost slots over the job: write %llu, key read %llu (mean of two ports)\n",
+              (unsigned long long)slot_total(slot_delta(slots_lost[0], SlotCounts())),
+              (unsigned long long)(slot_total(slot_delta(key_slots(), job_key_mark)) / 2));
   std::fflush(stdout);
 }
 

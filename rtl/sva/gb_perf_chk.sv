@@ -66,7 +66,45 @@ module gb_perf_chk (
     input logic [           1:0] md_have,
     input logic [           1:0] md_offer,
     input logic [           1:0] md_kmac_ok,
-    input logic [           1:0] md_c_ok
+    input logic [           1:0] md_c_ok,
+    // Ciphertext write channel and the DMA write path
+    input logic                  ct_wready,
+    input logic                  ct_wvalid,
+    input logic                  ct_w_open,
+    input logic                  ct_order_valid,
+    input logic                  ct_awvalid,
+    input logic                  ct_aw_full,
+    input logic                  wr_beat_valid,
+    input logic                  wr_aw_valid,
+    input logic                  wr_buffered,
+    input logic                  wr_draining,
+    input logic                  wr_reading,
+    input logic                  wr_granting,
+    input logic                  wr_lines_queued,
+    input logic                  dma_held,
+    input logic                  dma_held_write,
+    input logic [           1:0] dma_held_port,
+    // Key read channels, bit p - 1 for key port p
+    input logic [           1:0] key_rvalid,
+    input logic [           1:0] key_rready,
+    input logic [           1:0] key_bursts_out,
+    input logic [           1:0] key_arvalid,
+    input logic [           1:0] key_ar_want,
+    input logic [           1:0] key_cmd_queued,
+    // Per context DMA generator state
+    input logic [           1:0] dg_have,
+    input logic [           3:0] dg_part,
+    input logic [           1:0] dg_wr_all,
+    input logic [           1:0] dg_write_ok,
+    input logic [           1:0] dg_comb_ok,
+    input logic [           1:0] dg_wr_room,
+    input logic [           1:0] dg_stop_tail,
+    input logic [           1:0] dg_kb_all,
+    input logic [           1:0] dg_kb_ring_ok,
+    input logic [           1:0] dg_kb_prep,
+    input logic [           1:0] dg_kb_next1,
+    input logic [           3:0] dg_kb_room,
+    input logic [           1:0] dg_stop_key
 );
 
   localparam int Tags = 1 << `GB_TAG_W;
@@ -358,37 +396,163 @@ module gb_perf_chk (
     end
   end
 
+  // Lost AXI slots by cause
+  // A write slot is lost when the memory raises WREADY and no beat is offered, and is charged
+  // to the state of the cycle before, which decided that the W register stays empty. A key
+  // read slot is lost when read data waits for RREADY or no read data is on the port. The
+  // testbench adds each up per rotation, with the butterfly idle cycles of the older job by
+  // what its next transform waits for.
+  import "DPI-C" function void gb_tb_slot_lost(
+    input int    channel,
+    input string cause
+  );
+
+  localparam logic [1:0] PartKey = 2'd0;
+  localparam logic [1:0] PartTail = 2'd2;
+
+  string write_cause_reg;
+
+  // Pick the context whose transfers are charged, the older one when both run
+  function automatic int charged_ctx();
+    if (running[0] && running[1]) return int'(older);
+    return running[1] ? 1 : 0;
+  endfunction
+
+  // Why no write beat reaches the W register in this cycle
+  function automatic string write_cause();
+    int c;
+    c = charged_ctx();
+    if (!ct_w_open) return "W register holds a beat";
+    if (wr_beat_valid) begin
+      if (ct_awvalid) return "AW waits for AWREADY";
+      if (ct_aw_full) return "outstanding-write limit";
+      if (wr_aw_valid) return "AW issue";
+      return "W waits for its AW";
+    end
+    if (wr_buffered) return "beat from the buffer to the W queue";
+    if (wr_draining) return "line drains into the buffer";
+    if (wr_reading) return "line read in flight";
+    if (wr_granting) return "line read waits for a scratchpad grant";
+    if (wr_lines_queued) return "line read held by the line limits";
+    if (ct_order_valid || wr_aw_valid) return "limb write without data";
+    if (dma_held && dma_held_write) return "write in gb_dma's command register";
+    if (dma_held) return "no write queued, a read in gb_dma's command register";
+    if (!running[c]) return "no write queued, no job";
+    if (dg_have[c] && (dg_part[2*c+:2] == PartTail)) return "write offered by gb_seq, not taken";
+    if (dg_wr_all[c]) return "no write queued, every write of the pass issued";
+    if (dg_stop_tail[c]) return "no write queued, tail stopped";
+    if (!dg_write_ok[c]) return "no write queued, write-back waits for reads";
+    if (!dg_comb_ok[c]) return "no write queued, COMBINE of the limb not complete";
+    if (!dg_wr_room[c]) return "no write queued, two writes outstanding in gb_seq";
+    if (dg_have[c]) return "no write queued, gb_seq builds another transfer";
+    return "no write queued, other";
+  endfunction
+
+  // Why key port p offers no read slot that is used in this cycle
+  function automatic string key_cause(input int p);
+    int c;
+    c = charged_ctx();
+    if (key_rvalid[p]) return "RREADY low";
+    if (key_bursts_out[p]) return "bursts in flight";
+    if (key_arvalid[p]) return "AR waits for ARREADY";
+    if (key_ar_want[p]) return "AR issue";
+    if (key_cmd_queued[p]) return "read queued without a burst";
+    if (dma_held && !dma_held_write && (dma_held_port == 2'(p + 1))) begin
+      return "read in gb_dma's command register";
+    end
+    if (!running[c]) return "no read queued, no job";
+    if (dg_have[c] && (dg_part[2*c+:2] == PartKey)) return "key b read offered by gb_seq, not taken";
+    if (dg_kb_all[c]) return "no read queued, every key b read of the pass issued";
+    if (dg_stop_key[c]) return "no read queued, key part stopped";
+    if (!dg_kb_ring_ok[c]) return "no read queued, key b ring full";
+    if (!dg_kb_room[2*c+int'(dg_kb_next1[c])]) begin
+      return (int'(dg_kb_next1[c]) == p) ? "no read queued, open-read limit" :
+          "no read queued, open-read limit of the other port";
+    end
+    if (int'(dg_kb_next1[c]) != p) return "no read queued, next key b read on the other port";
+    if (dg_have[c]) return "no read queued, gb_seq builds another transfer";
+    if (!dg_kb_prep[c]) return "no read queued, key b address being formed";
+    return "no read queued, other";
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_cause_reg <= "reset";
+    end else begin
+      write_cause_reg <= write_cause();
+      if (ct_wready && !ct_wvalid) gb_tb_slot_lost(0, write_cause_reg);
+      for (int p = 0; p < 2; p++) begin
+        if (!(key_rvalid[p] && key_rready[p])) gb_tb_slot_lost(p + 1, key_cause(p));
+      end
+      if (ntt_empty) gb_tb_slot_lost(3, wait_name(cause[older]));
+    end
+  end
+
+  // Name a wait cause
+  function automatic string wait_name(input wait_e w);
+    case (w)
+      WaitNoJob: return "no job in the context";
+      WaitEnd: return "no transform left in the job";
+      WaitBuild: return "command being built";
+      WaitOffer: return "offered, not yet taken";
+      WaitInput: return "input limb fetch";
+      WaitDigit: return "ping-pong half, conversion of digit j-2";
+      WaitTarget: return "gb_bconv output limb, TARGET issued";
+      WaitYSources: return "gb_bconv YSTEP waits for INTT'd digit limbs";
+      WaitYSteps: return "gb_bconv TARGET waits for YSTEPs to complete";
+      WaitRing: return "target ring full, gb_kmac busy or offered";
+      WaitRingX: return "target ring full, key inner product waits for an x limb";
+      WaitRingDigit: return "target ring full, key inner product waits for the previous digit";
+      WaitRingKeyB: return "target ring full, key inner product waits for key b";
+      WaitRingKeyA: return "target ring full, key inner product waits for key a";
+      WaitBconvPort: return "gb_bconv offer not taken";
+      WaitBconvBuild: return "gb_bconv command being built";
+      WaitKmac: return "last digit's key inner product, issued";
+      WaitKmacX: return "key inner product waits for its x limb";
+      WaitKmacDigit: return "key inner product waits for the previous digit";
+      WaitKeyB: return "key inner product waits for key b";
+      WaitKeyA: return "key inner product waits for key a";
+      WaitKmacPort: return "gb_kmac offer not taken or being built";
+      WaitAcc0: return "ModDown conversion of acc0";
+      WaitPre: return "gb_mdown PRE, issued";
+      WaitPreC: return "gb_mdown PRE waits for its c limb";
+      WaitPreKmac: return "gb_mdown PRE waits for the key inner product";
+      WaitPrePort: return "gb_mdown offer not taken or being built";
+      default: return "unknown";
+    endcase
+  endfunction
+
   // Print both tables once the simulation ends
   final begin
     string wait_names[Waits];
     string kind_names[Kinds];
-    wait_names[WaitNoJob] = "no job in the context";
-    wait_names[WaitEnd] = "no transform left in the job";
-    wait_names[WaitBuild] = "command being built";
-    wait_names[WaitOffer] = "offered, not yet taken";
-    wait_names[WaitInput] = "input limb fetch";
-    wait_names[WaitDigit] = "ping-pong half, conversion of digit j-2";
-    wait_names[WaitTarget] = "gb_bconv output limb, TARGET issued";
-    wait_names[WaitYSources] = "gb_bconv YSTEP waits for INTT'd digit limbs";
-    wait_names[WaitYSteps] = "gb_bconv TARGET waits for YSTEPs to complete";
-    wait_names[WaitRing] = "target ring full, gb_kmac busy or offered";
-    wait_names[WaitRingX] = "target ring full, key inner product waits for an x limb";
-    wait_names[WaitRingDigit] = "target ring full, key inner product waits for the previous digit";
-    wait_names[WaitRingKeyB] = "target ring full, key inner product waits for key b";
-    wait_names[WaitRingKeyA] = "target ring full, key inner product waits for key a";
-    wait_names[WaitBconvPort] = "gb_bconv offer not taken";
-    wait_names[WaitBconvBuild] = "gb_bconv command being built";
-    wait_names[WaitKmac] = "last digit's key inner product, issued";
-    wait_names[WaitKmacX] = "key inner product waits for its x limb";
-    wait_names[WaitKmacDigit] = "key inner product waits for the previous digit";
-    wait_names[WaitKeyB] = "key inner product waits for key b";
-    wait_names[WaitKeyA] = "key inner product waits for key a";
-    wait_names[WaitKmacPort] = "gb_kmac offer not taken or being built";
-    wait_names[WaitAcc0] = "ModDown conversion of acc0";
-    wait_names[WaitPre] = "gb_mdown PRE, issued";
-    wait_names[WaitPreC] = "gb_mdown PRE waits for its c limb";
-    wait_names[WaitPreKmac] = "gb_mdown PRE waits for the key inner product";
-    wait_names[WaitPrePort] = "gb_mdown offer not taken or being built";
+    wait_names[WaitNoJob] = wait_name(WaitNoJob);
+    wait_names[WaitEnd] = wait_name(WaitEnd);
+    wait_names[WaitBuild] = wait_name(WaitBuild);
+    wait_names[WaitOffer] = wait_name(WaitOffer);
+    wait_names[WaitInput] = wait_name(WaitInput);
+    wait_names[WaitDigit] = wait_name(WaitDigit);
+    wait_names[WaitTarget] = wait_name(WaitTarget);
+    wait_names[WaitYSources] = wait_name(WaitYSources);
+    wait_names[WaitYSteps] = wait_name(WaitYSteps);
+    wait_names[WaitRing] = wait_name(WaitRing);
+    wait_names[WaitRingX] = wait_name(WaitRingX);
+    wait_names[WaitRingDigit] = wait_name(WaitRingDigit);
+    wait_names[WaitRingKeyB] = wait_name(WaitRingKeyB);
+    wait_names[WaitRingKeyA] = wait_name(WaitRingKeyA);
+    wait_names[WaitBconvPort] = wait_name(WaitBconvPort);
+    wait_names[WaitBconvBuild] = wait_name(WaitBconvBuild);
+    wait_names[WaitKmac] = wait_name(WaitKmac);
+    wait_names[WaitKmacX] = wait_name(WaitKmacX);
+    wait_names[WaitKmacDigit] = wait_name(WaitKmacDigit);
+    wait_names[WaitKeyB] = wait_name(WaitKeyB);
+    wait_names[WaitKeyA] = wait_name(WaitKeyA);
+    wait_names[WaitKmacPort] = wait_name(WaitKmacPort);
+    wait_names[WaitAcc0] = wait_name(WaitAcc0);
+    wait_names[WaitPre] = wait_name(WaitPre);
+    wait_names[WaitPreC] = wait_name(WaitPreC);
+    wait_names[WaitPreKmac] = wait_name(WaitPreKmac);
+    wait_names[WaitPrePort] = wait_name(WaitPrePort);
     kind_names[KindIntt] = "gb_ntt ModUp INTT";
     kind_names[KindNtt] = "gb_ntt target NTT";
     kind_names[KindMdIntt] = "gb_ntt ModDown INTT";
@@ -549,5 +713,60 @@ bind gb_top gb_perf_chk u_gb_perf_chk (
     .md_c_ok({
       u_seq.g_ctx[1].u_ctx.u_mdown_gen.c_full[u_seq.g_ctx[1].u_ctx.u_mdown_gen.cslot_reg],
       u_seq.g_ctx[0].u_ctx.u_mdown_gen.c_full[u_seq.g_ctx[0].u_ctx.u_mdown_gen.cslot_reg]
-    })
+    }),
+    .ct_wready(m_ct_wready),
+    .ct_wvalid(m_ct_wvalid),
+    .ct_w_open(u_dma.u_ct.w_open),
+    .ct_order_valid(u_dma.u_ct.order_valid && !u_dma.u_ct.order_status),
+    .ct_awvalid(u_dma.u_ct.awvalid_reg && !u_dma.u_ct.aw_status_reg),
+    .ct_aw_full(u_dma.u_ct.wr_out_reg == 6'd`GB_AXI_OUTSTANDING),
+    .wr_beat_valid(u_dma.wr_beat_valid),
+    .wr_aw_valid(u_dma.wr_aw_valid),
+    .wr_buffered(u_dma.u_wr.stage_valid_reg || (u_dma.u_wr.fill_word_reg != u_dma.u_wr.read_word_reg)),
+    .wr_draining(u_dma.u_wr.drain || (u_dma.u_wr.capture_full_reg != 2'b00)),
+    .wr_reading(u_dma.u_wr.pending_reg != 2'd0),
+    .wr_granting(u_dma.u_wr.req_valid_reg),
+    .wr_lines_queued(u_dma.u_wr.line_q_valid),
+    .dma_held(u_dma.cmd_valid_reg),
+    .dma_held_write(u_dma.cmd_write),
+    .dma_held_port(u_dma.cmd_port),
+    .key_rvalid({m_key1_rvalid, m_key0_rvalid}),
+    .key_rready({m_key1_rready, m_key0_rready}),
+    .key_bursts_out({u_dma.u_key1.rd_out_reg != 6'd0, u_dma.u_key0.rd_out_reg != 6'd0}),
+    .key_arvalid({u_dma.u_key1.arvalid_reg, u_dma.u_key0.arvalid_reg}),
+    .key_ar_want({u_dma.rd_ar_valid[2], u_dma.rd_ar_valid[1]}),
+    .key_cmd_queued({u_dma.g_rd[2].u_rd.track_valid, u_dma.g_rd[1].u_rd.track_valid}),
+    .dg_have({u_seq.g_ctx[1].u_ctx.u_dma_gen.have_reg, u_seq.g_ctx[0].u_ctx.u_dma_gen.have_reg}),
+    .dg_part({u_seq.g_ctx[1].u_ctx.u_dma_gen.part_reg, u_seq.g_ctx[0].u_ctx.u_dma_gen.part_reg}),
+    .dg_wr_all({u_seq.g_ctx[1].u_ctx.u_dma_gen.wr_done_reg,
+                u_seq.g_ctx[0].u_ctx.u_dma_gen.wr_done_reg}),
+    .dg_write_ok({u_seq.g_ctx[1].u_ctx.u_dma_gen.write_ok,
+                  u_seq.g_ctx[0].u_ctx.u_dma_gen.write_ok}),
+    .dg_comb_ok({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.comb_done > {3'd0, u_seq.g_ctx[1].u_ctx.u_dma_gen.wr_reg},
+      u_seq.g_ctx[0].u_ctx.u_dma_gen.comb_done > {3'd0, u_seq.g_ctx[0].u_ctx.u_dma_gen.wr_reg}
+    }),
+    .dg_wr_room({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.wr_open < 3'd2, u_seq.g_ctx[0].u_ctx.u_dma_gen.wr_open < 3'd2
+    }),
+    .dg_stop_tail({u_seq.g_ctx[1].u_ctx.u_dma_gen.stop_tail,
+                   u_seq.g_ctx[0].u_ctx.u_dma_gen.stop_tail}),
+    .dg_kb_all({u_seq.g_ctx[1].u_ctx.u_dma_gen.walk_done,
+                u_seq.g_ctx[0].u_ctx.u_dma_gen.walk_done}),
+    .dg_kb_ring_ok({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_ahead < {4'd0, u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_depth},
+      u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_ahead < {4'd0, u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_depth}
+    }),
+    .dg_kb_prep({u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_prep_reg[1],
+                 u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_prep_reg[1]}),
+    .dg_kb_next1({u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_reg[0],
+                  u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_reg[0]}),
+    .dg_kb_room({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.open_key1 < 4'(`GB_SEQ_RD_OPEN),
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.open_key0 < 4'(`GB_SEQ_RD_OPEN),
+      u_seq.g_ctx[0].u_ctx.u_dma_gen.open_key1 < 4'(`GB_SEQ_RD_OPEN),
+      u_seq.g_ctx[0].u_ctx.u_dma_gen.open_key0 < 4'(`GB_SEQ_RD_OPEN)
+    }),
+    .dg_stop_key({u_seq.g_ctx[1].u_ctx.u_dma_gen.stop_key,
+                  u_seq.g_ctx[0].u_ctx.u_dma_gen.stop_key})
 );
