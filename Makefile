@@ -52,7 +52,7 @@ $(TOP_QUICK): test-top-%:
 		$(if $(TOP_TESTS),+tests=$(TOP_TESTS))
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt spad kexp rot runahead pass
+MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt spad kexp rot runahead pass board tail
 
 # Surviving mutants that eqy proves equivalent to the original RTL
 MUTANT_PROOFS := M07

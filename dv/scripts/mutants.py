@@ -38,6 +38,9 @@ UNITS = {
     "runahead": (2, ["rtl/units/gb_seq_kexp_gen.v", "rtl/units/gb_seq_dma_gen.v"], "seq"),
     # and for the pass control of rotation jobs once it had a file of its own
     "pass": (2, ["rtl/units/gb_seq_pass.v"], "seq"),
+    # and for the per-port open-read counts and the write completions counted by pass
+    "board": (1, ["rtl/units/gb_seq_board.v"], "seq"),
+    "tail": (2, ["rtl/units/gb_seq_ctx.v", "rtl/units/gb_seq_pass.v"], "seq"),
 }
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 
