@@ -239,6 +239,12 @@ the first beat to the last. The model's idle cycles alone cap the rate at
    * - ciphertext write
      - 0.978
 
+At the top level, ``make test-top-uc6`` charges every write slot that the
+memory offers and gb_dma leaves unused to a cause (Sequencer chapter, Use
+case 6 by cause). In use case 6 the write engine, the AW channel and the
+command register together lose at most nine slots in a rotation of 26,496
+beats, and the read engines never hold RREADY low on the key ports.
+
 Verification
 ------------
 

@@ -516,20 +516,28 @@ ever behind the front.
    * - key a
      - the last expansion of pass r has been issued, and r+1 < R
    * - front
-     - every key inner product of pass r has completed, and the back and the
-       tail are at pass r, so the write-back of pass r-1 has freed the pair
+     - every key inner product of pass r has completed, the back and the
+       tail are at pass r, and every write of pass r-1 has completed, so the
+       write-back of pass r-1 has freed the pair
    * - back
      - every COMBINE of pass r has completed, the front is at pass r+1, and
        the tail is at pass r
    * - tail
-     - the last output limb of pass r is written, and the back is at pass r+1
+     - the last output limb of pass r is issued to gb_dma, and the back is at
+       pass r+1. The tail of the last pass ends when its writes have completed.
 
 The key traffic of pass r+1 thus runs under the ModDown and write-back of
 earlier passes, the key inner product and automorphisms of pass r+1 under
 the ModDown and write-back of pass r, and the ModDown of pass r+1 under the
 write-back of pass r. Two outstanding writes keep the write channel busy,
 and the limit leaves the rest of the gb_dma command queue to the key b
-fetch. A key b fetch is offered only while its key port has fewer than two
+fetch. The limit counts the writes of the whole job, so the first writes of
+pass r+1 are issued while the last two of pass r wait for their write
+responses, and no pass boundary leaves the write channel idle for a memory
+latency. The scoreboard counts the write completions by the pass they
+complete, oldest first, because the ciphertext port completes in command
+order. A pass is written whole at its last completion if no write of the job
+has failed, and ROTS_DONE counts these passes. A key b fetch is offered only while its key port has fewer than two
 of the job's reads in flight (``GB_SEQ_RD_OPEN``), the limit of every read
 described under Scoreboard. Two contexts then never put more reads at a key
 engine than the four it queues, and no fetch waits in gb_dma's command
@@ -559,8 +567,8 @@ deep as the target ring.
 
 Every read error is charged to a pass. A key b fetch belongs to the pass it
 was fetched for, which the scoreboard keeps for every key b ring limb in
-flight, an input or c read to the back's pass, and a write to the tail's
-pass. The earliest such pass f stops every part that is at or past it, and
+flight, an input or c read to the back's pass, and a write to the oldest
+pass whose writes have not all completed. The earliest such pass f stops every part that is at or past it, and
 no part enters pass f. Parts behind it finish their passes, so a read error
 in a key b limb that is only being prefetched leaves the passes before it to
 complete. The job ends with MEM_ERROR once the tail has written pass f-1,
@@ -916,47 +924,162 @@ write-back of the last rotation, which nothing overlaps.
 
 On the RTL, ``make test-top-uc6`` prints for each rotation the cycles of the
 window, the key port beats (the mean of the two ports), the butterfly-busy
-cycles from the NTT_BUSY counter and the write beats, with the same windows.
-Before the change the job took 393,824 cycles; it was not split by rotation.
-After it, with ``TOP_SEED`` = 1:
+cycles from the NTT_BUSY counter, the write beats and the cycles from the
+first to the last write beat. The bound checker ``gb_perf_chk`` charges every
+lost slot to a cause, and the test adds them up per rotation:
+
+* A write slot is lost when the memory raises WREADY and no beat is offered.
+  It is charged to the state of the cycle before, which decided that the W
+  register stays empty: the AW channel, the DMA write engine (a line read
+  waiting for its grant or in flight, a line draining, the buffer), gb_dma's
+  command register or, with no write queued in the engine, what holds back
+  gb_seq's next write. Write slots are counted from the job's first write
+  beat.
+* A key read slot is lost in every cycle in which a key port takes no beat.
+  It is charged to RREADY, to bursts in flight (less the memory model's own
+  idle cycles, which are counted apart), to the AR channel or, with no read
+  queued, to the key b ring, the open-read limit, the other port or the end
+  of the key b pass.
+* An idle butterfly cycle is charged to what the older job's next transform
+  waits for.
+
+Before the tail moved on at the issue of its writes (``TOP_SEED`` = 1,
+design of commit 03f83ac with this checker), the job took 325,931 cycles from
+launch to record:
 
 .. list-table::
    :header-rows: 1
 
    * - rotation
      - cycles
-     - key port beats
-     - butterflies
-     - write beats
      - first to last write beat
+     - lost write slots
+     - of these, pass end
+     - lost key read slots
+     - of these, key b ring full
+     - of these, memory idle
    * - 0
-     - 101,619
-     - 64,512
-     - 86,390
-     - 26,496
-     - 38,851
-   * - 1 to 5
-     - 37,866 to 39,515
-     - 27,648
-     - 25,392 to 28,124
-     - 26,496
-     - 37,593 to 39,227
+     - 89,951
+     - 33,154
+     - 27
+     - 27
+     - 25,474
+     - 12,646
+     - 7,250
+   * - 1
+     - 35,500
+     - 33,088
+     - 1,946
+     - 243
+     - 7,890
+     - 4,533
+     - 3,049
+   * - 2 to 5
+     - 33,359 to 33,389
+     - 33,075 to 33,106
+     - 248 to 264
+     - 240 to 256
+     - 5,748 to 5,779
+     - 2,318 to 2,428
+     - 3,042 to 3,122
    * - 6
-     - 40,403
-     - 18,432
-     - 27,590
-     - 26,496
-     - 40,118
+     - 33,225
+     - 32,942
+     - 253
+     - 242
+     - 14,827
+     - 583
+     - 2,064
    * - 7
-     - 33,399
+     - 33,459
+     - 33,173
+     - 267
+     - 257
+     - 33,506
      - 0
-     - 5,559
-     - 26,496
-     - 33,111
+     - 0
 
-The write channel is active over the whole window of every rotation, so the
-write-back, not the key traffic, sets the pace on the RTL. The butterflies
-are busy in about 70 % of each window.
+Within a rotation every offered write slot is used: 26,496 beats take 32,942
+to 33,173 cycles, the rate that the memory model's WREADY allows. The DMA
+write engine, the AW channel and gb_dma's command register together lost at
+most nine slots per rotation. Each pass boundary lost about 250 slots, a
+memory latency, because the tail moved on only once the write responses of
+its last limbs had returned. Rotation 1 also lost 1,689 slots waiting for the
+c reads of its pass, because its ModDown had not yet run a pass ahead of the
+write-back. The key ports lost no slot to RREADY or to the open-read limit.
+Besides the memory model's idle cycles they wait for the key b ring, which
+only the key inner product empties, and after each such wait for one memory
+latency of bursts in flight (about 300 cycles per rotation). Rotations 6 and
+7 have no key b left to fetch.
+
+With the tail moving on at the issue of its writes (``TOP_SEED`` = 1,
+commit eade38f), the job takes 324,295 cycles from launch to record, 1,636
+fewer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rotation
+     - cycles
+     - first to last write beat
+     - lost write slots
+     - of these, waiting for reads
+     - lost key read slots
+     - of these, key b ring full
+     - of these, memory idle
+   * - 0
+     - 89,951
+     - 33,154
+     - 27
+     - 27
+     - 25,474
+     - 12,646
+     - 7,250
+   * - 1
+     - 35,500
+     - 33,088
+     - 1,919
+     - 1,905
+     - 7,890
+     - 4,533
+     - 3,049
+   * - 2 to 5
+     - 33,053 to 33,254
+     - 33,053 to 33,254
+     - 0
+     - 0
+     - 5,440 to 5,645
+     - 2,098 to 2,238
+     - 3,010 to 3,107
+   * - 6
+     - 33,073
+     - 33,073
+     - 0
+     - 0
+     - 14,676
+     - 579
+     - 2,064
+   * - 7
+     - 32,947
+     - 32,947
+     - 31
+     - 0
+     - 32,985
+     - 0
+     - 0
+
+From the first write beat at cycle 56,830 to the end of the job the write
+channel now loses 1,977 slots, all but 14 of them before rotation 1's first
+beat and after the last. The job's length is the cycle of rotation 1's first write
+beat (92,431) plus seven rotations at the write channel's rate. That first
+beat waits for the c reads of pass 1, which complete only when the ModDown
+of pass 1 has consumed 16 c limbs, and that ModDown follows the ModDown of
+pass 0 on gb_ntt. The butterflies idle for 3,200 cycles in rotation 0 (1,224
+of them waiting for a gb_bconv TARGET and 724 for an input limb), so
+rotations 0 and 1 are bound by gb_ntt's transforms, not by a memory port.
+In rotations 2 to 6 the butterflies idle 4,711 to 4,944 cycles each, most of
+them while the key inner product waits for key b (1,709 to 1,975) or key a
+(1,126 to 1,206), without delaying the write-back.
 
 Synthesis
 ---------
@@ -1010,12 +1133,14 @@ flight in the DMA write engine 62.8 % (372,791 and 368,369 cycles). The
 limit of two open reads per port and context, taken from use case 2 (see
 Scoreboard), keeps every read that gb_seq offers within the four limbs an
 engine queues, so no read waits in the command register at all. With it the
-hoisted job takes 326,247 cycles against 581,446 for eight separate key
-switches, 56.1 %. The key ports then run back to back from the job's first
-cycles to cycle 280,738, each carrying its 221,184 key b beats at about 0.8
-beats per cycle under the memory model's random backpressure, and the last
-rotation's ModDown and write-back add about 45,000 cycles. The key b traffic
-is therefore what remains between the figure and the target. A ROT
+hoisted job took 326,247 cycles against 581,446 for eight separate key
+switches, 56.1 %. The lost-slot counts (Use case 6 by cause) then showed that
+the write channel uses every offered slot within a rotation and lost only a
+memory latency at each pass boundary, which the tail now overlaps, for 324,295
+cycles from launch to record. The key ports are not what remains: they never
+lose a slot to RREADY or to the open-read limit. What remains is the start of
+rotation 1's write-back at cycle 92,431, which waits for the ModUp, the
+ModDown of pass 0 and the head of the ModDown of pass 1 on gb_ntt. A ROT
 job that cannot keep its digits still runs its rotations one after another
 with one pair. The bound checker checks the write-back against input reads
 only, so the per-rotation read rule is checked end to end by the error cases
