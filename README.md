@@ -91,7 +91,7 @@ release and that have not passed here:
   and gb_seq netlists. With the gb_seq netlist as well, the top-level tests
   fail (every KS job rejected as TOO_LARGE), for a reason not yet found.
   The netlist of the whole gb_top is too large to simulate here.
-- Use case 6 misses its target: 56.1 % of eight separate key switches
+- Use case 6 misses its target: 55.8 % of eight separate key switches
   against 55 %.
 - Line and branch coverage was not measured again on this revision, two
   test plan cover points (N = 2^15 and 2^16) have not been counted, and
@@ -174,7 +174,7 @@ state of the design than this revision, the row says so.
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact, 9 of 9 tests of `test-top-uc45` on this revision (569,983 cycles) | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
-| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 326,247 against 581,446 cycles, 56.1 % on `TOP_SEED=1` (commit 140df8a), and 326,570 against 581,437 cycles, 56.2 % (56.1 % by the records' stamps) on `TOP_SEED=2` (this revision), target missed, bit-exact; the input read once and 608 transforms; 62.8 % with the key traffic running ahead but without the per-port read limit of use case 2, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
+| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 324,611 against 581,380 cycles, 55.8 % on `TOP_SEED=1` (this revision), target missed, bit-exact; the input read once and 608 transforms; no write slot lost within rotations 2 to 7, 1,905 lost before rotation 1's first write waiting for the c reads of pass 1; 56.1 % before the tail moved on at the issue of its writes, 62.8 % without the per-port read limit, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
 | use case 6 with functional unit models (not the RTL datapath) | 284,565 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (432 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
@@ -272,7 +272,11 @@ the Design review chapter says so (R4-1, R4-3).
 | target | revision | result |
 | --- | --- | --- |
 | `test-top-uc45` | 683bd71 | 9 of 9 pass |
-| `test-top-uc6`, `TOP_SEED=1` / `2` | 140df8a / 683bd71 | 56.1 % / 56.2 %, bit-exact, target missed |
+| `test-top-uc6`, `TOP_SEED=1` / `2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact, target missed |
+| `test-seq`, `test-seq-perf` | eade38f | pass (144 checks; 5 cases, use case 6 with unit models unchanged at 284,565 cycles) |
+| `test-top-ksr` | eade38f | every rotation test of the quick suite and the tests before them pass (21 by the time of writing); the run had not finished |
+| mutants M38 to M40 (`mutants.py run-one`) | b59f8e0 | all three killed by `test-seq` |
+| `test-top-perf`, `test-top-ks`, `test-dma`, `test-top-rot-long` | eade38f | not run to completion: `test-top-perf` was stopped in its first seed on the overloaded machine, the others were not started |
 | `test-top-perf`, `TOP_SEED` 1, 2, 3 | 140df8a | pass, figures above |
 | `test-top-rand-long` | 683bd71 | KS seeds 101 to 108 and KSR seeds 101 to 104 pass; the other 36 runs not made |
 | `test-top-uc1-13` (`UC_SHARDS=2`) | 140df8a | shard 0 passes whole; shard 1 stopped at 50 of 104 legal jobs, all bit-exact |
@@ -300,17 +304,18 @@ check. Failing tests and unkilled mutants are also listed in
 report these without failing CI.
 
 - Use case 6 misses its target after its attempts: eight hoisted rotations
-  take 56.1 % of eight separate key switches against 55 % (`test-top-uc6`,
-  `TOP_SEED=1`, 326,247 against 581,446 cycles), after 110.1 %, 67.2 % and,
-  with the key traffic running ahead across rotations, 62.8 %. With
-  `TOP_SEED=2` on this revision the share is 56.2 % (326,570 against
-  581,437 cycles). The key ports now run back
-  to back from the job's start: each carries its 221,184 key b beats in
-  about 280,000 cycles, at about 0.8 beats per cycle under the memory model's
-  random backpressure. The ModDown and write-back of the last rotation (about
-  45,000 cycles) follow, so the job cannot end much before 325,000 cycles
-  under this memory model while eight separate key switches take about
-  72,700 each. The remaining cause is therefore the key b traffic itself.
+  take 324,295 cycles from launch to record on this revision (`test-top-uc6`,
+  `TOP_SEED=1`), 324,611 against 581,380 cycles from doorbell to record, 55.8 %, after 56.1 % (326,247 against 581,446 cycles),
+  110.1 %, 67.2 % and 62.8 % on earlier designs. The lost-slot counts that
+  `test-top-uc6` prints show that the write channel uses every slot the
+  memory model offers within a rotation, and since the tail moves on at the
+  issue of its writes, also at every pass boundary after the first. The key
+  ports never lose a slot to RREADY or to the open-read limit. What remains
+  is the start of rotation 1's write-back at cycle 92,431: it waits for the
+  c reads of pass 1, which complete only once the ModDown of pass 1 is under
+  way, and that ModDown follows the ModUp and the ModDown of pass 0 on gb_ntt.
+  From there seven rotations at the write channel's 0.8 beats per cycle end
+  the job near 324,000 cycles, above the 319,795 that 55 % allows.
   A rotation job that cannot keep its digits runs its rotations one after
   another on one pair.
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
