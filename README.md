@@ -274,7 +274,7 @@ the Design review chapter says so (R4-1, R4-3).
 | `test-top-uc45` | 683bd71 | 9 of 9 pass |
 | `test-top-uc6`, `TOP_SEED=1` / `2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact, target missed |
 | `test-seq`, `test-seq-perf` | eade38f | pass (144 checks; 5 cases, use case 6 with unit models unchanged at 284,565 cycles) |
-| `test-top-ksr` | eade38f | every rotation test of the quick suite and the tests before them pass (23 by the time of writing); the run had not finished |
+| `test-top-ksr` | eade38f | 27 passed, 0 failed, every rotation test of the quick suite included |
 | mutants M38 to M40 (`mutants.py run-one`) | b59f8e0 | all three killed by `test-seq` |
 | `test-top-perf`, `test-top-ks`, `test-dma`, `test-top-rot-long` | eade38f | not run to completion: `test-top-perf` was stopped in its first seed on the overloaded machine, the others were not started |
 | `test-top-perf`, `TOP_SEED` 1, 2, 3 | 140df8a | pass, figures above |
