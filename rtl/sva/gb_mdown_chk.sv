@@ -23,6 +23,12 @@ module gb_mdown_chk (
     input logic                  comp_active_reg,
     input logic [           1:0] comp_quarter_reg,
     input logic [           3:0] credit_used_reg,
+    input logic                  issue_valid,
+    input logic [           1:0] issue_quarter,
+    input logic                  pre_valid,
+    input logic [           1:0] pre_quarter,
+    input logic                  out_valid,
+    input logic [           1:0] out_quarter,
     input logic                  out_line_in,
     input logic                  out_queue_ready
 );
@@ -30,6 +36,7 @@ module gb_mdown_chk (
   localparam int Entries = 8;
   localparam int OutDepth = 8;
   localparam int Kinds = 3;
+  localparam int Stages = `GB_MODMUL_LAT + 3;
 
   // The limbs that every command accepted and not yet reported reads
   logic [Entries-1:0][Kinds-1:0][`GB_SLOT_W-1:0] base_q;
@@ -118,6 +125,37 @@ module gb_mdown_chk (
   a_out_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) !out_line_in || out_queue_ready);
 
+  // Issued quarters in step with the multipliers, the pre-step read and the
+  // result registers of the groups
+  logic [Stages-1:0] issued_q;
+  logic [Stages-1:0][1:0] issued_quarter_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= {issued_q[Stages-2:0], issue_valid};
+    end
+    issued_quarter_q <= {issued_quarter_q[Stages-2:0], issue_quarter};
+  end
+
+  // The pre-step RAMs are read two cycles before the output RAM write, one
+  // cycle for the read and one for the result registers
+  a_read_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid == issued_q[Stages-3]);
+
+  a_read_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pre_valid || (pre_quarter == issued_quarter_q[Stages-3]));
+
+  // Every issued quarter is written once, in issue order
+  a_result_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == issued_q[Stages-1]);
+
+  a_result_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !out_valid || (out_quarter == issued_quarter_q[Stages-1]));
+
 endmodule
 
 bind gb_mdown gb_mdown_chk u_gb_mdown_chk (
@@ -142,6 +180,12 @@ bind gb_mdown gb_mdown_chk u_gb_mdown_chk (
     .comp_active_reg  (comp_active_reg),
     .comp_quarter_reg (comp_quarter_reg),
     .credit_used_reg  (credit_used_reg),
+    .issue_valid      (issue_valid),
+    .issue_quarter    (issue_quarter),
+    .pre_valid        (pre_valid),
+    .pre_quarter      (pre_quarter),
+    .out_valid        (out_valid),
+    .out_quarter      (out_quarter),
     .out_line_in      (out_line_in),
     .out_queue_ready  (out_queue_ready)
 );

@@ -27,7 +27,7 @@ module gb_kmac #(
   localparam integer SLOT_W = `GB_SLOT_W;
   localparam integer TAG_W = `GB_TAG_W;
   localparam integer LAT = `GB_MODMUL_LAT;
-  localparam integer STAGES = LAT + 1;
+  localparam integer STAGES = LAT + 2;
   localparam integer LINES_W = 9;
   localparam integer QUARTER_W = LANES * COEF_W;
   localparam integer LINE_QUARTER_W = `GB_LINE_W / 4;
@@ -116,6 +116,7 @@ module gb_kmac #(
   wire wr_grant = wr_valid_reg && spad_wr_req_ready;
   wire line_written = wr_grant && wr_second_reg;
   wire cq_pop = line_written && wr_last_reg;
+  wire out_fetch;
 
   // Take the next command when the issuer finishes
   wire rd_grant = spad_rd_req_valid && spad_rd_req_ready;
@@ -222,13 +223,15 @@ module gb_kmac #(
     end
   end
 
-  // Reserve an output line pair per key-a read
+  // Reserve an output row pair per key-a read. Free it when the writer
+  // fetches the pair, because the RAM read data holds the pair until the next
+  // fetch and four rows then cover the round trip of a line.
   always @(posedge clk) begin
     if (!rst_n) begin
       credit_used_reg <= {(OUT_ADDR_W + 1) {1'b0}};
-    end else if (rd_grant && rd_trigger && !line_written) begin
+    end else if (rd_grant && rd_trigger && !out_fetch) begin
       credit_used_reg <= credit_used_reg + 1'b1;
-    end else if (line_written && !(rd_grant && rd_trigger)) begin
+    end else if (out_fetch && !(rd_grant && rd_trigger)) begin
       credit_used_reg <= credit_used_reg - 1'b1;
     end
   end
@@ -361,12 +364,14 @@ module gb_kmac #(
   end
 
   // The early tap addresses the accumulator RAMs and feeds the lane groups,
-  // which copy the prime and the first flag, so each tap uses part
+  // which copy the prime and the first flag. The late tap follows two cycles
+  // on, behind the RAM read and the result registers of the groups. Each tap
+  // uses part of the side band.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     SIDE_W-1:0] pre_side = side_reg[SIDE_W*(STAGES-1)-1-:SIDE_W];
+  wire [     SIDE_W-1:0] pre_side = side_reg[SIDE_W*(STAGES-2)-1-:SIDE_W];
   wire [     SIDE_W-1:0] out_side = side_reg[SIDE_W*STAGES-1-:SIDE_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   pre_valid = side_valid_reg[STAGES-2];
+  wire                   pre_valid = side_valid_reg[STAGES-3];
   wire                   out_valid = side_valid_reg[STAGES-1];
   wire [            1:0] pre_quarter = pre_side[SIDE_W-1-:2];
   wire [ ACC_ADDR_W-1:0] pre_acc = pre_side[SIDE_W-4-:ACC_ADDR_W];
@@ -380,7 +385,6 @@ module gb_kmac #(
   wire [  QUARTER_W-1:0] acc1_q                                           [0:3];
   wire [  QUARTER_W-1:0] res0_q;
   wire [  QUARTER_W-1:0] res1_q;
-  wire                   out_fetch;
   wire [OUT_ENTRY_W-1:0] out_head;
   wire [ OUT_ADDR_W-1:0] out_rd_row = out_head[OUT_ENTRY_W-1-:OUT_ADDR_W];
   wire [ `GB_LINE_W-1:0] out0_line;

@@ -85,8 +85,21 @@ module gb_kmac_group #(
       wire [COEF_W:0] red0 = sum0 - {1'b0, q_reg};
       wire [COEF_W:0] red1 = sum1 - {1'b0, q_reg};
 
-      assign res0[lane*COEF_W+:COEF_W] = first_reg ? prod_b : (red0[COEF_W] ? sum0[COEF_W-1:0] : red0[COEF_W-1:0]);
-      assign res1[lane*COEF_W+:COEF_W] = first_reg ? prod_a : (red1[COEF_W] ? sum1[COEF_W-1:0] : red1[COEF_W-1:0]);
+      wire [COEF_W-1:0] res0_next = first_reg ? prod_b : (red0[COEF_W] ? sum0[COEF_W-1:0] : red0[COEF_W-1:0]);
+      wire [COEF_W-1:0] res1_next = first_reg ? prod_a : (red1[COEF_W] ? sum1[COEF_W-1:0] : red1[COEF_W-1:0]);
+      reg [COEF_W-1:0] res0_reg;
+      reg [COEF_W-1:0] res1_reg;
+
+      // Register the results, because the quarter select, sum and reduction
+      // fill most of the cycle and cannot share it with a RAM access on either
+      // side
+      always @(posedge clk) begin
+        res0_reg <= res0_next;
+        res1_reg <= res1_next;
+      end
+
+      assign res0[lane*COEF_W+:COEF_W] = res0_reg;
+      assign res1[lane*COEF_W+:COEF_W] = res1_reg;
     end
   endgenerate
 

@@ -27,7 +27,7 @@ module gb_mdown #(
   localparam integer SLOT_W = `GB_SLOT_W;
   localparam integer TAG_W = `GB_TAG_W;
   localparam integer LAT = `GB_MODMUL_LAT;
-  localparam integer STAGES = LAT + 2;
+  localparam integer STAGES = LAT + 3;
   localparam integer LINES_W = 9;
   localparam integer QUARTER_W = LANES * COEF_W;
   localparam integer LINE_QUARTER_W = `GB_LINE_W / 4;
@@ -478,12 +478,14 @@ module gb_mdown #(
   end
 
   // The early tap addresses the pre-step RAMs and feeds the lane groups,
-  // which copy the prime and the combine select, so each tap uses part
+  // which copy the prime and the combine select. The late tap follows two
+  // cycles on, behind the RAM read and the result registers of the groups.
+  // Each tap uses part of the side band.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     SIDE_W-1:0] pre_side = side_reg[SIDE_W*(STAGES-1)-1-:SIDE_W];
+  wire [     SIDE_W-1:0] pre_side = side_reg[SIDE_W*(STAGES-2)-1-:SIDE_W];
   wire [     SIDE_W-1:0] out_side = side_reg[SIDE_W*STAGES-1-:SIDE_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   pre_valid = side_valid_reg[STAGES-2];
+  wire                   pre_valid = side_valid_reg[STAGES-3];
   wire                   out_valid = side_valid_reg[STAGES-1];
   wire [            1:0] pre_quarter = pre_side[SIDE_W-1-:2];
   wire [LATE_ADDR_W-1:0] pre_late = pre_side[SIDE_W-4-:LATE_ADDR_W];

@@ -107,7 +107,17 @@ module gb_mdown_group #(
       wire [  COEF_W:0] sum = {1'b0, addend} + {1'b0, prod_first};
       wire [  COEF_W:0] reduced = sum - {1'b0, out_q_reg};
 
-      assign res[lane*COEF_W+:COEF_W] = reduced[COEF_W] ? sum[COEF_W-1:0] : reduced[COEF_W-1:0];
+      wire [COEF_W-1:0] res_next = reduced[COEF_W] ? sum[COEF_W-1:0] : reduced[COEF_W-1:0];
+      reg  [COEF_W-1:0] res_reg;
+
+      // Register the result, because the quarter select, sum and reduction
+      // fill most of the cycle and cannot share it with a RAM access on either
+      // side
+      always @(posedge clk) begin
+        res_reg <= res_next;
+      end
+
+      assign res[lane*COEF_W+:COEF_W] = res_reg;
     end
   endgenerate
 
