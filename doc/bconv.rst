@@ -16,7 +16,8 @@ a unit never stalls after a read has been granted. Instead it holds back the
 read request that would overrun a buffer, and a request, once presented,
 stays valid and unchanged until it is granted. Every unit reserves a line of
 its output buffer when it presents the read that completes an output line,
-and gives the reservation back when the write of that line is granted.
+and gives the reservation back when the write of that line is granted, or in
+gb_kmac when the writer fetches the line pair from the buffer.
 
 gb_bconv
 --------
@@ -173,8 +174,9 @@ response on, 64 lanes issue one quarter per cycle into two ``gb_modmul``
 each, ``x*b`` and ``x*a``. Every quarter is registered before it enters
 the multipliers, because quarter 0 of key a comes straight from the read
 response. The accumulator lines wait in quarter RAMs (four lines deep) until
-the products return nine cycles after issue, and the sums
-modulo ``q`` go into an output buffer of four line pairs. The writer sends
+the products return nine cycles after issue. The sums modulo ``q`` are
+registered in the lane groups and go into an output buffer of four line pairs
+one cycle later. The writer sends
 acc0 to ``ACC0_SLOT + l`` and then acc1 to ``ACC1_SLOT + l``. With
 ``FIRST`` set the products are written as they are.
 
@@ -253,20 +255,21 @@ own group, and each group is a module of its own:
      - two reducers with their copies of ``m``, ``q`` and ``2q``
      - 32 in ``gb_bconv_reduce``
    * - ``gb_kmac_group``
-     - four lanes (8 ``gb_modmul``), the prime, first flag and quarter copies
-       and the accumulator quarter mux
+     - four lanes (8 ``gb_modmul``), the prime, first flag and quarter copies,
+       the accumulator quarter mux and the result registers
      - 16 in ``gb_kmac``
    * - ``gb_mdown_group``
-     - four lanes (8 ``gb_modmul``), the scalar, prime and select copies and
-       the pre-step quarter mux
+     - four lanes (8 ``gb_modmul``), the scalar, prime and select copies, the
+       pre-step quarter mux and the result registers
      - 16 in ``gb_mdown``
 
-Every group register loads in the same cycle as the shared register that it
-copies, so the groups add no latency. A group is synthesized alone and
-written out as a timing model, and the unit is synthesized with every group
-linked as that model, so the distribution of the command fields, the read
-response and its valid and the shared selects to all groups is timed with
-its real load. ``gb_kmac_group`` and ``gb_mdown_group`` link their
+Every copy register of a group loads in the same cycle as the shared
+register that it copies. The result registers of ``gb_kmac_group`` and
+``gb_mdown_group`` add one cycle between the sum and the output RAM. A group
+is synthesized alone and written out as a timing model, and the unit is
+synthesized with every group linked as that model, so the distribution of
+the command fields, the read response and its valid and the shared selects
+to all groups is timed with its real load. ``gb_kmac_group`` and ``gb_mdown_group`` link their
 multipliers as ``gb_modmul`` models in turn.
 
 .. list-table::
@@ -302,11 +305,11 @@ multipliers as ``gb_modmul`` models in turn.
      - +866.3
    * - gb_kmac_group
      - 8 ``gb_modmul``
-     - 197,038
-     - 24,659
-     - 8,191
+     - 197,942
+     - 24,824
+     - 8,479
      - 0
-     - -483.5 (ports, see below)
+     - +417.5
    * - gb_kmac
      - 16 groups
      - 3,324,301
@@ -316,11 +319,11 @@ multipliers as ``gb_modmul`` models in turn.
      - +808.1
    * - gb_mdown_group
      - 8 ``gb_modmul``
-     - 196,878
-     - 24,750
-     - 8,588
+     - 197,056
+     - 24,806
+     - 8,732
      - 0
-     - -296.9 (ports, see below)
+     - +455.6
    * - gb_mdown
      - 16 groups, 1 ``gb_modmul``
      - 3,333,706
@@ -335,16 +338,20 @@ missing. Cells, flip-flops and RAM macros include those inside the linked
 models. Yosys merges the per-lane copies of the stage-2 flags in the MAC
 group, because they load the same value, and buffers the merged register.
 
-The group runs of gb_kmac and gb_mdown miss only on paths from an input
-port to an output port: the accumulator or pre-step quarter enters the
-group, passes the quarter mux, the sum with the product and the reduction,
-and leaves as the result that the unit writes into its output RAM. Against
-the port budgets of a unit such a path has 1,111 ps, and it takes about
-1,600 ps inside the group. These budgets describe a neighbouring unit and
-do not apply inside one. The unit run times the same paths from the
-register-file macro of the accumulator or pre-step line to the output
-macro through the model's input-to-output arcs. In gb_kmac the worst of
-them has +808.1 ps, and it is the worst path of the unit.
+The lane groups of gb_kmac and gb_mdown register their results. Without
+these registers the accumulator or pre-step quarter entered the group,
+passed the quarter mux, the sum with the product and the reduction, and
+left as the result that the unit writes into its output RAM. That path
+took about 1,600 ps against the 1,111 ps that the port budgets leave
+between an input and an output port, and the group runs missed the clock
+by 484 and 297 ps. The path now ends at the result registers, and both
+units carry their side band one cycle further to the output RAM write.
+gb_kmac frees a row pair of its output buffer when the writer fetches it
+instead of after the second write, so its four row pairs still cover the
+round trip of a line and the line rates are unchanged. The worst path of
+``make synth-kmac_group`` runs from an operand port into a ``gb_modmul``
+model, and that of ``make synth-mdown_group`` from a ``sel_conv`` port
+through the difference to the operand register.
 
 At full width the output and accumulator RAMs are tiled from register-file
 macros. Earlier runs at 8 lanes of gb_bconv and 2 lanes of gb_kmac and

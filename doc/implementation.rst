@@ -213,9 +213,9 @@ Results
 -------
 
 Every unit in the table that was timed meets the 2,778 ps clock at the slow
-corner after pre-placement buffering, with ideal wires and clock, except the
-two lane groups marked below. The slack is the worst setup slack. The rows
-marked as an earlier revision were not run again on the current RTL.
+corner after pre-placement buffering, with ideal wires and clock. The slack
+is the worst setup slack. The rows marked as an earlier revision were not
+run again on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -352,11 +352,11 @@ marked as an earlier revision were not run again on the current RTL.
    * - ``gb_kmac_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
      - ``make synth-kmac_group``
-     - 197,038
-     - 24,659
-     - 8,191
+     - 197,942
+     - 24,824
+     - 8,479
      - 0
-     - -483.5, input to output port only
+     - 417.5
    * - ``gb_kmac``
      - full, 16 group models
      - ``make synth-kmac``
@@ -368,11 +368,11 @@ marked as an earlier revision were not run again on the current RTL.
    * - ``gb_mdown_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
      - ``make synth-mdown_group``
-     - 196,878
-     - 24,750
-     - 8,588
+     - 197,056
+     - 24,806
+     - 8,732
      - 0
-     - -296.9, input to output port only
+     - 455.6
    * - ``gb_mdown``
      - full, 16 group models and 1 ``gb_modmul`` model
      - ``make synth-mdown``
@@ -428,16 +428,13 @@ line buffers in 64 register-file macros and has 46,080 of its flops in five
 line registers, two of them the capture registers of its write engine. ``gb_auto``'s line buffer is 201 register-file macros.
 
 In the rows of the datapath units, ``gb_twid``, ``gb_spad`` and their blocks,
-cells, flip-flops and RAM macros include those inside the linked models. The group runs of
-``gb_kmac`` and ``gb_mdown`` miss only on paths from an input port to an
-output port, the accumulator or pre-step quarter through the sum and the
-reduction to the result, which take about 1,600 ps against the 1,111 ps
-that the port budgets leave. The unit runs time these paths between the
-register-file macros on either side and meet the clock (chapter on basis
-conversion, key inner product and ModDown, Synthesis). The NTT engine was
+cells, flip-flops and RAM macros include those inside the linked models. The NTT engine was
 timed the same way through models of its blocks, because ``gb_twid`` alone
 holds 174 Barrett multipliers and the line width fixes the transpose buffer
-at full size.
+at full size. The lane groups of ``gb_kmac`` and ``gb_mdown`` register
+their results, so the path from the accumulator or pre-step quarter through
+the sum and the reduction ends inside the group and meets the port budgets
+(chapter on basis conversion, key inner product and ModDown, Synthesis).
 
 Synthesis and timing fixes
 --------------------------

@@ -228,9 +228,9 @@ earlier revisions and were not run again (see Known issues).
 | gb_ntt | full, earlier revision, 128 butterfly models and the gb_xpose and gb_twid models, each counted as one cell | 25,563 | 1,272,282 | 4,488 | in gb_xpose | +955 ps | `synth-ntt` |
 | gb_bconv_mac_group, gb_bconv_reduce_group | full (8 MAC lanes, 2 reducers) | 73,299 / 27,231 | 8,981 / 3,508 | 2,407 / 1,033 | 0 | +721 / +856 ps | `synth-bconv_mac_group`, `synth-bconv_reduce_group` |
 | gb_bconv | full, 32 + 32 group models and the constant generator's multiplier model | 3,274,277 | 427,558 | 117,792 | 204 | +866 ps | `synth-bconv` |
-| gb_kmac_group | full (4 lanes), 8 multiplier models | 197,038 | 24,659 | 8,191 | 0 | -484 ps (input to output port only) | `synth-kmac_group` |
+| gb_kmac_group | full (4 lanes), 8 multiplier models | 197,942 | 24,824 | 8,479 | 0 | +418 ps | `synth-kmac_group` |
 | gb_kmac | full, 16 group models | 3,324,301 | 489,159 | 167,798 | 816 | +808 ps | `synth-kmac` |
-| gb_mdown_group | full (4 lanes), 8 multiplier models | 196,878 | 24,750 | 8,588 | 0 | -297 ps (input to output port only) | `synth-mdown_group` |
+| gb_mdown_group | full (4 lanes), 8 multiplier models | 197,056 | 24,806 | 8,732 | 0 | +456 ps | `synth-mdown_group` |
 | gb_mdown | full, 16 group models and the scale multiplier model | 3,333,706 | 458,732 | 176,007 | 408 | +890 ps | `synth-mdown` |
 | gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +759 ps | `synth-kexp_lane` |
 | gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +245 ps | `synth-kexp` |
@@ -329,10 +329,10 @@ report these without failing CI.
   = 1, gb_param, gb_seq, gb_dma, gb_twid and the NTT butterfly and control
   blocks) and the gb_bconv, gb_kmac, gb_mdown and gb_kexp units, unchanged
   since their runs, meet 2,778 ps at full size, timed hierarchically with
-  their repeated blocks as models. The group runs of gb_kmac and gb_mdown
-  miss by 484 and 297 ps, but only from an input port to an output port, on
-  a path that the unit run times between its RAM macros. gb_spad has no
-  timing yet: OpenSTA does not finish timing it alone (239,878 port bits),
+  their repeated blocks as models. The lane groups of gb_kmac and gb_mdown
+  register their results and meet 2,778 ps in their own runs with their port
+  budgets (+418 and +456 ps, `synth-kmac_group`, `synth-mdown_group`).
+  gb_spad has no timing yet: OpenSTA does not finish timing it alone (239,878 port bits),
   so its paths are timed only inside gb_top by `make synth`, which has not
   run. The 4,864-row depth of the scratchpad has not been synthesized.
   gb_auto, gb_xpose and gb_ntt were not synthesized again on this revision,
@@ -371,9 +371,7 @@ report these without failing CI.
   `OUT_LANES` = 1 (36,718 cells) was stopped after placement to leave the
   memory to gb_cmd, and `make pnr-bconv_mac_group` resumes it from there.
   gb_bconv_reduce_group and the one-lane gb_kmac_group and gb_mdown_group
-  were not started. The group runs of gb_kmac and gb_mdown already miss in
-  synthesis on their input-to-output port paths, so their layouts are
-  expected to miss setup at the slow corner. gb_seq (72,271 cells) and the
+  were not started. gb_seq (72,271 cells) and the
   units listed in the Implementation chapter (Layout) are too large to
   route on this 23 GB machine and are only synthesized. Earlier gb_cmd
   attempts stopped in clock tree synthesis, when hold repair hit its buffer
