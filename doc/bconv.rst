@@ -312,11 +312,11 @@ multipliers as ``gb_modmul`` models in turn.
      - +417.5
    * - gb_kmac
      - 16 groups
-     - 3,324,301
-     - 489,159
-     - 167,798
+     - 3,336,865
+     - 491,769
+     - 172,442
      - 816
-     - +808.1
+     - +825.5
    * - gb_mdown_group
      - 8 ``gb_modmul``
      - 197,056
@@ -326,11 +326,11 @@ multipliers as ``gb_modmul`` models in turn.
      - +455.6
    * - gb_mdown
      - 16 groups, 1 ``gb_modmul``
-     - 3,333,706
-     - 458,732
-     - 176,007
+     - 3,336,611
+     - 459,703
+     - 178,331
      - 408
-     - +889.8
+     - +859.3
 
 Each row is measured by ``make synth-BLOCK`` (for example ``make
 synth-kmac_group``), and ``make synth-kmac`` builds any group model that is

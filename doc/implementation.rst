@@ -360,11 +360,11 @@ run again on the current RTL.
    * - ``gb_kmac``
      - full, 16 group models
      - ``make synth-kmac``
-     - 3,324,301
-     - 489,159
-     - 167,798
+     - 3,336,865
+     - 491,769
+     - 172,442
      - 816
-     - 808.1
+     - 825.5
    * - ``gb_mdown_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
      - ``make synth-mdown_group``
@@ -376,11 +376,11 @@ run again on the current RTL.
    * - ``gb_mdown``
      - full, 16 group models and 1 ``gb_modmul`` model
      - ``make synth-mdown``
-     - 3,333,706
-     - 458,732
-     - 176,007
+     - 3,336,611
+     - 459,703
+     - 178,331
      - 408
-     - 889.8
+     - 859.3
    * - ``gb_kexp_lane``
      - full
      - ``make synth-kexp_lane``
@@ -571,9 +571,6 @@ units of ``PNR_UNITS`` have not been signed off. ``gb_cmd`` with ``KSR`` = 1
 had a run under way, and ``gb_bconv_mac_group`` at one lane
 (36,718 cells) was stopped after placement. ``gb_bconv_reduce_group`` and
 the one-lane ``gb_kmac_group`` and ``gb_mdown_group`` have not been started.
-The group runs of ``gb_kmac`` and ``gb_mdown`` miss in synthesis on the path
-from an input port to an output port (Results), and their layouts will
-miss setup at the slow corner on the same path.
 
 Too large to route here
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -598,9 +595,9 @@ inside linked models counted in.
    * - ``gb_dma``
      - 191,130
    * - ``gb_mdown_group`` at full size (4 lanes)
-     - 196,878
+     - 197,056
    * - ``gb_kmac_group`` at full size (4 lanes)
-     - 197,038
+     - 197,942
    * - ``gb_auto``
      - 357,041
    * - ``gb_xpose``
@@ -610,9 +607,9 @@ inside linked models counted in.
    * - ``gb_bconv`` (256 MAC lanes, 64 reducers)
      - 3,274,277
    * - ``gb_kmac`` (16 groups)
-     - 3,324,301
+     - 3,336,865
    * - ``gb_mdown`` (16 groups)
-     - 3,333,706
+     - 3,336,611
    * - ``gb_twid``
      - 157,360 with each of its 174 ``gb_modmul`` counted as one cell,
        about 4.3 million flattened

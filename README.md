@@ -229,9 +229,9 @@ earlier revisions and were not run again (see Known issues).
 | gb_bconv_mac_group, gb_bconv_reduce_group | full (8 MAC lanes, 2 reducers) | 73,299 / 27,231 | 8,981 / 3,508 | 2,407 / 1,033 | 0 | +721 / +856 ps | `synth-bconv_mac_group`, `synth-bconv_reduce_group` |
 | gb_bconv | full, 32 + 32 group models and the constant generator's multiplier model | 3,274,277 | 427,558 | 117,792 | 204 | +866 ps | `synth-bconv` |
 | gb_kmac_group | full (4 lanes), 8 multiplier models | 197,942 | 24,824 | 8,479 | 0 | +418 ps | `synth-kmac_group` |
-| gb_kmac | full, 16 group models | 3,324,301 | 489,159 | 167,798 | 816 | +808 ps | `synth-kmac` |
+| gb_kmac | full, 16 group models | 3,336,865 | 491,769 | 172,442 | 816 | +826 ps | `synth-kmac` |
 | gb_mdown_group | full (4 lanes), 8 multiplier models | 197,056 | 24,806 | 8,732 | 0 | +456 ps | `synth-mdown_group` |
-| gb_mdown | full, 16 group models and the scale multiplier model | 3,333,706 | 458,732 | 176,007 | 408 | +890 ps | `synth-mdown` |
+| gb_mdown | full, 16 group models and the scale multiplier model | 3,336,611 | 459,703 | 178,331 | 408 | +859 ps | `synth-mdown` |
 | gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +759 ps | `synth-kexp_lane` |
 | gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +245 ps | `synth-kexp` |
 | gb_spad_bank_group, gb_spad_slice | full, 304 rows | 59,481 / 179,302 | 227,732 / 18,813 | 9,217 / 7,200 | 80 / 0 | +81 / +1,486 ps | `synth-spad_bank_group SYN_SPAD_ROWS=304`, `synth-spad_slice` |
@@ -326,15 +326,16 @@ report these without failing CI.
   of a rotation job run one after another, and `top_rot` uses 1,004,598 of
   its 1,200,000-cycle budget there.
 - Timing: every unit that was synthesized on this revision (gb_cmd with KSR
-  = 1, gb_param, gb_seq, gb_dma, gb_twid and the NTT butterfly and control
-  blocks) and the gb_bconv, gb_kmac, gb_mdown and gb_kexp units, unchanged
-  since their runs, meet 2,778 ps at full size, timed hierarchically with
-  their repeated blocks as models. The lane groups of gb_kmac and gb_mdown
-  register their results and meet 2,778 ps in their own runs with their port
-  budgets (+418 and +456 ps, `synth-kmac_group`, `synth-mdown_group`).
-  gb_spad has no timing yet: OpenSTA does not finish timing it alone (239,878 port bits),
-  so its paths are timed only inside gb_top by `make synth`, which has not
-  run. The 4,864-row depth of the scratchpad has not been synthesized.
+  = 1, gb_param, gb_seq, gb_dma, gb_twid, the NTT butterfly and control
+  blocks, and gb_kmac and gb_mdown with their lane groups) and the gb_bconv
+  and gb_kexp units, unchanged since their runs, meet 2,778 ps at full size,
+  timed hierarchically with their repeated blocks as models. The lane groups
+  of gb_kmac and gb_mdown register their results and meet 2,778 ps in their
+  own runs with their port budgets (+418 and +456 ps, `synth-kmac_group`,
+  `synth-mdown_group`). gb_spad has no timing yet: OpenSTA does not finish
+  timing it alone (239,878 port bits), so its paths are timed only inside
+  gb_top by `make synth`, which has not run. The 4,864-row depth of the
+  scratchpad has not been synthesized.
   gb_auto, gb_xpose and gb_ntt were not synthesized again on this revision,
   and gb_ntt not on the gb_twid model with two lane seeds per cycle. The NTT
   engine has not been placed.
