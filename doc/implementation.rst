@@ -213,9 +213,9 @@ Results
 -------
 
 Every unit in the table that was timed meets the 2,778 ps clock at the slow
-corner after pre-placement buffering, with ideal wires and clock, except the
-two lane groups marked below. The slack is the worst setup slack. The rows
-marked as an earlier revision were not run again on the current RTL.
+corner after pre-placement buffering, with ideal wires and clock. The slack
+is the worst setup slack. The rows marked as an earlier revision were not
+run again on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -352,35 +352,35 @@ marked as an earlier revision were not run again on the current RTL.
    * - ``gb_kmac_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
      - ``make synth-kmac_group``
-     - 197,038
-     - 24,659
-     - 8,191
+     - 197,942
+     - 24,824
+     - 8,479
      - 0
-     - -483.5, input to output port only
+     - 417.5
    * - ``gb_kmac``
      - full, 16 group models
      - ``make synth-kmac``
-     - 3,324,301
-     - 489,159
-     - 167,798
+     - 3,336,865
+     - 491,769
+     - 172,442
      - 816
-     - 808.1
+     - 825.5
    * - ``gb_mdown_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
      - ``make synth-mdown_group``
-     - 196,878
-     - 24,750
-     - 8,588
+     - 197,056
+     - 24,806
+     - 8,732
      - 0
-     - -296.9, input to output port only
+     - 455.6
    * - ``gb_mdown``
      - full, 16 group models and 1 ``gb_modmul`` model
      - ``make synth-mdown``
-     - 3,333,706
-     - 458,732
-     - 176,007
+     - 3,336,611
+     - 459,703
+     - 178,331
      - 408
-     - 889.8
+     - 859.3
    * - ``gb_kexp_lane``
      - full
      - ``make synth-kexp_lane``
@@ -428,16 +428,13 @@ line buffers in 64 register-file macros and has 46,080 of its flops in five
 line registers, two of them the capture registers of its write engine. ``gb_auto``'s line buffer is 201 register-file macros.
 
 In the rows of the datapath units, ``gb_twid``, ``gb_spad`` and their blocks,
-cells, flip-flops and RAM macros include those inside the linked models. The group runs of
-``gb_kmac`` and ``gb_mdown`` miss only on paths from an input port to an
-output port, the accumulator or pre-step quarter through the sum and the
-reduction to the result, which take about 1,600 ps against the 1,111 ps
-that the port budgets leave. The unit runs time these paths between the
-register-file macros on either side and meet the clock (chapter on basis
-conversion, key inner product and ModDown, Synthesis). The NTT engine was
+cells, flip-flops and RAM macros include those inside the linked models. The NTT engine was
 timed the same way through models of its blocks, because ``gb_twid`` alone
 holds 174 Barrett multipliers and the line width fixes the transpose buffer
-at full size.
+at full size. The lane groups of ``gb_kmac`` and ``gb_mdown`` register
+their results, so the path from the accumulator or pre-step quarter through
+the sum and the reduction ends inside the group and meets the port budgets
+(chapter on basis conversion, key inner product and ModDown, Synthesis).
 
 Synthesis and timing fixes
 --------------------------
@@ -574,9 +571,6 @@ units of ``PNR_UNITS`` have not been signed off. ``gb_cmd`` with ``KSR`` = 1
 had a run under way, and ``gb_bconv_mac_group`` at one lane
 (36,718 cells) was stopped after placement. ``gb_bconv_reduce_group`` and
 the one-lane ``gb_kmac_group`` and ``gb_mdown_group`` have not been started.
-The group runs of ``gb_kmac`` and ``gb_mdown`` miss in synthesis on the path
-from an input port to an output port (Results), and their layouts will
-miss setup at the slow corner on the same path.
 
 Too large to route here
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -601,9 +595,9 @@ inside linked models counted in.
    * - ``gb_dma``
      - 191,130
    * - ``gb_mdown_group`` at full size (4 lanes)
-     - 196,878
+     - 197,056
    * - ``gb_kmac_group`` at full size (4 lanes)
-     - 197,038
+     - 197,942
    * - ``gb_auto``
      - 357,041
    * - ``gb_xpose``
@@ -613,9 +607,9 @@ inside linked models counted in.
    * - ``gb_bconv`` (256 MAC lanes, 64 reducers)
      - 3,274,277
    * - ``gb_kmac`` (16 groups)
-     - 3,324,301
+     - 3,336,865
    * - ``gb_mdown`` (16 groups)
-     - 3,333,706
+     - 3,336,611
    * - ``gb_twid``
      - 157,360 with each of its 174 ``gb_modmul`` counted as one cell,
        about 4.3 million flattened
