@@ -163,24 +163,24 @@ module gb_perf_chk (
 
   localparam int Buckets = 8;
 
-  longint unsigned       cycle_count;
-  longint unsigned       empty_count;
-  longint unsigned       wait_count      [2][Waits];
-  longint unsigned       pair_count      [Waits][Waits];
-  int unsigned           target_issued   [2];
-  int unsigned           kmac_issued     [2];
-  int unsigned           pre_issued      [2];
-  wait_e                 cause           [2];
+  longint unsigned cycle_count;
+  longint unsigned empty_count;
+  longint unsigned wait_count    [    2] [  Waits];
+  longint unsigned pair_count    [Waits] [  Waits];
+  int unsigned     target_issued [    2];
+  int unsigned     kmac_issued   [    2];
+  int unsigned     pre_issued    [    2];
+  wait_e           cause         [    2];
 
-  longint unsigned       issue_at        [6][Tags];
-  kind_e                 issue_kind      [6][Tags];
-  longint unsigned       unit_last_done  [6];
-  longint unsigned       kind_count      [Kinds];
-  longint unsigned       kind_sum        [Kinds];
-  longint unsigned       kind_service    [Kinds];
-  longint unsigned       kind_min        [Kinds];
-  longint unsigned       kind_max        [Kinds];
-  longint unsigned       kind_bucket     [Kinds][Buckets];
+  longint unsigned issue_at      [    6] [   Tags];
+  kind_e           issue_kind    [    6] [   Tags];
+  longint unsigned unit_last_done[    6];
+  longint unsigned kind_count    [Kinds];
+  longint unsigned kind_sum      [Kinds];
+  longint unsigned kind_service  [Kinds];
+  longint unsigned kind_min      [Kinds];
+  longint unsigned kind_max      [Kinds];
+  longint unsigned kind_bucket   [Kinds] [Buckets];
 
   // Classify what one context's next transform waits for
   function automatic wait_e classify(input int c);
@@ -236,7 +236,7 @@ module gb_perf_chk (
   logic mdown_fire;
 
   assign bconv_fire = bconv_cmd_valid && bconv_cmd_ready;
-  assign kmac_fire = kmac_cmd_valid && kmac_cmd_ready;
+  assign kmac_fire  = kmac_cmd_valid && kmac_cmd_ready;
   assign mdown_fire = mdown_cmd_valid && mdown_cmd_ready;
   logic [`GB_TAG_W-1:0] bconv_fire_tag;
   logic [`GB_TAG_W-1:0] kmac_fire_tag;
@@ -246,10 +246,10 @@ module gb_perf_chk (
   logic mdown_fire_ctx;
 
   assign bconv_fire_tag = bconv_cmd_data[`GB_BCC_TAG];
-  assign kmac_fire_tag = kmac_cmd_data[`GB_KMC_TAG];
+  assign kmac_fire_tag  = kmac_cmd_data[`GB_KMC_TAG];
   assign mdown_fire_tag = mdown_cmd_data[`GB_MDC_TAG];
   assign bconv_fire_ctx = bconv_fire_tag[TagCtx];
-  assign kmac_fire_ctx = kmac_fire_tag[TagCtx];
+  assign kmac_fire_ctx  = kmac_fire_tag[TagCtx];
   assign mdown_fire_ctx = mdown_fire_tag[TagCtx];
 
   always_ff @(posedge clk) begin
@@ -330,8 +330,14 @@ module gb_perf_chk (
     fire[3] = mdown_fire;
     fire[4] = kexp_cmd_valid && kexp_cmd_ready;
     fire[5] = dma_cmd_valid && dma_cmd_ready;
-    done = {dma_done_valid, kexp_done_valid, mdown_done_valid, kmac_done_valid,
-            bconv_done_valid, ntt_done_valid};
+    done = {
+      dma_done_valid,
+      kexp_done_valid,
+      mdown_done_valid,
+      kmac_done_valid,
+      bconv_done_valid,
+      ntt_done_valid
+    };
     fire_tag[0] = ntt_cmd_data[`GB_NTTC_TAG];
     fire_tag[1] = bconv_cmd_data[`GB_BCC_TAG];
     fire_tag[2] = kmac_cmd_data[`GB_KMC_TAG];
@@ -389,7 +395,7 @@ module gb_perf_chk (
           unit_last_done[u] <= cycle_count;
         end
         if (fire[u]) begin
-          issue_at[u][fire_tag[u]] <= cycle_count;
+          issue_at[u][fire_tag[u]]   <= cycle_count;
           issue_kind[u][fire_tag[u]] <= fire_kind[u];
         end
       end
@@ -461,7 +467,8 @@ module gb_perf_chk (
       return "read in gb_dma's command register";
     end
     if (!running[c]) return "no read queued, no job";
-    if (dg_have[c] && (dg_part[2*c+:2] == PartKey)) return "key b read offered by gb_seq, not taken";
+    if (dg_have[c] && (dg_part[2*c+:2] == PartKey))
+      return "key b read offered by gb_seq, not taken";
     if (dg_kb_all[c]) return "no read queued, every key b read of the pass issued";
     if (dg_stop_key[c]) return "no read queued, key part stopped";
     if (!dg_kb_ring_ok[c]) return "no read queued, key b ring full";
@@ -568,8 +575,7 @@ module gb_perf_chk (
     kind_names[KindC] = "gb_dma c";
     kind_names[KindWrite] = "gb_dma write-back";
     if (cycle_count != 0) begin
-      $display("gb_perf: gb_ntt holds no command in %0d of %0d cycles", empty_count,
-               cycle_count);
+      $display("gb_perf: gb_ntt holds no command in %0d of %0d cycles", empty_count, cycle_count);
       for (int w = 0; w < Waits; w++) begin
         if ((wait_count[0][w] != 0) || (wait_count[1][w] != 0)) begin
           $display("gb_perf   older %9d  younger %9d  %s", wait_count[0][w], wait_count[1][w],
@@ -602,54 +608,63 @@ module gb_perf_chk (
 endmodule
 
 bind gb_top gb_perf_chk u_gb_perf_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .older           (u_seq.older_reg),
-    .ntt_empty       (u_ntt.ctx_valid_reg == 4'd0),
-    .ntt_cmd_valid   (ntt_cmd_valid),
-    .ntt_cmd_ready   (ntt_cmd_ready),
-    .ntt_cmd_data    (ntt_cmd_data),
-    .ntt_done_valid  (ntt_done_valid),
-    .ntt_done_tag    (ntt_done_tag),
-    .bconv_cmd_valid (bconv_cmd_valid),
-    .bconv_cmd_ready (bconv_cmd_ready),
-    .bconv_cmd_data  (bconv_cmd_data),
+    .clk(clk),
+    .rst_n(rst_n),
+    .older(u_seq.older_reg),
+    .ntt_empty(u_ntt.ctx_valid_reg == 4'd0),
+    .ntt_cmd_valid(ntt_cmd_valid),
+    .ntt_cmd_ready(ntt_cmd_ready),
+    .ntt_cmd_data(ntt_cmd_data),
+    .ntt_done_valid(ntt_done_valid),
+    .ntt_done_tag(ntt_done_tag),
+    .bconv_cmd_valid(bconv_cmd_valid),
+    .bconv_cmd_ready(bconv_cmd_ready),
+    .bconv_cmd_data(bconv_cmd_data),
     .bconv_done_valid(bconv_done_valid),
-    .bconv_done_tag  (bconv_done_tag),
-    .kmac_cmd_valid  (kmac_cmd_valid),
-    .kmac_cmd_ready  (kmac_cmd_ready),
-    .kmac_cmd_data   (kmac_cmd_data),
-    .kmac_done_valid (kmac_done_valid),
-    .kmac_done_tag   (kmac_done_tag),
-    .mdown_cmd_valid (mdown_cmd_valid),
-    .mdown_cmd_ready (mdown_cmd_ready),
-    .mdown_cmd_data  (mdown_cmd_data),
+    .bconv_done_tag(bconv_done_tag),
+    .kmac_cmd_valid(kmac_cmd_valid),
+    .kmac_cmd_ready(kmac_cmd_ready),
+    .kmac_cmd_data(kmac_cmd_data),
+    .kmac_done_valid(kmac_done_valid),
+    .kmac_done_tag(kmac_done_tag),
+    .mdown_cmd_valid(mdown_cmd_valid),
+    .mdown_cmd_ready(mdown_cmd_ready),
+    .mdown_cmd_data(mdown_cmd_data),
     .mdown_done_valid(mdown_done_valid),
-    .mdown_done_tag  (mdown_done_tag),
-    .kexp_cmd_valid  (kexp_cmd_valid),
-    .kexp_cmd_ready  (kexp_cmd_ready),
-    .kexp_cmd_data   (kexp_cmd_data),
-    .kexp_done_valid (kexp_done_valid),
-    .kexp_done_tag   (kexp_done_tag),
-    .dma_cmd_valid   (dma_cmd_valid),
-    .dma_cmd_ready   (dma_cmd_ready),
-    .dma_cmd_data    (dma_cmd_data),
-    .dma_done_valid  (dma_done_valid),
-    .dma_done_tag    (dma_done_tag),
+    .mdown_done_tag(mdown_done_tag),
+    .kexp_cmd_valid(kexp_cmd_valid),
+    .kexp_cmd_ready(kexp_cmd_ready),
+    .kexp_cmd_data(kexp_cmd_data),
+    .kexp_done_valid(kexp_done_valid),
+    .kexp_done_tag(kexp_done_tag),
+    .dma_cmd_valid(dma_cmd_valid),
+    .dma_cmd_ready(dma_cmd_ready),
+    .dma_cmd_data(dma_cmd_data),
+    .dma_done_valid(dma_done_valid),
+    .dma_done_tag(dma_done_tag),
     .running({u_seq.g_ctx[1].u_ctx.running, u_seq.g_ctx[0].u_ctx.running}),
     .back_start({u_seq.g_ctx[1].u_ctx.back_start, u_seq.g_ctx[0].u_ctx.back_start}),
     .front_start({u_seq.g_ctx[1].u_ctx.front_start, u_seq.g_ctx[0].u_ctx.front_start}),
     .ntt_have({u_seq.g_ctx[1].u_ctx.u_ntt_gen.have_reg, u_seq.g_ctx[0].u_ctx.u_ntt_gen.have_reg}),
-    .ntt_offer({u_seq.g_ctx[1].u_ctx.u_ntt_gen.cmd_valid,
-                u_seq.g_ctx[0].u_ctx.u_ntt_gen.cmd_valid}),
-    .ntt_end({u_seq.g_ctx[1].u_ctx.u_ntt_gen.phase_reg == 3'd5,
-              u_seq.g_ctx[0].u_ctx.u_ntt_gen.phase_reg == 3'd5}),
-    .ntt_cond_in({u_seq.g_ctx[1].u_ctx.u_ntt_gen.cond_reg == 2'd0,
-                  u_seq.g_ctx[0].u_ctx.u_ntt_gen.cond_reg == 2'd0}),
-    .ntt_cond_tr({u_seq.g_ctx[1].u_ctx.u_ntt_gen.cond_reg == 2'd1,
-                  u_seq.g_ctx[0].u_ctx.u_ntt_gen.cond_reg == 2'd1}),
-    .ntt_cond_p({u_seq.g_ctx[1].u_ctx.u_ntt_gen.cond_reg == 2'd2,
-                 u_seq.g_ctx[0].u_ctx.u_ntt_gen.cond_reg == 2'd2}),
+    .ntt_offer({
+      u_seq.g_ctx[1].u_ctx.u_ntt_gen.cmd_valid, u_seq.g_ctx[0].u_ctx.u_ntt_gen.cmd_valid
+    }),
+    .ntt_end({
+      u_seq.g_ctx[1].u_ctx.u_ntt_gen.phase_reg == 3'd5,
+      u_seq.g_ctx[0].u_ctx.u_ntt_gen.phase_reg == 3'd5
+    }),
+    .ntt_cond_in({
+      u_seq.g_ctx[1].u_ctx.u_ntt_gen.cond_reg == 2'd0,
+      u_seq.g_ctx[0].u_ctx.u_ntt_gen.cond_reg == 2'd0
+    }),
+    .ntt_cond_tr({
+      u_seq.g_ctx[1].u_ctx.u_ntt_gen.cond_reg == 2'd1,
+      u_seq.g_ctx[0].u_ctx.u_ntt_gen.cond_reg == 2'd1
+    }),
+    .ntt_cond_p({
+      u_seq.g_ctx[1].u_ctx.u_ntt_gen.cond_reg == 2'd2,
+      u_seq.g_ctx[0].u_ctx.u_ntt_gen.cond_reg == 2'd2
+    }),
     .ntt_in_ok({
       u_seq.g_ctx[1].u_ctx.u_ntt_gen.in_ok[u_seq.g_ctx[1].u_ctx.u_ntt_gen.in_index_reg],
       u_seq.g_ctx[0].u_ctx.u_ntt_gen.in_ok[u_seq.g_ctx[0].u_ctx.u_ntt_gen.in_index_reg]
@@ -665,14 +680,20 @@ bind gb_top gb_perf_chk u_gb_perf_chk (
       u_seq.g_ctx[0].u_ctx.u_ntt_gen.kmac_done >= u_seq.g_ctx[0].u_ctx.u_ntt_gen.th_a_reg
     }),
     .ntt_th({u_seq.g_ctx[1].u_ctx.u_ntt_gen.th_a_reg, u_seq.g_ctx[0].u_ctx.u_ntt_gen.th_a_reg}),
-    .bc_have({u_seq.g_ctx[1].u_ctx.u_bconv_gen.have_reg,
-              u_seq.g_ctx[0].u_ctx.u_bconv_gen.have_reg}),
-    .bc_offer({u_seq.g_ctx[1].u_ctx.u_bconv_gen.cmd_valid,
-               u_seq.g_ctx[0].u_ctx.u_bconv_gen.cmd_valid}),
-    .bc_cond_y({u_seq.g_ctx[1].u_ctx.u_bconv_gen.cond_reg == 2'd1,
-                u_seq.g_ctx[0].u_ctx.u_bconv_gen.cond_reg == 2'd1}),
-    .bc_cond_t({u_seq.g_ctx[1].u_ctx.u_bconv_gen.cond_reg == 2'd2,
-                u_seq.g_ctx[0].u_ctx.u_bconv_gen.cond_reg == 2'd2}),
+    .bc_have({
+      u_seq.g_ctx[1].u_ctx.u_bconv_gen.have_reg, u_seq.g_ctx[0].u_ctx.u_bconv_gen.have_reg
+    }),
+    .bc_offer({
+      u_seq.g_ctx[1].u_ctx.u_bconv_gen.cmd_valid, u_seq.g_ctx[0].u_ctx.u_bconv_gen.cmd_valid
+    }),
+    .bc_cond_y({
+      u_seq.g_ctx[1].u_ctx.u_bconv_gen.cond_reg == 2'd1,
+      u_seq.g_ctx[0].u_ctx.u_bconv_gen.cond_reg == 2'd1
+    }),
+    .bc_cond_t({
+      u_seq.g_ctx[1].u_ctx.u_bconv_gen.cond_reg == 2'd2,
+      u_seq.g_ctx[0].u_ctx.u_bconv_gen.cond_reg == 2'd2
+    }),
     .bc_y_ok({
       u_seq.g_ctx[1].u_ctx.u_bconv_gen.y_done >= u_seq.g_ctx[1].u_ctx.u_bconv_gen.th_a_reg,
       u_seq.g_ctx[0].u_ctx.u_bconv_gen.y_done >= u_seq.g_ctx[0].u_ctx.u_bconv_gen.th_a_reg
@@ -685,10 +706,10 @@ bind gb_top gb_perf_chk u_gb_perf_chk (
        {6'd0, u_seq.g_ctx[0].u_ctx.u_bconv_gen.ring_depth}) >=
           u_seq.g_ctx[0].u_ctx.u_bconv_gen.th_b_reg
     }),
-    .km_have({u_seq.g_ctx[1].u_ctx.u_kmac_gen.have_reg,
-              u_seq.g_ctx[0].u_ctx.u_kmac_gen.have_reg}),
-    .km_offer({u_seq.g_ctx[1].u_ctx.u_kmac_gen.cmd_valid,
-               u_seq.g_ctx[0].u_ctx.u_kmac_gen.cmd_valid}),
+    .km_have({u_seq.g_ctx[1].u_ctx.u_kmac_gen.have_reg, u_seq.g_ctx[0].u_ctx.u_kmac_gen.have_reg}),
+    .km_offer({
+      u_seq.g_ctx[1].u_ctx.u_kmac_gen.cmd_valid, u_seq.g_ctx[0].u_ctx.u_kmac_gen.cmd_valid
+    }),
     .km_x_ok({u_seq.g_ctx[1].u_ctx.u_kmac_gen.x_ok, u_seq.g_ctx[0].u_ctx.u_kmac_gen.x_ok}),
     .km_digit_ok({
       u_seq.g_ctx[1].u_ctx.u_kmac_gen.kmac_done >= u_seq.g_ctx[1].u_ctx.u_kmac_gen.digit_th_reg,
@@ -702,10 +723,12 @@ bind gb_top gb_perf_chk u_gb_perf_chk (
       u_seq.g_ctx[1].u_ctx.u_kmac_gen.ka_full[u_seq.g_ctx[1].u_ctx.u_kmac_gen.ka_slot_reg],
       u_seq.g_ctx[0].u_ctx.u_kmac_gen.ka_full[u_seq.g_ctx[0].u_ctx.u_kmac_gen.ka_slot_reg]
     }),
-    .md_have({u_seq.g_ctx[1].u_ctx.u_mdown_gen.have_reg,
-              u_seq.g_ctx[0].u_ctx.u_mdown_gen.have_reg}),
-    .md_offer({u_seq.g_ctx[1].u_ctx.u_mdown_gen.cmd_valid,
-               u_seq.g_ctx[0].u_ctx.u_mdown_gen.cmd_valid}),
+    .md_have({
+      u_seq.g_ctx[1].u_ctx.u_mdown_gen.have_reg, u_seq.g_ctx[0].u_ctx.u_mdown_gen.have_reg
+    }),
+    .md_offer({
+      u_seq.g_ctx[1].u_ctx.u_mdown_gen.cmd_valid, u_seq.g_ctx[0].u_ctx.u_mdown_gen.cmd_valid
+    }),
     .md_kmac_ok({
       u_seq.g_ctx[1].u_ctx.u_mdown_gen.kmac_done >= u_seq.g_ctx[1].u_ctx.u_mdown_gen.th_reg,
       u_seq.g_ctx[0].u_ctx.u_mdown_gen.kmac_done >= u_seq.g_ctx[0].u_ctx.u_mdown_gen.th_reg
@@ -738,10 +761,12 @@ bind gb_top gb_perf_chk u_gb_perf_chk (
     .key_cmd_queued({u_dma.g_rd[2].u_rd.track_valid, u_dma.g_rd[1].u_rd.track_valid}),
     .dg_have({u_seq.g_ctx[1].u_ctx.u_dma_gen.have_reg, u_seq.g_ctx[0].u_ctx.u_dma_gen.have_reg}),
     .dg_part({u_seq.g_ctx[1].u_ctx.u_dma_gen.part_reg, u_seq.g_ctx[0].u_ctx.u_dma_gen.part_reg}),
-    .dg_wr_all({u_seq.g_ctx[1].u_ctx.u_dma_gen.wr_done_reg,
-                u_seq.g_ctx[0].u_ctx.u_dma_gen.wr_done_reg}),
-    .dg_write_ok({u_seq.g_ctx[1].u_ctx.u_dma_gen.write_ok,
-                  u_seq.g_ctx[0].u_ctx.u_dma_gen.write_ok}),
+    .dg_wr_all({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.wr_done_reg, u_seq.g_ctx[0].u_ctx.u_dma_gen.wr_done_reg
+    }),
+    .dg_write_ok({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.write_ok, u_seq.g_ctx[0].u_ctx.u_dma_gen.write_ok
+    }),
     .dg_comb_ok({
       u_seq.g_ctx[1].u_ctx.u_dma_gen.comb_done > {3'd0, u_seq.g_ctx[1].u_ctx.u_dma_gen.wr_reg},
       u_seq.g_ctx[0].u_ctx.u_dma_gen.comb_done > {3'd0, u_seq.g_ctx[0].u_ctx.u_dma_gen.wr_reg}
@@ -749,24 +774,27 @@ bind gb_top gb_perf_chk u_gb_perf_chk (
     .dg_wr_room({
       u_seq.g_ctx[1].u_ctx.u_dma_gen.wr_open < 3'd2, u_seq.g_ctx[0].u_ctx.u_dma_gen.wr_open < 3'd2
     }),
-    .dg_stop_tail({u_seq.g_ctx[1].u_ctx.u_dma_gen.stop_tail,
-                   u_seq.g_ctx[0].u_ctx.u_dma_gen.stop_tail}),
-    .dg_kb_all({u_seq.g_ctx[1].u_ctx.u_dma_gen.walk_done,
-                u_seq.g_ctx[0].u_ctx.u_dma_gen.walk_done}),
+    .dg_stop_tail({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.stop_tail, u_seq.g_ctx[0].u_ctx.u_dma_gen.stop_tail
+    }),
+    .dg_kb_all({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.walk_done, u_seq.g_ctx[0].u_ctx.u_dma_gen.walk_done
+    }),
     .dg_kb_ring_ok({
       u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_ahead < {4'd0, u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_depth},
       u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_ahead < {4'd0, u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_depth}
     }),
-    .dg_kb_prep({u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_prep_reg[1],
-                 u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_prep_reg[1]}),
-    .dg_kb_next1({u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_reg[0],
-                  u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_reg[0]}),
+    .dg_kb_prep({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_prep_reg[1], u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_prep_reg[1]
+    }),
+    .dg_kb_next1({
+      u_seq.g_ctx[1].u_ctx.u_dma_gen.kb_reg[0], u_seq.g_ctx[0].u_ctx.u_dma_gen.kb_reg[0]
+    }),
     .dg_kb_room({
       u_seq.g_ctx[1].u_ctx.u_dma_gen.open_key1 < 4'(`GB_SEQ_RD_OPEN),
       u_seq.g_ctx[1].u_ctx.u_dma_gen.open_key0 < 4'(`GB_SEQ_RD_OPEN),
       u_seq.g_ctx[0].u_ctx.u_dma_gen.open_key1 < 4'(`GB_SEQ_RD_OPEN),
       u_seq.g_ctx[0].u_ctx.u_dma_gen.open_key0 < 4'(`GB_SEQ_RD_OPEN)
     }),
-    .dg_stop_key({u_seq.g_ctx[1].u_ctx.u_dma_gen.stop_key,
-                  u_seq.g_ctx[0].u_ctx.u_dma_gen.stop_key})
+    .dg_stop_key({u_seq.g_ctx[1].u_ctx.u_dma_gen.stop_key, u_seq.g_ctx[0].u_ctx.u_dma_gen.stop_key})
 );

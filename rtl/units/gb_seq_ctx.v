@@ -494,7 +494,7 @@ module gb_seq_ctx #(
     end
   end
 
-  wire [5:0] kb_depth = fit_od ? 6'd32 : {2'd0, depth};
+  wire [ 5:0] kb_depth = fit_od ? 6'd32 : {2'd0, depth};
 
   // A region that fits holds at most 228 grains
   /* verilator lint_off UNUSEDSIGNAL */
@@ -634,27 +634,27 @@ module gb_seq_ctx #(
             decided_reg <= 1'b1;
             state_reg   <= ST_RELEASE;
           end else if (alloc_grant) begin
-            region_reg      <= 1'b1;
-            base_reg        <= alloc_base;
-            ring_depth_reg  <= depth;
-            ring_mask_reg   <= depth[2:0] - 3'd1;
-            kb_depth_reg    <= kb_depth;
-            kb_mask_reg     <= kb_depth[4:0] - 5'd1;
-            ka_depth_reg    <= ka_depth;
-            ka_mask_reg     <= ka_depth[4:0] - 5'd1;
-            off_kb_reg      <= off_tr + {5'd0, depth};
-            off_ka_reg      <= off_tr + {5'd0, depth} + {3'd0, kb_depth};
-            off_c_reg       <= off_tr + {5'd0, depth} + {3'd0, kb_depth} + {3'd0, ka_depth};
-            off_x_reg       <= off_tr + {4'd0, depth, 1'b0} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            region_reg <= 1'b1;
+            base_reg <= alloc_base;
+            ring_depth_reg <= depth;
+            ring_mask_reg <= depth[2:0] - 3'd1;
+            kb_depth_reg <= kb_depth;
+            kb_mask_reg <= kb_depth[4:0] - 5'd1;
+            ka_depth_reg <= ka_depth;
+            ka_mask_reg <= ka_depth[4:0] - 5'd1;
+            off_kb_reg <= off_tr + {5'd0, depth};
+            off_ka_reg <= off_tr + {5'd0, depth} + {3'd0, kb_depth};
+            off_c_reg <= off_tr + {5'd0, depth} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_x_reg <= off_tr + {4'd0, depth, 1'b0} + {3'd0, kb_depth} + {3'd0, ka_depth};
             off_ac_reg      <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, kb_depth} +
                                {3'd0, ka_depth};
-            off_keep_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_keep_reg <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth};
             off_pair_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth} +
                                foot_keep[8:0] - foot;
-            keep_job_reg    <= keep_reg;
-            two_job_reg     <= two_reg;
+            keep_job_reg <= keep_reg;
+            two_job_reg <= two_reg;
             start_pulse_reg <= 1'b1;
-            state_reg       <= ST_RUN;
+            state_reg <= ST_RUN;
           end
         end
 
@@ -1135,7 +1135,7 @@ module gb_seq_ctx #(
       .stop_key  (stop_kb),
       .stop_back (stop_back),
       .tail_start(tail_start),
-      .stop_tail(stop_tail),
+      .stop_tail (stop_tail),
       .logn      (logn),
       .shift     (shift),
       .base      (base_reg),

@@ -247,9 +247,9 @@ module gb_seq_dma_gen #(
   // Pick the next transfer and build it
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      have_reg      <= 1'b0;
-      held_reg      <= 1'b0;
-      part_reg      <= PART_BACK;
+      have_reg <= 1'b0;
+      held_reg <= 1'b0;
+      part_reg <= PART_BACK;
     end else begin
       held_reg <= cmd_valid && !cmd_issue;
       if (cmd_issue) begin
@@ -297,6 +297,6 @@ module gb_seq_dma_gen #(
 
   assign cmd_valid = have_reg && (held_reg || !stop_part);
   assign wr_all = wr_done_reg;
-  assign cmd_data  = cmd_reg;
+  assign cmd_data = cmd_reg;
 
 endmodule

@@ -129,10 +129,10 @@ module gb_seq_pass (
   wire [8:0] off_pair1 = off_pair + off_acc1 - off_acc0;
   assign off_front0 = (two && front_pass[0]) ? off_pair : off_acc0;
   assign off_front1 = (two && front_pass[0]) ? off_pair1 : off_acc1;
-  assign off_back0 = (two && back_pass[0]) ? off_pair : off_acc0;
-  assign off_back1 = (two && back_pass[0]) ? off_pair1 : off_acc1;
-  assign off_tail0 = (two && tail_pass[0]) ? off_pair : off_acc0;
-  assign off_tail1 = (two && tail_pass[0]) ? off_pair1 : off_acc1;
+  assign off_back0  = (two && back_pass[0]) ? off_pair : off_acc0;
+  assign off_back1  = (two && back_pass[0]) ? off_pair1 : off_acc1;
+  assign off_tail0  = (two && tail_pass[0]) ? off_pair : off_acc0;
+  assign off_tail1  = (two && tail_pass[0]) ? off_pair1 : off_acc1;
 
   // Step the pass numbers
   // The key directory copy is read at the key b pass plus one and the Galois copy at the front
