@@ -6,6 +6,9 @@ GATE_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
 	asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
 	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+# Verilator takes the flip-flops from dv/gate in place of the library's sequential cells,
+# so a netlist that uses any other sequential cell fails to build
+GATE_CELLS_VL = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/asap7_dff.v
 GATE_RTL = rtl/include/*.vh rtl/common/*.v $(wildcard rtl/units/gb_$*.v rtl/units/gb_$*_*.v)
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -32,7 +35,7 @@ $(addprefix gate-,$(GATE_UNITS)): gate-%:
 	@mkdir -p $(GATE_BUILD)/$*
 	@echo "gate-$*: building tb_$* on the gb_$* netlist"
 	@$(VERILATOR) --cc --exe --build $(VL_GATE_FLAGS) --top-module gb_$* \
-	  -Mdir $(GATE_BUILD)/$* -o tb_$* $(GATE_NETLIST) $(GATE_CELLS) $(CURDIR)/dv/unit/$*/tb_$*.cpp \
+	  -Mdir $(GATE_BUILD)/$* -o tb_$* $(GATE_NETLIST) $(GATE_CELLS_VL) $(CURDIR)/dv/unit/$*/tb_$*.cpp \
 	  > $(GATE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/$*/build.log; echo "gate-$*: build failed"; exit 1; }
 	@echo "gate-$*: running tb_$* on the netlist"

@@ -77,7 +77,7 @@ gate-top-sim: gate-top-prepare
 	@rm -f $(GATE_TOP_BUILD)/vl/Vtb_top
 	@$(VERILATOR) --cc --exe --build $(VL_GATE_FLAGS) --output-groups $(GATE_TOP_GROUPS) \
 	  --top-module gb_top -f $(GATE_TOP_BUILD)/rtl.f -f $(GATE_TOP_BUILD)/sva.f \
-	  $(foreach unit,$(GATE_TOP_UNITS),$(GATE_TOP_BUILD)/gb_$(unit).v) $(GATE_TOP_MACROS) $(GATE_CELLS) \
+	  $(foreach unit,$(GATE_TOP_UNITS),$(GATE_TOP_BUILD)/gb_$(unit).v) $(GATE_TOP_MACROS) $(GATE_CELLS_VL) \
 	  -GKSR=1 -GSPAD_ROWS=$(GATE_TOP_ROWS) -GONE_LIMB_RINGS=0 \
 	  -CFLAGS "$(TOP_TB_INC) -DGB_TB_KSR=1 -DGB_TB_SPAD_ROWS=$(GATE_TOP_ROWS)" \
 	  -Mdir $(GATE_TOP_BUILD)/vl -o Vtb_top \
