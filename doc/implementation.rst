@@ -640,6 +640,14 @@ timing run reads) with the platform's cell models, the five RVT files and
 The target fails if the netlist is missing or older than any RTL file of the
 unit, or if a cell model or a simulator is missing.
 
+Verilator takes the flip-flop ``DFFHQx4_ASAP7_75t_R`` from
+``dv/gate/asap7_dff.v`` in place of the platform's sequential cell file. That
+model updates with a nonblocking assignment. Verilator runs the platform's
+table primitive with blocking updates, and in the ``gb_seq`` netlist some
+flops then took the new value of another flop on the same edge. A netlist
+that uses any other sequential cell fails to build in Verilator. Icarus keeps
+the platform's models.
+
 Two checks run on each netlist:
 
 - The unit's own testbench (``tb_modmul.cpp`` or ``tb_cmd.cpp``) is built
@@ -684,7 +692,10 @@ first transfers after it.
      - 12 minutes
      - 8 minutes
 
-No mismatch between the RTL and the netlists was found. With ``rst_n`` held
+No mismatch between the RTL and the netlists was found. With the flip-flop
+of ``dv/gate``, ``gate-modmul`` passes again on commit ecbd30e (24 of 24
+cases, and the Icarus check) with a netlist synthesized from the RTL of
+commit 03f83ac. With ``rst_n`` held
 high on a copy of the Icarus testbench, the check reports unknown control
 outputs in both units, and with a wrong expected value it reports the
 mismatch.
@@ -696,34 +707,39 @@ The whole ``gb_top`` (millions of cells) cannot be simulated as a netlist on
 the project's machines. ``make gate-top`` is the nearest check that can: it
 builds the KSR top level exactly as ``test-top-ksr`` does (``SPAD_ROWS`` =
 304, the same harness, memory models and C++ model), with the synthesized
-netlists of the control units ``gb_cmd`` and ``gb_seq`` in place of their
-RTL. Every other unit stays RTL. ``GATE_TOP_UNITS`` names the units to
-replace (``cmd seq`` by default). ``gb_param`` is also accepted, but it has
-not been run.
+netlists of the control units ``gb_cmd``, ``gb_seq`` and ``gb_param`` in
+place of their RTL. Every other unit stays RTL. ``GATE_TOP_UNITS`` names the
+units to replace (``cmd seq`` by default, ``"cmd seq param"`` for all
+three).
 
 Run ``make gate-top-synth`` first. It calls ``make synth-UNIT`` for each unit
 with ``SYN_SPAD_ROWS=304`` and writes the results under
 ``build/gate/top/syn``, so the full-size netlists of ``make gate-UNIT`` stay
 where they are. The flow synthesizes ``gb_cmd`` and ``gb_seq`` with
-``KSR = 1``. As with ``gate-UNIT``, the target fails if a netlist is missing or
+``KSR = 1``. ``gb_param`` has no parameters. As with ``gate-UNIT``, the target fails if a netlist is missing or
 older than the RTL of its unit, or if a tool or cell model is missing.
 
-The netlist is adapted to the top level in three ways:
+The netlist is adapted to the top level in four ways:
 
 - A copy of each netlist declares the parameters that ``gb_top`` passes
   (``KSR``, ``SPAD_ROWS`` and, for ``gb_seq``, ``ONE_LIMB_RINGS``) with the
   synthesized values. Nothing in the netlist reads them. The CONFIG read of
   the Icarus check below confirms ``KSR`` and ``SPAD_ROWS`` of the ``gb_cmd``
   netlist.
-- The RAM macros of the netlists (16 ``fakeregfile_64x64`` in ``gb_seq``)
-  use the models in ``dv/gate``, which behave like the RTL of the RAM
-  wrappers: data one cycle after a read, the output held on other cycles,
-  old data on a read and a write to one address, and a write mask. The
-  platform's own Verilog models are not used, because those of the register
-  files have other pins than their LEF and OR the write data into the word.
-- The bound checkers of the two units (``gb_cmd_chk``, ``gb_cov_cmd``,
-  ``gb_seq_chk``, ``gb_cov_seq``, ``gb_cov_launch``) and ``gb_perf_chk``,
-  which reads registers inside ``gb_seq``, are left out. ``gb_axil_chk``
+- The RAM macros of the netlists (16 ``fakeregfile_64x64`` in ``gb_seq``,
+  and 393 ``fakeregfile_128x64``, 96 ``fakeregfile_32x46`` and 3
+  ``fakeregfile_64x64`` in ``gb_param``) use the models in ``dv/gate``, which
+  behave like the RTL of the RAM wrappers: data one cycle after a read, the
+  output held on other cycles, old data on a read and a write to one
+  address, and a write mask. Their pin names and bus widths are those of the
+  macros' LEF and liberty files. The platform's own Verilog models are not
+  used, because those of the register files have other pins than their LEF
+  and OR the write data into the word.
+- In Verilator the flip-flops use the model of Gate-level simulation above.
+- The bound checkers of the units (``gb_cmd_chk``, ``gb_cov_cmd``,
+  ``gb_seq_chk``, ``gb_cov_seq``, ``gb_cov_launch``, ``gb_param_chk``,
+  ``gb_cov_param``) and ``gb_perf_chk``, which reads registers inside
+  ``gb_seq``, are left out. ``gb_axil_chk``
   reads only ports of ``gb_cmd``, so it is bound again to the netlist
   (``dv/gate/gb_gate_bind.sv``). The checkers of the RTL units, such as the
   AXI checkers of ``gb_dma``, stay in.
@@ -777,13 +793,30 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
    * - Icarus from unknown state with the ``gb_cmd`` and ``gb_seq``
        (74,870 cells) netlists of this revision (``gate-top-reset``)
      - the same three checks pass
-   * - Verilator top-level tests with both netlists of this revision
-       (``gate-top-sim``)
-     - ``top_ks`` and ``top_mem_error`` fail: every KS job ends at once with
-       TOO_LARGE, which the RTL does not give for these jobs. The cause
-       (the ``gb_seq`` netlist, the RAM macro models or the parameters fixed
-       at synthesis) was not found. Earlier builds of this design were killed
-       by the out-of-memory handler.
+   * - Verilator top-level tests with the ``gb_cmd`` and ``gb_seq``
+       netlists on commit 03f83ac (``gate-top-sim``)
+     - ``top_ks`` and ``top_mem_error`` failed: every KS job ended at once
+       with TOO_LARGE. The cause was the platform's flip-flop model in
+       Verilator (Gate-level simulation), fixed in commit ecbd30e.
+   * - netlists of ``make gate-top-synth GATE_TOP_UNITS="cmd seq param"`` at
+       304 rows, RTL of commit 03f83ac
+     - ``gb_cmd`` 28,606 cells, 4,666 flops, slack +429.7 ps; ``gb_seq``
+       74,886 cells and 16 RAM macros, 10,386 flops, slack +600.7 ps;
+       ``gb_param`` 126,102 cells and 492 RAM macros, 3,877 flops, slack
+       +517.1 ps
+   * - side-by-side replay, which is not a make target: the ports of the RTL
+       ``gb_seq`` were recorded in every cycle of ``top_ks`` in
+       ``test-top-ksr`` (20,198 cycles), the inputs drove the ``gb_seq``
+       netlist, and its outputs were compared with the record, each data
+       field only while its valid was set
+     - Icarus: no mismatch. Verilator with the platform's flip-flop: first
+       mismatch 1 to 12 cycles after the first job's header arrived,
+       depending on the initial state, after which the netlist rejected the
+       job. Verilator with the flip-flop of ``dv/gate``: no mismatch with
+       every flop starting at 0, at 1 or random.
+   * - Icarus from unknown state with the three netlists
+       (``gate-top-reset GATE_TOP_UNITS="cmd seq param"``, commit 03f83ac)
+     - the same three checks pass, in 5 minutes and 2.8 GB
 
 The Verilator model is compiled in 32 groups (``GATE_TOP_GROUPS``), because
 the default of one group per compile job needed more memory per compiler than
@@ -808,7 +841,9 @@ Not yet run
   ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead`` and ``gb_cmd``
   (``KSR`` = 0, earlier commit) have been signed off (Layout).
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
-  to simulate here, and a passing top-level test on the ``gb_seq`` netlist
-  (``gate-top-sim``). Apart from the reset check of ``gb_seq`` in
-  ``gate-top-reset``, no unit other than ``gb_modmul`` and ``gb_cmd`` has
-  been simulated as a netlist.
+  to simulate here, and the top-level tests with the ``gb_cmd``, ``gb_seq``
+  and ``gb_param`` netlists after the flip-flop fix
+  (``gate-top-sim GATE_TOP_UNITS="cmd seq param"``), which waited for the
+  machine's large-build lock. Apart from the reset check of ``gb_seq`` and
+  ``gb_param`` in ``gate-top-reset`` and the replay of ``gb_seq``, no unit
+  other than ``gb_modmul`` and ``gb_cmd`` has been simulated as a netlist.

@@ -87,10 +87,12 @@ release and that have not passed here:
   gb_kexp_lane, the one-lane groups, gb_bconv_reduce_group and gb_cmd with
   KSR = 1 have not finished.
 - The synthesized netlist has passed top-level tests with the gb_cmd
-  netlist in place of its RTL, and reset from unknown state with the gb_cmd
-  and gb_seq netlists. With the gb_seq netlist as well, the top-level tests
-  fail (every KS job rejected as TOO_LARGE), for a reason not yet found.
-  The netlist of the whole gb_top is too large to simulate here.
+  netlist in place of its RTL, and reset from unknown state with the gb_cmd,
+  gb_seq and gb_param netlists. The top-level tests with the gb_seq netlist
+  failed because Verilator ran the library's flip-flops with blocking
+  updates. That is fixed, but the tests have not been run again with the
+  three netlists. The netlist of the whole gb_top is too large to simulate
+  here.
 - Use case 6 misses its target: 56.1 % of eight separate key switches
   against 55 %.
 - Line and branch coverage was not measured again on this revision, two
@@ -124,7 +126,7 @@ results, and every miss, waiver and run not made is in Known issues.
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
 | `make pnr-UNIT`, `make pnr`, `make pnr-table` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners, and the layout rows below |
 | `make gate-UNIT`, `make gate` | the unit test on the netlist of `make synth-UNIT` with the ASAP7 cell models in Verilator, and reset from unknown state in Icarus (gb_modmul and gb_cmd) |
-| `make gate-top-synth`, `make gate-top` | the KSR top level of `test-top-ksr` with the gb_cmd and gb_seq netlists in place of their RTL: `top_ks`, `top_rot`, `top_mem_error` and `top_abort` in Verilator (`gate-top-sim`), and reset from unknown state in Icarus (`gate-top-reset`) |
+| `make gate-top-synth`, `make gate-top` | the KSR top level of `test-top-ksr` with the gb_cmd and gb_seq netlists (and gb_param with `GATE_TOP_UNITS="cmd seq param"`) in place of their RTL: `top_ks`, `top_rot`, `top_mem_error` and `top_abort` in Verilator (`gate-top-sim`), and reset from unknown state in Icarus (`gate-top-reset`) |
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
 (`SPAD_ROWS` = 304), from one flow configuration and one SDC in `syn/`,
@@ -188,7 +190,7 @@ state of the design than this revision, the row says so.
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
-| KSR top level (304 rows) with synthesized gb_cmd and gb_seq netlists in place of their RTL, without their bound checkers | on this revision's RTL: with the gb_cmd netlist (28,606 cells) and gb_seq as RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator; with the gb_cmd and gb_seq (74,870 cells, 16 RAM macros) netlists, reset from unknown state in Icarus leaves every port idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param known after it; with both netlists in Verilator `top_ks` and `top_mem_error` fail (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-sim GATE_TOP_UNITS=cmd`, `gate-top-reset`, `gate-top-sim` |
+| KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the gb_cmd, gb_seq (74,886 cells, 16 RAM macros) and gb_param (126,102 cells, 492 RAM macros) netlists of commit 03f83ac's RTL, reset from unknown state in Icarus leaves every port idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param known after it; with the gb_cmd netlist (28,606 cells) and gb_seq as RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator; with the gb_seq netlist as well they have not passed (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-reset GATE_TOP_UNITS="cmd seq param"`, `gate-top-sim GATE_TOP_UNITS=cmd` |
 | CI (`bash .ci/run`) in a fresh clone with an empty HOME | 22.7 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures), with two layout runs and one synthesis at the lowest scheduling priority on the same machine; 57.6 minutes on two cores (`taskset -c 0,1`, the same code, 203 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
@@ -282,9 +284,12 @@ the Design review chapter says so (R4-1, R4-3).
 | review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
 | `make formal` (gb_param, gb_cmd, gb_spad), `test-top-rand-ksr107` | 088ab17, this revision's RTL before the gb_seq region fixes | pass |
 | `test-seq-perf` | 140df8a | pass, figures above |
-| `gate-top-reset` (gb_cmd and gb_seq netlists) | 140df8a, this revision | pass |
-| `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a, this revision | 4 of 4 pass |
-| `gate-top-sim` (gb_cmd and gb_seq netlists) | this revision | `top_ks` and `top_mem_error` fail |
+| `gate-top-reset` (gb_cmd and gb_seq netlists) | 140df8a, 03f83ac | pass |
+| `gate-top-reset GATE_TOP_UNITS="cmd seq param"` | 03f83ac | pass |
+| `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a, 03f83ac | 4 of 4 pass |
+| `gate-top-sim` (gb_cmd and gb_seq netlists) | 03f83ac | `top_ks` and `top_mem_error` fail, cause fixed in ecbd30e |
+| `gate-top-sim GATE_TOP_UNITS="cmd seq param"` | ecbd30e | not run, waiting for the machine's large-build lock |
+| `gate-modmul` | ecbd30e | pass |
 | `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
 | `test-top-rings`, `test-top-corners`, `test-top-uc3`, `test-top-commit-race`, `test-top-long-rules`, `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`, `formal-param` | earlier revisions, before this revision's changes to gb_seq, gb_dma, gb_twid and the lane groups | pass |
 
@@ -344,19 +349,21 @@ report these without failing CI.
   shared machine. The other models exist.
 - The release check of the synthesized netlist is made on the control units
   only, because the netlist of the whole gb_top is too large to simulate.
-  On this revision's RTL, `top_ks`, `top_rot`, `top_mem_error` and
-  `top_abort` pass bit-exactly with the gb_cmd netlist in the KSR top level
+  On commit 03f83ac, `top_ks`, `top_rot`, `top_mem_error` and `top_abort`
+  pass bit-exactly with the gb_cmd netlist in the KSR top level
   (`gate-top-sim GATE_TOP_UNITS=cmd`), and reset from unknown state in
-  Icarus passes with the gb_cmd and gb_seq netlists (`gate-top-reset`). With
-  both netlists in Verilator (`gate-top-sim`, the first build of it that
-  completed), `top_ks` and `top_mem_error` fail: every KS job ends with
-  TOO_LARGE at once (a job of 27 limbs at N = 2^12 on the 304-row
-  scratchpad, which the RTL runs). Either the gb_seq netlist decides
-  differently from its RTL, or its RAM macros' simulation models (written
-  for `gate-top`) or the parameters fixed at synthesis differ from what the
-  RTL build uses. The cause was not found. gb_param has not been run as
-  a netlist. gb_modmul and gb_cmd pass their unit tests as netlists
-  (`gate-modmul`, `gate-cmd`).
+  Icarus passes with the gb_cmd, gb_seq and gb_param netlists
+  (`gate-top-reset GATE_TOP_UNITS="cmd seq param"`). With the gb_seq
+  netlist in Verilator (`gate-top-sim`), every KS job ended at once with
+  TOO_LARGE. The netlist was right: Verilator ran the library's flip-flop
+  primitive with blocking updates, so some flops took another flop's new
+  value on the same edge. Verilator now uses a nonblocking flip-flop model
+  from dv/gate (commit ecbd30e), and with it the gb_seq netlist matches its
+  RTL in every cycle of `top_ks` when driven by the RTL's recorded inputs.
+  The whole top-level run with the three netlists (`gate-top-sim
+  GATE_TOP_UNITS="cmd seq param"`) has not been made, because it needs the
+  machine's large-build lock, which other runs held. gb_modmul and gb_cmd
+  pass their unit tests as netlists (`gate-modmul`, `gate-cmd`).
 - Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead and gb_cmd are
   routed and signed off at both corners (layout table). gb_cmd was laid out with
   KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN and
