@@ -805,15 +805,18 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
        ``gb_param`` 126,102 cells and 492 RAM macros, 3,877 flops, slack
        +517.1 ps
    * - side-by-side replay, which is not a make target: the ports of the RTL
-       ``gb_seq`` were recorded in every cycle of ``top_ks`` in
-       ``test-top-ksr`` (20,198 cycles), the inputs drove the ``gb_seq``
-       netlist, and its outputs were compared with the record, each data
-       field only while its valid was set
-     - Icarus: no mismatch. Verilator with the platform's flip-flop: first
+       ``gb_seq`` were recorded in every cycle of a test of ``test-top-ksr``
+       (RTL of commit 03f83ac), the inputs drove the ``gb_seq`` netlist, and
+       its outputs were compared with the record, each data field only while
+       its valid was set
+     - ``top_ks`` (20,198 cycles) in Icarus: no mismatch. ``top_ks`` and
+       ``top_mem_error`` in Verilator with the platform's flip-flop: first
        mismatch 1 to 12 cycles after the first job's header arrived,
        depending on the initial state, after which the netlist rejected the
-       job. Verilator with the flip-flop of ``dv/gate``: no mismatch with
-       every flop starting at 0, at 1 or random.
+       job. Verilator with the flip-flop of ``dv/gate``: no mismatch in
+       ``top_ks`` with every flop starting at 0, at 1 or random, nor in
+       ``top_mem_error`` (14,085 cycles), ``top_rot`` (154,003 cycles) and
+       ``top_abort`` (22,019 cycles).
    * - Icarus from unknown state with the three netlists
        (``gate-top-reset GATE_TOP_UNITS="cmd seq param"``, commit 03f83ac)
      - the same three checks pass, in 5 minutes and 2.8 GB

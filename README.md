@@ -358,8 +358,10 @@ report these without failing CI.
   TOO_LARGE. The netlist was right: Verilator ran the library's flip-flop
   primitive with blocking updates, so some flops took another flop's new
   value on the same edge. Verilator now uses a nonblocking flip-flop model
-  from dv/gate (commit ecbd30e), and with it the gb_seq netlist matches its
-  RTL in every cycle of `top_ks` when driven by the RTL's recorded inputs.
+  from dv/gate (commit ecbd30e). With it the gb_seq netlist, driven by the
+  inputs that its RTL received in `top_ks`, `top_mem_error`, `top_rot` and
+  `top_abort`, gives the RTL's outputs in every cycle (a replay that is not
+  a make target).
   The whole top-level run with the three netlists (`gate-top-sim
   GATE_TOP_UNITS="cmd seq param"`) has not been made, because it needs the
   machine's large-build lock, which other runs held. gb_modmul and gb_cmd
