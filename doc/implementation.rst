@@ -635,8 +635,12 @@ Gate-level simulation
 timing run reads) with the platform's cell models, the five RVT files and
 ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. It exists for
 ``gb_modmul`` and ``gb_cmd``, and ``make gate`` runs both. Run
-``make synth-UNIT`` first with the default ``SYN_SPAD_ROWS`` and no
-``SYN_PARAMS``, because the checks expect the parameters of the unit tests.
+``make synth-UNIT`` first with the default ``SYN_SPAD_ROWS``, because the
+checks expect the parameters of the unit tests. For ``gb_cmd`` also set
+``SYN_PARAMS="KSR 0"``, because the flow synthesizes it with ``KSR`` = 1 for
+timing and the unit test reads CONFIG with ``KSR`` = 0. On a ``KSR`` = 1
+netlist the CONFIG check of ``tb_cmd`` fails and the other 10,681 checks
+pass.
 The target fails if the netlist is missing or older than any RTL file of the
 unit, or if a cell model or a simulator is missing.
 
@@ -693,9 +697,10 @@ first transfers after it.
      - 8 minutes
 
 No mismatch between the RTL and the netlists was found. With the flip-flop
-of ``dv/gate``, ``gate-modmul`` passes again on commit ecbd30e (24 of 24
-cases, and the Icarus check) with a netlist synthesized from the RTL of
-commit 03f83ac. With ``rst_n`` held
+of ``dv/gate``, on netlists synthesized from the RTL of commit 03f83ac,
+``gate-modmul`` passes again on commit ecbd30e (24 of 24 cases and the Icarus
+check), and ``gate-cmd`` on commit 3c0ccbd (all 10,682 checks of the current
+``tb_cmd`` and the Icarus check, netlist of 28,764 cells with ``KSR`` = 0). With ``rst_n`` held
 high on a copy of the Icarus testbench, the check reports unknown control
 outputs in both units, and with a wrong expected value it reports the
 mismatch.

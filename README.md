@@ -290,6 +290,7 @@ the Design review chapter says so (R4-1, R4-3).
 | `gate-top-sim` (gb_cmd and gb_seq netlists) | 03f83ac | `top_ks` and `top_mem_error` fail, cause fixed in ecbd30e |
 | `gate-top-sim GATE_TOP_UNITS="cmd seq param"` | ecbd30e | not run, waiting for the machine's large-build lock |
 | `gate-modmul` | ecbd30e | pass |
+| `gate-cmd` after `synth-cmd SYN_PARAMS="KSR 0"` | 3c0ccbd | pass, 10,682 checks; on the default KSR = 1 netlist the CONFIG check fails |
 | `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
 | `test-top-rings`, `test-top-corners`, `test-top-uc3`, `test-top-commit-race`, `test-top-long-rules`, `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`, `formal-param` | earlier revisions, before this revision's changes to gb_seq, gb_dma, gb_twid and the lane groups | pass |
 
