@@ -288,7 +288,7 @@ the Design review chapter says so (R4-1, R4-3).
 | `gate-top-reset GATE_TOP_UNITS="cmd seq param"` | 03f83ac | pass |
 | `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a, 03f83ac | 4 of 4 pass |
 | `gate-top-sim` (gb_cmd and gb_seq netlists) | 03f83ac | `top_ks` and `top_mem_error` fail, cause fixed in ecbd30e |
-| `gate-top-sim GATE_TOP_UNITS="cmd seq param"` | ecbd30e | not run, waiting for the machine's large-build lock |
+| `gate-top-sim GATE_TOP_UNITS="cmd seq param"` | ecbd30e | not run, because other runs held the large-build lock for the whole session |
 | `gate-modmul` | ecbd30e | pass |
 | `gate-cmd` after `synth-cmd SYN_PARAMS="KSR 0"` | 3c0ccbd | pass, 10,682 checks; on the default KSR = 1 netlist the CONFIG check fails |
 | `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
