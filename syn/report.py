@@ -260,6 +260,15 @@ def show_layout(build, units):
               f"| {grouped(figures['cells'])} | `{target}` |")
 
 
+def show_cells(build, unit):
+    """Cell count of a unit synthesized flat at its layout size."""
+    stat = read_stat(os.path.join(build, "reports", "asap7", f"gb_{unit}", "pnr_cells", "synth_stat.txt"))
+    if stat["models"]:
+        fail(f"gb_{unit}: {stat['models']} models in a flat run")
+    print(f"gb_{unit}: {grouped(stat['cells'])} cells flat, {grouped(stat['flops'])} flip-flops, "
+          f"{stat['macros']} RAM macros")
+
+
 def main():
     if len(sys.argv) >= 4 and sys.argv[1] == "unit":
         show_unit(sys.argv[2], sys.argv[3])
@@ -269,8 +278,10 @@ def main():
         show_paths(sys.argv[2])
     elif len(sys.argv) >= 4 and sys.argv[1] == "pnr":
         show_layout(sys.argv[2], sys.argv[3:])
+    elif len(sys.argv) == 4 and sys.argv[1] == "cells":
+        show_cells(sys.argv[2], sys.argv[3])
     else:
-        sys.exit("usage: report.py unit BUILD UNIT | table BUILD UNIT... | paths STA_LOG | pnr BUILD UNIT...")
+        sys.exit("usage: report.py unit BUILD UNIT | table BUILD UNIT... | paths STA_LOG | pnr BUILD UNIT... | cells BUILD UNIT")
 
 
 if __name__ == "__main__":

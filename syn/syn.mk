@@ -100,6 +100,17 @@ PNR_PARAMS_kmac_group = LANES 1
 PNR_PARAMS_mdown_group = LANES 1
 pnr_params = $(strip $(or $(SYN_PARAMS),$(PNR_PARAMS_$(1))))
 
+# Synthesize one unit flat at its layout size and print its cell count, to check that
+# a reduced form stays small enough to route here
+pnr-cells-%:
+	@mkdir -p $(SYN_BUILD)
+	@rm -rf $(foreach dir,results logs reports objects,$(SYN_BUILD)/$(dir)/asap7/gb_$*/pnr_cells)
+	@echo "synthesizing gb_$* flat $(call pnr_params,$*)"
+	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=pnr_cells SPAD_ROWS=$(SPAD_ROWS_PNR) GB_PARAMS="$(call pnr_params,$*)" synth \
+	  > $(SYN_BUILD)/gb_$*.pnr_cells.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/gb_$*.pnr_cells.log; exit 1; }
+	@$(PYTHON) syn/report.py cells $(SYN_BUILD) $*
+
 # Print the README's layout rows of the units given in PNR_TABLE
 PNR_TABLE ?= $(PNR_UNITS)
 pnr-table:
