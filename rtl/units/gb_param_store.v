@@ -1,7 +1,9 @@
 // Parameter image RAMs and constant read ports
 `include "gb_defs.vh"
 
-module gb_param_store (
+module gb_param_store #(
+    parameter integer SLOTS = `GB_NUM_SLOTS
+) (
     input  wire                      clk,
     input  wire                      rst_n,
     // Image writes from the loader
@@ -51,7 +53,6 @@ module gb_param_store (
     output reg  [`GB_PRD_DATA_W-1:0] bconv_prd_rsp_data
 );
 
-  localparam integer Slots = `GB_NUM_SLOTS;
   localparam integer CoefW = `GB_COEF_W;
   localparam integer DataW = `GB_PRD_DATA_W;
 
@@ -183,13 +184,13 @@ module gb_param_store (
   assign chk_req_ready = grant[ReqCheck];
 
   // Drive each RAM read port from its granted requester
-  reg [Slots*5-1:0] rd_en;
-  reg [Slots*5*10-1:0] rd_addr;
+  reg [SLOTS*5-1:0] rd_en;
+  reg [SLOTS*5*10-1:0] rd_addr;
   integer si, ri, qi;
   always @(*) begin
-    rd_en   = {Slots * 5{1'b0}};
-    rd_addr = {Slots * 50{1'b0}};
-    for (si = 0; si < Slots; si = si + 1) begin
+    rd_en   = {SLOTS * 5{1'b0}};
+    rd_addr = {SLOTS * 50{1'b0}};
+    for (si = 0; si < SLOTS; si = si + 1) begin
       for (ri = 0; ri < 5; ri = ri + 1) begin
         for (qi = 0; qi < Requesters; qi = qi + 1) begin
           if (grant[qi] && (req_slot[qi*3+:3] == si[2:0]) && (req_ram[qi*3+:3] == ri[2:0])) begin
@@ -202,15 +203,15 @@ module gb_param_store (
   end
 
   // RAMs, both images of a slot in one instance
-  wire [  Slots*145-1:0] prime_q;
-  wire [  Slots*256-1:0] seed_q;
-  wire [  Slots*288-1:0] table_q;
-  wire [  Slots*512-1:0] keydir_q;
-  wire [Slots*CoefW-1:0] derived_q;
+  wire [  SLOTS*145-1:0] prime_q;
+  wire [  SLOTS*256-1:0] seed_q;
+  wire [  SLOTS*288-1:0] table_q;
+  wire [  SLOTS*512-1:0] keydir_q;
+  wire [SLOTS*CoefW-1:0] derived_q;
 
   genvar gs;
   generate
-    for (gs = 0; gs < Slots; gs = gs + 1) begin : g_slot
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_slot
       gb_ram_1r1w #(
           .WIDTH (145),
           .DEPTH (128),
