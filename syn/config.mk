@@ -18,6 +18,12 @@ GB_PREFIXES_gb_kexp = gb_kexp gb_keccak
 GB_PREFIXES_gb_kexp_lane = gb_kexp_lane gb_kexp_sampler gb_keccak
 GB_PREFIXES_gb_ntt_sched = gb_ntt_sched gb_ntt_exp
 GB_PREFIXES_gb_ntt_lead = gb_ntt_lead gb_ntt_exp
+# Blocks that layout takes as their own top
+GB_PREFIXES_gb_seq_ctx = gb_seq
+GB_PREFIXES_gb_dma_rd = gb_dma_rd gb_dma_bgen
+GB_PREFIXES_gb_dma_wr = gb_dma_wr gb_dma_bgen
+GB_PREFIXES_gb_dma_ct = gb_dma_ct gb_dma_rr
+GB_PREFIXES_gb_param_load = gb_param_load gb_crc32
 GB_PREFIXES = $(or $(GB_PREFIXES_$(GB_UNIT)),$(GB_UNIT))
 GB_UNIT_FILES = $(foreach prefix,$(GB_PREFIXES),$(wildcard $(GB_ROOT)/rtl/units/$(prefix).v) \
                 $(sort $(wildcard $(GB_ROOT)/rtl/units/$(prefix)_*.v)))
@@ -43,6 +49,7 @@ export SDC_FILE = $(GB_ROOT)/syn/constraints.sdc
 # Scratchpad depth parameter of the units that have one
 GB_SPAD_PARAM_gb_cmd = SPAD_ROWS
 GB_SPAD_PARAM_gb_seq = SPAD_ROWS
+GB_SPAD_PARAM_gb_seq_ctx = SPAD_ROWS
 GB_SPAD_PARAM_gb_top = SPAD_ROWS
 GB_SPAD_PARAM_gb_spad = ROWS
 GB_SPAD_PARAM_gb_spad_bank_group = ROWS
@@ -51,6 +58,7 @@ GB_PARAMS ?=
 # Time gb_cmd, gb_seq and gb_top with the rotation path, as the KSR build uses them
 GB_PARAMS_gb_cmd = KSR 1
 GB_PARAMS_gb_seq = KSR 1
+GB_PARAMS_gb_seq_ctx = KSR 1
 GB_PARAMS_gb_top = KSR 1
 GB_PARAMS_gb_spad_bank_group = ROW_W $(shell python3 -c "print(($(SPAD_ROWS) - 1).bit_length())")
 export VERILOG_TOP_PARAMS = $(strip $(if $(GB_SPAD_PARAM_$(GB_UNIT)),$(GB_SPAD_PARAM_$(GB_UNIT)) $(SPAD_ROWS)) $(GB_PARAMS_$(GB_UNIT)) $(GB_PARAMS))

@@ -92,9 +92,14 @@ $(SYN_MODELS)/gb_%.lib:
 $(foreach unit,$(patsubst GB_BLOCKS_gb_%,%,$(filter GB_BLOCKS_gb_%,$(.VARIABLES))), \
   $(eval model-$(unit): $(foreach block,$(GB_BLOCKS_gb_$(unit)),$(call syn_model,$(block:gb_%=%)))))
 
-# Units and blocks that this flow lays out, the lane groups at a reduced size
-PNR_UNITS := modmul ntt_bfly ntt_sched ntt_lead cmd kexp_lane bconv_mac_group bconv_reduce_group \
-	kmac_group mdown_group
+# Units and blocks that this flow lays out, in the order of make pnr. A unit above
+# about 35,000 cells is laid out at a reduced size or as its blocks.
+PNR_UNITS := modmul ntt_bfly ntt_sched ntt_lead cmd param_ctrl param_store param_load param_check \
+	dma_key spad_bank_group spad_slice bconv_reduce_group kexp_lane bconv_mac_group \
+	seq_ctx dma_rd dma_wr kmac_group mdown_group
+PNR_PARAMS_param_store = SLOTS 1
+PNR_PARAMS_spad_bank_group = ROWS 64 ROW_W 6
+PNR_PARAMS_spad_slice = SLICE_W 36
 PNR_PARAMS_bconv_mac_group = OUT_LANES 1
 PNR_PARAMS_kmac_group = LANES 1
 PNR_PARAMS_mdown_group = LANES 1
