@@ -23,6 +23,7 @@ GB_PREFIXES_gb_seq_ctx = gb_seq
 GB_PREFIXES_gb_dma_rd = gb_dma_rd gb_dma_bgen
 GB_PREFIXES_gb_dma_wr = gb_dma_wr gb_dma_bgen
 GB_PREFIXES_gb_dma_ct = gb_dma_ct gb_dma_rr
+GB_PREFIXES_gb_dma_spw = gb_dma_spw gb_dma_rr
 GB_PREFIXES_gb_param_load = gb_param_load gb_crc32
 GB_PREFIXES = $(or $(GB_PREFIXES_$(GB_UNIT)),$(GB_UNIT))
 GB_UNIT_FILES = $(foreach prefix,$(GB_PREFIXES),$(wildcard $(GB_ROOT)/rtl/units/$(prefix).v) \

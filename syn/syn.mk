@@ -94,12 +94,13 @@ $(foreach unit,$(patsubst GB_BLOCKS_gb_%,%,$(filter GB_BLOCKS_gb_%,$(.VARIABLES)
 
 # Units and blocks that this flow lays out, in the order of make pnr. A unit above
 # about 35,000 cells is laid out at a reduced size or as its blocks.
-PNR_UNITS := modmul ntt_bfly ntt_sched ntt_lead cmd param_ctrl param_store param_load param_check \
-	dma_key spad_bank_group spad_slice bconv_reduce_group kexp_lane bconv_mac_group \
-	seq_ctx dma_rd dma_wr kmac_group mdown_group
+PNR_UNITS := modmul ntt_bfly ntt_sched ntt_lead cmd param_ctrl param_store param_load auto_remap \
+	spad_slice twid_pow bconv_reduce_group spad_bank_group param_check kexp_lane bconv_mac_group \
+	seq_ctx dma_key dma_ct dma_spw dma_rd kmac_group mdown_group
 PNR_PARAMS_param_store = SLOTS 1
 PNR_PARAMS_spad_bank_group = ROWS 64 ROW_W 6
 PNR_PARAMS_spad_slice = SLICE_W 36
+PNR_PARAMS_twid_pow = LEAVES 2 LEVELS 1
 PNR_PARAMS_bconv_mac_group = OUT_LANES 1
 PNR_PARAMS_kmac_group = LANES 1
 PNR_PARAMS_mdown_group = LANES 1
