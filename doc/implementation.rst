@@ -466,22 +466,95 @@ clock tree synthesis, global and detailed routing and extraction with the
 stock flow, using the configuration and constraints of synthesis and
 ``SPAD_ROWS`` = 304. Nothing is linked as a model, so every block is
 flattened into the unit. The core is square and sized for 40 %
-utilization. ``make pnr`` runs ``pnr-UNIT`` for each unit in ``PNR_UNITS``
-of ``syn/syn.mk``, which lists the units and blocks small enough to route
-on the machine used for these runs:
+utilization, and RAM macros are placed by the flow's macro placer with a
+2 µm halo. ``make pnr`` runs ``pnr-UNIT`` for each unit in ``PNR_UNITS``
+of ``syn/syn.mk`` in turn and stops at the first one that fails.
+
+Detailed routing of about 30,000 cells takes about 10 GB and an hour on the
+machine used for these runs, and 60,000 cells take 18 GB, which that machine
+cannot spare next to other work. Every run is therefore kept under about
+35,000 cells. A larger unit is laid out at a reduced size set by its
+parameters, or as its blocks where no parameter reduces it. A block is laid
+out as its own top through the unit selection of ``syn/config.mk``
+(``GB_UNIT`` and its source prefixes), so its ports take the port budgets of
+the SDC in place of its neighbours inside the unit. ``make pnr-cells-UNIT``
+synthesizes a unit flat at its layout size and prints its cell count, so
+that you can check a reduced form before you lay it out. The layout forms
+are listed below. The cell counts are those of ``make pnr-cells-UNIT`` on
+commit 75e43e9, except where a ``synth-UNIT`` target is named.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - laid out as
      - size
-   * - ``gb_modmul``, ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead``,
-       ``gb_cmd`` (``KSR`` = 1), ``gb_kexp_lane``, ``gb_bconv_reduce_group``
+     - cells in synthesis
+   * - ``gb_modmul``, ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead``
+     - the unit
      - whole
-   * - ``gb_bconv_mac_group``
+     - 23,737 / 25,113 / 935 / 17,456 (``synth-modmul``, ``syn-ntt-ctrl``)
+   * - ``gb_cmd``
+     - the unit
+     - whole, ``KSR`` = 1
+     - 28,588 (``synth-cmd``)
+   * - ``gb_param``
+     - ``gb_param_ctrl``, ``gb_param_load`` (with ``gb_crc32``),
+       ``gb_param_check``
+     - whole
+     - 3,540 / 13,149 / 32,583
+   * - ``gb_param``
+     - ``gb_param_store``
+     - one slot (``SLOTS`` = 1), 61 RAM macros
+     - 9,555 (72,299 and 488 RAM macros with eight slots)
+   * - ``gb_seq``
+     - ``gb_seq_ctx``, one of its two job contexts, with the launch,
+       scoreboard, command generators, pass control and constant RAM
+     - whole, ``KSR`` = 1, 304 rows
+     - 37,759
+   * - ``gb_dma``
+     - ``gb_dma_rd``, ``gb_dma_key``, ``gb_dma_ct``, ``gb_dma_spw``
+     - whole, full buffer depth
+     - 34,212 / 1,948 / 9,402 / 14,427
+   * - ``gb_spad``
+     - ``gb_spad_bank_group``
+     - 64 rows (``ROWS`` = 64), 40 RAM macros
+     - 29,737
+   * - ``gb_spad``
+     - ``gb_spad_slice``
+     - one bank wide (``SLICE_W`` = 36)
+     - 21,925
+   * - ``gb_auto``
+     - ``gb_auto_remap``
+     - whole
+     - 1,501
+   * - ``gb_twid``
+     - ``gb_twid_pow``
+     - two leaves (``LEAVES`` = 2, ``LEVELS`` = 1), one ``gb_modmul``
+     - 21,599
+   * - ``gb_kexp``
+     - ``gb_kexp_lane``
+     - whole
+     - 32,660 (``synth-kexp_lane``)
+   * - ``gb_bconv``
+     - ``gb_bconv_reduce_group``
+     - whole
+     - 27,231
+   * - ``gb_bconv``
+     - ``gb_bconv_mac_group``
      - one output lane of every quarter (``OUT_LANES`` = 1, 4 MAC lanes)
-   * - ``gb_kmac_group``, ``gb_mdown_group``
+     - 36,718 (``synth-bconv_mac_group SYN_PARAMS="OUT_LANES 1"``)
+   * - ``gb_kmac``, ``gb_mdown``
+     - ``gb_kmac_group``, ``gb_mdown_group``
      - one lane with its two ``gb_modmul`` (``LANES`` = 1)
+     - not counted on this commit
+
+The ``SLOTS`` parameter of ``gb_param_store`` was added for this run. It
+defaults to ``GB_NUM_SLOTS`` (8), which ``gb_param`` uses, so the RTL of
+the block is unchanged. ``gb_seq_ctx`` is slightly above 35,000 cells
+because no parameter splits a job context, and the logic of ``gb_seq``
+outside its two contexts (the region registers and the request pickers) is
+not laid out. The other parameters of the table already existed.
 
 ``SYN_PARAMS`` sets other top parameters, as it does for ``synth-UNIT``,
 for example ``make pnr-kmac_group SYN_PARAMS="LANES 2"``. The run writes
@@ -501,7 +574,6 @@ of ``PNR_UNITS`` unless you set it) from the sign-off logs, the revision
 files and the flow's final metrics, and fails on a missing report or a
 sign-off line that it cannot parse. Its cell count is of the placed standard
 cells with the tap cells and without the fill cells.
-
 .. list-table::
    :header-rows: 1
 
@@ -566,66 +638,73 @@ cells with the tap cells and without the fill cells.
      - 9,781
      - 30,974
 
+
 The ``gb_modmul`` run was made on an earlier revision whose reports were not
-kept. The ``gb_cmd`` run predates the ``KSR`` = 1 setting of ``PNR_UNITS``
-and the record arbiter, DRAIN and S_CONS changes of ``gb_cmd``. The other
-units of ``PNR_UNITS`` have not been signed off. ``gb_cmd`` with ``KSR`` = 1
-(28,588 cells) was stopped in global placement, ``gb_kexp_lane`` (32,660)
-had a run under way, and ``gb_bconv_mac_group`` at one lane
-(36,718 cells) was stopped after placement. ``gb_bconv_reduce_group`` and
-the one-lane ``gb_kmac_group`` and ``gb_mdown_group`` have not been started.
-The group runs of ``gb_kmac`` and ``gb_mdown`` miss in synthesis on the path
-from an input port to an output port (Results), and their layouts will
-miss setup at the slow corner on the same path.
+kept. The ``gb_cmd`` row with ``KSR`` = 0 predates the record arbiter, DRAIN
+and S_CONS changes of ``gb_cmd``. The layout forms of this section were defined on commit a841a91. Their runs
+started with ``gb_cmd`` (``KSR`` = 1) on commit 03f83ac, whose ``gb_cmd``
+RTL is that of a841a91, and had not finished when this text was written.
 
 Too large to route here
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Detailed routing of about 60,000 cells takes up to 18 GB, and the machine
-used for these runs has 23 GB shared with other work. The units and blocks
-below are therefore not laid out. They are synthesized and timed at full
-size (Results), and the cell counts are those of synthesis, with the blocks
-inside linked models counted in.
+The units and blocks below are not laid out whole. The first four have no
+layout form at all, because no parameter brings them under about 35,000
+cells and a new lane or width parameter would change their RTL throughout.
+The others are covered by the blocks in the table of layout forms. The cell
+counts are those of synthesis at full size (Results), with the blocks inside
+linked models counted in.
 
 .. list-table::
    :header-rows: 1
 
    * - unit or block
      - cells in synthesis
-   * - ``gb_seq`` (``KSR`` = 1)
-     - 72,271
-   * - ``gb_bconv_mac_group`` at full size (8 MAC lanes)
-     - 73,299
-   * - ``gb_param``
-     - 126,102
-   * - ``gb_dma``
-     - 191,130
-   * - ``gb_mdown_group`` at full size (4 lanes)
-     - 196,878
-   * - ``gb_kmac_group`` at full size (4 lanes)
-     - 197,038
+     - layout
+   * - ``gb_dma_wr``
+     - 112,259 flat (``pnr-cells-dma_wr``)
+     - none, because its two 9,216-bit capture registers and the drain
+       multiplexer do not depend on the buffer depth
    * - ``gb_auto``
      - 357,041
+     - ``gb_auto_remap`` only. ``gb_auto_lanes`` holds the 256-lane
+       network, and ``gb_auto_obuf`` is 3,051 cells around 201 RAM macros
    * - ``gb_xpose``
      - 486,755
-   * - ``gb_kexp`` (24 lanes)
-     - 860,812
-   * - ``gb_bconv`` (256 MAC lanes, 64 reducers)
-     - 3,274,277
-   * - ``gb_kmac`` (16 groups)
-     - 3,324,301
-   * - ``gb_mdown`` (16 groups)
-     - 3,333,706
+     - none, because its 128 lanes and buffers are fixed
    * - ``gb_twid``
      - 157,360 with each of its 174 ``gb_modmul`` counted as one cell,
        about 4.3 million flattened
+     - ``gb_twid_pow`` with two leaves (``LEAVES`` = 2, ``LEVELS`` = 1,
+       21,599 cells) and ``gb_modmul``. The 128 lanes are fixed
+   * - ``gb_param`` (eight slots)
+     - 126,102
+     - its blocks
+   * - ``gb_seq`` (``KSR`` = 1)
+     - 74,965
+     - one job context
+   * - ``gb_dma``
+     - 242,342
+     - its blocks, without ``gb_dma_wr``
+   * - ``gb_kexp`` (24 lanes)
+     - 860,812
+     - ``gb_kexp_lane``
+   * - ``gb_bconv`` (256 MAC lanes, 64 reducers)
+     - 3,274,277
+     - its groups, the MAC group at one output lane per quarter
+   * - ``gb_kmac``, ``gb_mdown`` (16 groups of 4 lanes)
+     - 3,324,301 / 3,333,706
+     - one group at one lane
    * - ``gb_ntt`` (128 butterflies, ``gb_xpose``, ``gb_twid``)
      - about 8 million flattened
+     - ``gb_ntt_bfly``, ``gb_ntt_sched`` and ``gb_ntt_lead``
    * - ``gb_spad`` (12 bank groups, 32 slices, 304 rows)
      - about 6.5 million flattened from its blocks (59,481 per bank group,
        179,302 per slice)
+     - a bank group of 64 rows and a slice one bank wide
    * - ``gb_top``
      - the sum of the above
+     - its units as above
 
 Gate-level simulation
 ---------------------

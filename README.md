@@ -128,14 +128,24 @@ results, and every miss, waiver and run not made is in Known issues.
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
 (`SPAD_ROWS` = 304), from one flow configuration and one SDC in `syn/`,
-because the whole block is far above 40,000 cells. It lays out gb_modmul,
-gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_cmd (KSR = 1), gb_kexp_lane and
-gb_bconv_reduce_group whole, gb_bconv_mac_group with one output lane per
-quarter (`OUT_LANES` = 1, 4 of its 8 MAC lanes), and gb_kmac_group and
-gb_mdown_group with one lane (`LANES` = 1, 2 of their 8 multipliers). The
-other units, gb_seq among them, are too large to route on a 23 GB machine
-and are only synthesized. The flow is described in the Implementation
-chapter of the user guide.
+because the whole block is far above 40,000 cells. Each run is kept under
+about 35,000 cells, so that it routes in the memory of a 23 GB machine. It
+lays out gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_cmd (KSR =
+1), gb_kexp_lane and gb_bconv_reduce_group whole. gb_param is laid out as
+its blocks gb_param_ctrl, gb_param_load, gb_param_check and gb_param_store,
+the last with one slot (`SLOTS` = 1). gb_seq is laid out as one job context,
+gb_seq_ctx (KSR = 1, 37,759 cells), and gb_dma as its limb read engine, key
+port, ciphertext port and scratchpad write arbiter (gb_dma_rd, gb_dma_key,
+gb_dma_ct, gb_dma_spw) at their full buffer depth. gb_spad is laid out as a
+bank group of 64 rows (`ROWS` = 64) and a slice one bank wide (`SLICE_W` =
+36). gb_bconv_mac_group has one output lane per quarter (`OUT_LANES` = 1, 4
+of its 8 MAC lanes), and gb_kmac_group and gb_mdown_group have one lane
+(`LANES` = 1, 2 of their 8 multipliers). gb_auto and gb_twid are covered
+only by their blocks gb_auto_remap and gb_twid_pow (two leaves, `LEAVES` =
+2). gb_dma_wr, gb_auto_lanes, gb_auto_obuf and gb_xpose have no layout form
+under 35,000 cells and are only synthesized (Known issues). `make
+pnr-cells-UNIT` prints the cell count of a unit's layout form. The flow is
+described in the Implementation chapter of the user guide.
 
 `bash .ci/run` is the CI entry point and the test command. It checks that the
 tools it needs are on the path (Verilator 5.05x, slang, Yosys with
