@@ -547,14 +547,18 @@ commit 75e43e9, except where a ``synth-UNIT`` target is named.
    * - ``gb_kmac``, ``gb_mdown``
      - ``gb_kmac_group``, ``gb_mdown_group``
      - one lane with its two ``gb_modmul`` (``LANES`` = 1)
-     - not counted on this commit
+     - 43,279 / 43,468
 
-The ``SLOTS`` parameter of ``gb_param_store`` was added for this run. It
+The ``SLOTS`` parameter of ``gb_param_store`` was added for this layout. It
 defaults to ``GB_NUM_SLOTS`` (8), which ``gb_param`` uses, so the RTL of
-the block is unchanged. ``gb_seq_ctx`` is slightly above 35,000 cells
-because no parameter splits a job context, and the logic of ``gb_seq``
-outside its two contexts (the region registers and the request pickers) is
-not laid out. The other parameters of the table already existed.
+the block behaves as before. The other parameters of the table already existed.
+
+Four forms are above 35,000 cells, because nothing smaller keeps them whole.
+No parameter splits a job context of ``gb_seq``, one output lane per quarter
+is the smallest ``gb_bconv_mac_group``, and one lane with its two
+``gb_modmul`` is the smallest ``gb_kmac_group`` and ``gb_mdown_group``.
+They are laid out last. The logic of ``gb_seq`` outside its two contexts
+(the region registers and the request pickers) is not laid out.
 
 ``SYN_PARAMS`` sets other top parameters, as it does for ``synth-UNIT``,
 for example ``make pnr-kmac_group SYN_PARAMS="LANES 2"``. The run writes
