@@ -578,6 +578,7 @@ of ``PNR_UNITS`` unless you set it) from the sign-off logs, the revision
 files and the flow's final metrics, and fails on a missing report or a
 sign-off line that it cannot parse. Its cell count is of the placed standard
 cells with the tap cells and without the fill cells.
+
 .. list-table::
    :header-rows: 1
 
@@ -645,9 +646,13 @@ cells with the tap cells and without the fill cells.
 
 The ``gb_modmul`` run was made on an earlier revision whose reports were not
 kept. The ``gb_cmd`` row with ``KSR`` = 0 predates the record arbiter, DRAIN
-and S_CONS changes of ``gb_cmd``. The layout forms of this section were defined on commit a841a91. Their runs
-started with ``gb_cmd`` (``KSR`` = 1) on commit 03f83ac, whose ``gb_cmd``
-RTL is that of a841a91, and had not finished when this text was written.
+and S_CONS changes of ``gb_cmd``. The layout forms of this section were
+defined on commit a841a91, and no run of them has finished. The ``KSR`` = 1
+run of ``gb_cmd`` was started on commit 03f83ac, whose ``gb_cmd`` RTL is
+that of a841a91. It met setup and hold at the slow corner after clock tree
+synthesis and after global routing, without repair, and was in the first
+pass of detailed routing when this text was written. The other forms follow
+it in the order of ``PNR_UNITS``.
 
 Too large to route here
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -889,7 +894,8 @@ Not yet run
   ``make synth`` builds with 304 rows.
 - ``make pnr`` as a whole. Of its units only ``gb_modmul``,
   ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead`` and ``gb_cmd``
-  (``KSR`` = 0, earlier commit) have been signed off (Layout).
+  (``KSR`` = 0, earlier commit) have been signed off, and none of the
+  reduced forms and blocks of this revision (Layout).
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
   to simulate here, and a passing top-level test on the ``gb_seq`` netlist
   (``gate-top-sim``). Apart from the reset check of ``gb_seq`` in

@@ -82,10 +82,13 @@ release and that have not passed here:
 - `make synth` of the full-size gb_top has not run, because the models of
   gb_auto, gb_xpose and gb_ntt were not built in time. Every unit meets
   2,778 ps on its own (synthesis table), and gb_spad has no timing of its own.
-- `make pnr` has routed and signed off gb_modmul and the three NTT blocks
-  it lists, and gb_cmd with KSR = 0 on an earlier commit (layout table).
-  gb_kexp_lane, the one-lane groups, gb_bconv_reduce_group and gb_cmd with
-  KSR = 1 have not finished.
+- `make pnr` has routed and signed off gb_modmul and the three NTT blocks, and
+  gb_cmd with KSR = 0 on an earlier commit (layout table). Its KSR = 1 run on
+  commit 03f83ac, whose gb_cmd RTL is that of this revision, was in the first
+  pass of detailed routing when this revision was made, with no setup or hold
+  violation found by the repair after global routing. The other rows of the
+  layout table have not been run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf,
+  gb_xpose and the lanes of gb_twid have no layout form.
 - The synthesized netlist has passed top-level tests with the gb_cmd
   netlist in place of its RTL, and reset from unknown state with the gb_cmd
   and gb_seq netlists. With the gb_seq netlist as well, the top-level tests
@@ -260,9 +263,22 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_ntt_sched | full | 697e3ee | 0 | 0 | +341.0 / +758.5 ps | +63.9 / +42.4 ps | 44 % | 268 | 1,118 | `pnr-ntt_sched` |
 | gb_ntt_lead | full | 8c177e6 (its RTL unchanged since) | 0 | 0 | +205.3 / +645.8 ps | +59.1 / +39.6 ps | 41 % | 5,781 | 17,533 | `pnr-ntt_lead` |
 | gb_cmd | full, KSR = 0 | 8c177e6 | 0 | 0 | +66.9 / +610.0 ps | +40.9 / +25.3 ps | 43 % | 9,781 | 30,974 | `pnr-cmd` |
-| gb_cmd | full, KSR = 1 | 763b79b | stopped in global placement, to leave the machine to the KSR = 0 run | | | | | | | `pnr-cmd` |
-| gb_kexp_lane | full | 140df8a | not finished, in global routing | | | | | | | `pnr-kexp_lane` |
-| gb_bconv_mac_group | OUT_LANES = 1 | 140df8a | stopped after placement | | | | | | | `pnr-bconv_mac_group` |
+| gb_cmd | full, KSR = 1 | 03f83ac | in detailed routing when this revision was made, with no setup or hold violation after global routing | | | | | | | `pnr-cmd` |
+| gb_param_ctrl | full | not run |  | | | | | | | `pnr-param_ctrl` |
+| gb_param_store | SLOTS = 1 | not run |  | | | | | | | `pnr-param_store` |
+| gb_param_load | full | not run |  | | | | | | | `pnr-param_load` |
+| gb_param_check | full | not run |  | | | | | | | `pnr-param_check` |
+| gb_auto_remap | full | not run |  | | | | | | | `pnr-auto_remap` |
+| gb_spad_slice | SLICE_W = 36 | not run |  | | | | | | | `pnr-spad_slice` |
+| gb_spad_bank_group | ROWS = 64 | not run |  | | | | | | | `pnr-spad_bank_group` |
+| gb_twid_pow | LEAVES = 2, LEVELS = 1 | not run |  | | | | | | | `pnr-twid_pow` |
+| gb_bconv_reduce_group | full | not run |  | | | | | | | `pnr-bconv_reduce_group` |
+| gb_kexp_lane | full | not run |  | | | | | | | `pnr-kexp_lane` |
+| gb_bconv_mac_group | OUT_LANES = 1 | not run |  | | | | | | | `pnr-bconv_mac_group` |
+| gb_seq_ctx | full, KSR = 1 | not run |  | | | | | | | `pnr-seq_ctx` |
+| gb_dma_key, gb_dma_ct, gb_dma_spw, gb_dma_rd | full | not run |  | | | | | | | `pnr-dma_key`, `pnr-dma_ct`, `pnr-dma_spw`, `pnr-dma_rd` |
+| gb_kmac_group, gb_mdown_group | LANES = 1 | not run |  | | | | | | | `pnr-kmac_group`, `pnr-mdown_group` |
+| gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose | none |  | no layout form under 35,000 cells (Implementation chapter, Layout) | | | | | | |  |
 
 The proofs that were run:
 
@@ -368,27 +384,29 @@ report these without failing CI.
   a netlist. gb_modmul and gb_cmd pass their unit tests as netlists
   (`gate-modmul`, `gate-cmd`).
 - Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead and gb_cmd are
-  routed and signed off at both corners (layout table). gb_cmd was laid out with
-  KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN and
-  S_CONS changes of this revision, after 3 hours 13 minutes of detailed
-  routing on the shared machine (10.3 GB). Its KSR = 1 run on the fixed RTL
-  was stopped in global placement. The other layout runs had not finished
-  when this revision was made.
-  gb_kexp_lane (commit 140df8a) was in the pin access of global routing,
-  with +634 ps of setup slack and no hold violation at the slow corner after
-  clock tree synthesis. gb_cmd with KSR = 1 and the record arbiter fix
-  (commit 763b79b) was in global placement. gb_bconv_mac_group with
-  `OUT_LANES` = 1 (36,718 cells) was stopped after placement to leave the
-  memory to gb_cmd, and `make pnr-bconv_mac_group` resumes it from there.
-  gb_bconv_reduce_group and the one-lane gb_kmac_group and gb_mdown_group
-  were not started. The group runs of gb_kmac and gb_mdown already miss in
-  synthesis on their input-to-output port paths, so their layouts are
-  expected to miss setup at the slow corner. gb_seq (72,271 cells) and the
-  units listed in the Implementation chapter (Layout) are too large to
-  route on this 23 GB machine and are only synthesized. Earlier gb_cmd
-  attempts stopped in clock tree synthesis, when hold repair hit its buffer
-  limit before the ports were timed against a register clock pin, and in
-  detailed routing, killed by the out-of-memory handler.
+  routed and signed off at both corners (layout table). gb_cmd was laid out
+  with KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN
+  and S_CONS changes of this revision, after 3 hours 13 minutes of detailed
+  routing on the shared machine (10.3 GB). Its KSR = 1 run on commit 03f83ac,
+  whose gb_cmd RTL is that of this revision, was in the first pass of detailed
+  routing when this revision was made, with no setup or hold violation found
+  by the repair after global routing. Every layout run of earlier revisions
+  that had not finished is gone. The blocks of gb_param, gb_auto_remap, the
+  reduced gb_spad blocks, gb_twid_pow, gb_bconv_reduce_group, gb_kexp_lane and
+  the one-lane gb_bconv_mac_group follow gb_cmd in the order of `PNR_UNITS`
+  and have not run. gb_seq_ctx and the gb_dma blocks are laid out last, on the
+  gb_seq and gb_dma RTL that follows this revision. gb_kmac_group and
+  gb_mdown_group miss setup in synthesis on their input-to-output port paths,
+  so their one-lane layouts wait for a register on that path. gb_seq_ctx
+  (37,759 cells), gb_bconv_mac_group (36,718) and the one-lane gb_kmac_group
+  and gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each
+  run is kept under, because nothing smaller keeps them whole. gb_dma_wr
+  (112,259 cells), gb_auto_lanes, gb_auto_obuf (201 RAM macros), gb_xpose and
+  the 128 lanes of gb_twid have no parameter that brings them under 35,000
+  cells and are only synthesized. Earlier gb_cmd attempts stopped in clock
+  tree synthesis, when hold repair hit its buffer limit before the ports were
+  timed against a register clock pin, and in detailed routing, killed by the
+  out-of-memory handler.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
   did not finish partitioning gb_spad, even at two rows and one coefficient
   per bank, and the first run of the sby miter in `dv/mutants/eqy/M27.sby`
