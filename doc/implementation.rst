@@ -650,9 +650,11 @@ and S_CONS changes of ``gb_cmd``. The layout forms of this section were
 defined on commit a841a91, and no run of them has finished. The ``KSR`` = 1
 run of ``gb_cmd`` was started on commit 03f83ac, whose ``gb_cmd`` RTL is
 that of a841a91. It met setup and hold at the slow corner after clock tree
-synthesis and after global routing, without repair, and was in the first
-pass of detailed routing when this text was written. The other forms follow
-it in the order of ``PNR_UNITS``.
+synthesis and after global routing, without repair. Its detailed routing
+was killed by the out-of-memory handler after 35 minutes at 8.1 GB, while
+other work filled the machine, so the run is no result. It has been started
+again after the small blocks, and ``make pnr-cmd`` resumes it from global
+routing.
 
 Too large to route here
 ~~~~~~~~~~~~~~~~~~~~~~~

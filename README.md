@@ -84,11 +84,13 @@ release and that have not passed here:
   2,778 ps on its own (synthesis table), and gb_spad has no timing of its own.
 - `make pnr` has routed and signed off gb_modmul and the three NTT blocks, and
   gb_cmd with KSR = 0 on an earlier commit (layout table). Its KSR = 1 run on
-  commit 03f83ac, whose gb_cmd RTL is that of this revision, was in the first
-  pass of detailed routing when this revision was made, with no setup or hold
-  violation found by the repair after global routing. The other rows of the
-  layout table have not been run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf,
-  gb_xpose and the lanes of gb_twid have no layout form.
+  commit 03f83ac, whose gb_cmd RTL is that of this revision, met setup and
+  hold at the slow corner after global routing, and its detailed routing was
+  killed by the out-of-memory handler after 35 minutes at 8.1 GB, while other
+  work filled the machine. That run is no result and has been started again
+  after the small blocks. The other rows of the layout table have not been
+  run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose and the lanes of
+  gb_twid have no layout form.
 - The synthesized netlist has passed top-level tests with the gb_cmd
   netlist in place of its RTL, and reset from unknown state with the gb_cmd
   and gb_seq netlists. With the gb_seq netlist as well, the top-level tests
@@ -263,7 +265,7 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_ntt_sched | full | 697e3ee | 0 | 0 | +341.0 / +758.5 ps | +63.9 / +42.4 ps | 44 % | 268 | 1,118 | `pnr-ntt_sched` |
 | gb_ntt_lead | full | 8c177e6 (its RTL unchanged since) | 0 | 0 | +205.3 / +645.8 ps | +59.1 / +39.6 ps | 41 % | 5,781 | 17,533 | `pnr-ntt_lead` |
 | gb_cmd | full, KSR = 0 | 8c177e6 | 0 | 0 | +66.9 / +610.0 ps | +40.9 / +25.3 ps | 43 % | 9,781 | 30,974 | `pnr-cmd` |
-| gb_cmd | full, KSR = 1 | 03f83ac | in detailed routing when this revision was made, with no setup or hold violation after global routing | | | | | | | `pnr-cmd` |
+| gb_cmd | full, KSR = 1 | 03f83ac | detailed routing killed by the out-of-memory handler after 35 minutes at 8.1 GB, no setup or hold violation after global routing | | | | | | | `pnr-cmd` |
 | gb_param_ctrl | full | not run |  | | | | | | | `pnr-param_ctrl` |
 | gb_param_store | SLOTS = 1 | not run |  | | | | | | | `pnr-param_store` |
 | gb_param_load | full | not run |  | | | | | | | `pnr-param_load` |
@@ -388,24 +390,26 @@ report these without failing CI.
   with KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN
   and S_CONS changes of this revision, after 3 hours 13 minutes of detailed
   routing on the shared machine (10.3 GB). Its KSR = 1 run on commit 03f83ac,
-  whose gb_cmd RTL is that of this revision, was in the first pass of detailed
-  routing when this revision was made, with no setup or hold violation found
-  by the repair after global routing. Every layout run of earlier revisions
-  that had not finished is gone. The blocks of gb_param, gb_auto_remap, the
-  reduced gb_spad blocks, gb_twid_pow, gb_bconv_reduce_group, gb_kexp_lane and
-  the one-lane gb_bconv_mac_group follow gb_cmd in the order of `PNR_UNITS`
-  and have not run. gb_seq_ctx and the gb_dma blocks are laid out last, on the
-  gb_seq and gb_dma RTL that follows this revision. gb_kmac_group and
-  gb_mdown_group miss setup in synthesis on their input-to-output port paths,
-  so their one-lane layouts wait for a register on that path. gb_seq_ctx
-  (37,759 cells), gb_bconv_mac_group (36,718) and the one-lane gb_kmac_group
-  and gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each
-  run is kept under, because nothing smaller keeps them whole. gb_dma_wr
-  (112,259 cells), gb_auto_lanes, gb_auto_obuf (201 RAM macros), gb_xpose and
-  the 128 lanes of gb_twid have no parameter that brings them under 35,000
-  cells and are only synthesized. Earlier gb_cmd attempts stopped in clock
-  tree synthesis, when hold repair hit its buffer limit before the ports were
-  timed against a register clock pin, and in detailed routing, killed by the
+  whose gb_cmd RTL is that of this revision, met setup and hold at the slow
+  corner after global routing, and its detailed routing was killed by the
+  out-of-memory handler after 35 minutes at 8.1 GB, while other work filled
+  the machine. That run is no result and has been started again after the
+  small blocks. Every layout run of earlier revisions that had not finished is
+  gone. The blocks of gb_param, gb_auto_remap, the reduced gb_spad blocks,
+  gb_twid_pow, gb_bconv_reduce_group, gb_kexp_lane and the one-lane
+  gb_bconv_mac_group had not finished a layout when this revision was made.
+  gb_seq_ctx and the gb_dma blocks are laid out last, on the gb_seq and gb_dma
+  RTL that follows this revision. gb_kmac_group and gb_mdown_group miss setup
+  in synthesis on their input-to-output port paths, so their one-lane layouts
+  wait for a register on that path. gb_seq_ctx (37,759 cells),
+  gb_bconv_mac_group (36,718) and the one-lane gb_kmac_group and
+  gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each run
+  is kept under, because nothing smaller keeps them whole. gb_dma_wr (112,259
+  cells), gb_auto_lanes, gb_auto_obuf (201 RAM macros), gb_xpose and the 128
+  lanes of gb_twid have no parameter that brings them under 35,000 cells and
+  are only synthesized. Earlier gb_cmd attempts stopped in clock tree
+  synthesis, when hold repair hit its buffer limit before the ports were timed
+  against a register clock pin, and in detailed routing, killed by the
   out-of-memory handler.
 - Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
   did not finish partitioning gb_spad, even at two rows and one coefficient
