@@ -92,13 +92,30 @@ $(SYN_MODELS)/gb_%.lib:
 $(foreach unit,$(patsubst GB_BLOCKS_gb_%,%,$(filter GB_BLOCKS_gb_%,$(.VARIABLES))), \
   $(eval model-$(unit): $(foreach block,$(GB_BLOCKS_gb_$(unit)),$(call syn_model,$(block:gb_%=%)))))
 
-# Units and blocks that this flow lays out, the lane groups at a reduced size
-PNR_UNITS := modmul ntt_bfly ntt_sched ntt_lead cmd kexp_lane bconv_mac_group bconv_reduce_group \
-	kmac_group mdown_group
+# Units and blocks that this flow lays out, in the order of make pnr. A unit above
+# about 35,000 cells is laid out at a reduced size or as its blocks.
+PNR_UNITS := modmul ntt_bfly ntt_sched ntt_lead cmd param_ctrl param_store param_load auto_remap \
+	spad_slice twid_pow bconv_reduce_group spad_bank_group param_check kexp_lane bconv_mac_group \
+	seq_ctx dma_key dma_ct dma_spw dma_rd kmac_group mdown_group
+PNR_PARAMS_param_store = SLOTS 1
+PNR_PARAMS_spad_bank_group = ROWS 64 ROW_W 6
+PNR_PARAMS_spad_slice = SLICE_W 36
+PNR_PARAMS_twid_pow = LEAVES 2 LEVELS 1
 PNR_PARAMS_bconv_mac_group = OUT_LANES 1
 PNR_PARAMS_kmac_group = LANES 1
 PNR_PARAMS_mdown_group = LANES 1
 pnr_params = $(strip $(or $(SYN_PARAMS),$(PNR_PARAMS_$(1))))
+
+# Synthesize one unit flat at its layout size and print its cell count, to check that
+# a reduced form stays small enough to route here
+pnr-cells-%:
+	@mkdir -p $(SYN_BUILD)
+	@rm -rf $(foreach dir,results logs reports objects,$(SYN_BUILD)/$(dir)/asap7/gb_$*/pnr_cells)
+	@echo "synthesizing gb_$* flat $(call pnr_params,$*)"
+	@$(SYN_FLOW) GB_UNIT=gb_$* FLOW_VARIANT=pnr_cells SPAD_ROWS=$(SPAD_ROWS_PNR) GB_PARAMS="$(call pnr_params,$*)" synth \
+	  > $(SYN_BUILD)/gb_$*.pnr_cells.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/gb_$*.pnr_cells.log; exit 1; }
+	@$(PYTHON) syn/report.py cells $(SYN_BUILD) $*
 
 # Print the README's layout rows of the units given in PNR_TABLE
 PNR_TABLE ?= $(PNR_UNITS)

@@ -82,10 +82,15 @@ release and that have not passed here:
 - `make synth` of the full-size gb_top has not run, because the models of
   gb_auto, gb_xpose and gb_ntt were not built in time. Every unit meets
   2,778 ps on its own (synthesis table), and gb_spad has no timing of its own.
-- `make pnr` has routed and signed off gb_modmul and the three NTT blocks
-  it lists, and gb_cmd with KSR = 0 on an earlier commit (layout table).
-  gb_kexp_lane, the one-lane groups, gb_bconv_reduce_group and gb_cmd with
-  KSR = 1 have not finished.
+- `make pnr` has routed and signed off gb_modmul and the three NTT blocks, and
+  gb_cmd with KSR = 0 on an earlier commit (layout table). Its KSR = 1 run on
+  commit 03f83ac, whose gb_cmd RTL is that of this revision, met setup and
+  hold at the slow corner after global routing, and its detailed routing was
+  killed by the out-of-memory handler after 35 minutes at 8.1 GB, while other
+  work filled the machine. That run is no result and has been started again
+  after the small blocks. The other rows of the layout table have not been
+  run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose and the lanes of
+  gb_twid have no layout form.
 - The synthesized netlist has passed top-level tests with the gb_cmd
   netlist in place of its RTL, and reset from unknown state with the gb_cmd,
   gb_seq and gb_param netlists. The top-level tests with the gb_seq netlist
@@ -130,14 +135,24 @@ results, and every miss, waiver and run not made is in Known issues.
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
 (`SPAD_ROWS` = 304), from one flow configuration and one SDC in `syn/`,
-because the whole block is far above 40,000 cells. It lays out gb_modmul,
-gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_cmd (KSR = 1), gb_kexp_lane and
-gb_bconv_reduce_group whole, gb_bconv_mac_group with one output lane per
-quarter (`OUT_LANES` = 1, 4 of its 8 MAC lanes), and gb_kmac_group and
-gb_mdown_group with one lane (`LANES` = 1, 2 of their 8 multipliers). The
-other units, gb_seq among them, are too large to route on a 23 GB machine
-and are only synthesized. The flow is described in the Implementation
-chapter of the user guide.
+because the whole block is far above 40,000 cells. Each run is kept under
+about 35,000 cells, so that it routes in the memory of a 23 GB machine. It
+lays out gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_cmd (KSR =
+1), gb_kexp_lane and gb_bconv_reduce_group whole. gb_param is laid out as
+its blocks gb_param_ctrl, gb_param_load, gb_param_check and gb_param_store,
+the last with one slot (`SLOTS` = 1). gb_seq is laid out as one job context,
+gb_seq_ctx (KSR = 1, 37,759 cells), and gb_dma as its limb read engine, key
+port, ciphertext port and scratchpad write arbiter (gb_dma_rd, gb_dma_key,
+gb_dma_ct, gb_dma_spw) at their full buffer depth. gb_spad is laid out as a
+bank group of 64 rows (`ROWS` = 64) and a slice one bank wide (`SLICE_W` =
+36). gb_bconv_mac_group has one output lane per quarter (`OUT_LANES` = 1, 4
+of its 8 MAC lanes), and gb_kmac_group and gb_mdown_group have one lane
+(`LANES` = 1, 2 of their 8 multipliers). gb_auto and gb_twid are covered
+only by their blocks gb_auto_remap and gb_twid_pow (two leaves, `LEAVES` =
+2). gb_dma_wr, gb_auto_lanes, gb_auto_obuf and gb_xpose have no layout form
+under 35,000 cells and are only synthesized (Known issues). `make
+pnr-cells-UNIT` prints the cell count of a unit's layout form. The flow is
+described in the Implementation chapter of the user guide.
 
 `bash .ci/run` is the CI entry point and the test command. It checks that the
 tools it needs are on the path (Verilator 5.05x, slang, Yosys with
@@ -252,9 +267,22 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_ntt_sched | full | 697e3ee | 0 | 0 | +341.0 / +758.5 ps | +63.9 / +42.4 ps | 44 % | 268 | 1,118 | `pnr-ntt_sched` |
 | gb_ntt_lead | full | 8c177e6 (its RTL unchanged since) | 0 | 0 | +205.3 / +645.8 ps | +59.1 / +39.6 ps | 41 % | 5,781 | 17,533 | `pnr-ntt_lead` |
 | gb_cmd | full, KSR = 0 | 8c177e6 | 0 | 0 | +66.9 / +610.0 ps | +40.9 / +25.3 ps | 43 % | 9,781 | 30,974 | `pnr-cmd` |
-| gb_cmd | full, KSR = 1 | 763b79b | stopped in global placement, to leave the machine to the KSR = 0 run | | | | | | | `pnr-cmd` |
-| gb_kexp_lane | full | 140df8a | not finished, in global routing | | | | | | | `pnr-kexp_lane` |
-| gb_bconv_mac_group | OUT_LANES = 1 | 140df8a | stopped after placement | | | | | | | `pnr-bconv_mac_group` |
+| gb_cmd | full, KSR = 1 | 03f83ac | detailed routing killed by the out-of-memory handler after 35 minutes at 8.1 GB, no setup or hold violation after global routing | | | | | | | `pnr-cmd` |
+| gb_param_ctrl | full | not run |  | | | | | | | `pnr-param_ctrl` |
+| gb_param_store | SLOTS = 1 | not run |  | | | | | | | `pnr-param_store` |
+| gb_param_load | full | not run |  | | | | | | | `pnr-param_load` |
+| gb_param_check | full | not run |  | | | | | | | `pnr-param_check` |
+| gb_auto_remap | full | not run |  | | | | | | | `pnr-auto_remap` |
+| gb_spad_slice | SLICE_W = 36 | not run |  | | | | | | | `pnr-spad_slice` |
+| gb_spad_bank_group | ROWS = 64 | not run |  | | | | | | | `pnr-spad_bank_group` |
+| gb_twid_pow | LEAVES = 2, LEVELS = 1 | not run |  | | | | | | | `pnr-twid_pow` |
+| gb_bconv_reduce_group | full | not run |  | | | | | | | `pnr-bconv_reduce_group` |
+| gb_kexp_lane | full | not run |  | | | | | | | `pnr-kexp_lane` |
+| gb_bconv_mac_group | OUT_LANES = 1 | not run |  | | | | | | | `pnr-bconv_mac_group` |
+| gb_seq_ctx | full, KSR = 1 | not run |  | | | | | | | `pnr-seq_ctx` |
+| gb_dma_key, gb_dma_ct, gb_dma_spw, gb_dma_rd | full | not run |  | | | | | | | `pnr-dma_key`, `pnr-dma_ct`, `pnr-dma_spw`, `pnr-dma_rd` |
+| gb_kmac_group, gb_mdown_group | LANES = 1 | not run |  | | | | | | | `pnr-kmac_group`, `pnr-mdown_group` |
+| gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose | none |  | no layout form under 35,000 cells (Implementation chapter, Layout) | | | | | | |  |
 
 The proofs that were run:
 
@@ -374,25 +402,31 @@ report these without failing CI.
   machine's large-build lock, which other runs held. gb_modmul and gb_cmd
   pass their unit tests as netlists (`gate-modmul`, `gate-cmd`).
 - Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead and gb_cmd are
-  routed and signed off at both corners (layout table). gb_cmd was laid out with
-  KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN and
-  S_CONS changes of this revision, after 3 hours 13 minutes of detailed
-  routing on the shared machine (10.3 GB). Its KSR = 1 run on the fixed RTL
-  was stopped in global placement. The other layout runs had not finished
-  when this revision was made.
-  gb_kexp_lane (commit 140df8a) was in the pin access of global routing,
-  with +634 ps of setup slack and no hold violation at the slow corner after
-  clock tree synthesis. gb_cmd with KSR = 1 and the record arbiter fix
-  (commit 763b79b) was in global placement. gb_bconv_mac_group with
-  `OUT_LANES` = 1 (36,718 cells) was stopped after placement to leave the
-  memory to gb_cmd, and `make pnr-bconv_mac_group` resumes it from there.
-  gb_bconv_reduce_group and the one-lane gb_kmac_group and gb_mdown_group
-  were not started. gb_seq (72,271 cells) and the
-  units listed in the Implementation chapter (Layout) are too large to
-  route on this 23 GB machine and are only synthesized. Earlier gb_cmd
-  attempts stopped in clock tree synthesis, when hold repair hit its buffer
-  limit before the ports were timed against a register clock pin, and in
-  detailed routing, killed by the out-of-memory handler.
+  routed and signed off at both corners (layout table). gb_cmd was laid out
+  with KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN
+  and S_CONS changes of this revision, after 3 hours 13 minutes of detailed
+  routing on the shared machine (10.3 GB). Its KSR = 1 run on commit 03f83ac,
+  whose gb_cmd RTL is that of this revision, met setup and hold at the slow
+  corner after global routing, and its detailed routing was killed by the
+  out-of-memory handler after 35 minutes at 8.1 GB, while other work filled
+  the machine. That run is no result and has been started again after the
+  small blocks. Every layout run of earlier revisions that had not finished is
+  gone. The blocks of gb_param, gb_auto_remap, the reduced gb_spad blocks,
+  gb_twid_pow, gb_bconv_reduce_group, gb_kexp_lane and the one-lane
+  gb_bconv_mac_group had not finished a layout when this revision was made.
+  gb_seq_ctx and the gb_dma blocks are laid out last, on the gb_seq and gb_dma
+  RTL that follows this revision. The one-lane gb_kmac_group and gb_mdown_group
+  were not started, although the register on their input-to-output port
+  paths has now landed. gb_seq_ctx (37,759 cells),
+  gb_bconv_mac_group (36,718) and the one-lane gb_kmac_group and
+  gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each run
+  is kept under, because nothing smaller keeps them whole. gb_dma_wr (112,259
+  cells), gb_auto_lanes, gb_auto_obuf (201 RAM macros), gb_xpose and the 128
+  lanes of gb_twid have no parameter that brings them under 35,000 cells and
+  are only synthesized. Earlier gb_cmd attempts stopped in clock tree
+  synthesis, when hold repair hit its buffer limit before the ports were timed
+  against a register clock pin, and in detailed routing, killed by the
+  out-of-memory handler.
 - Mutants: M16 (gb_kmac) and M27 (gb_spad) survive their unit tests and are
   the two waivers, both equivalent by argument only. M07 (gb_cmd) also
   survives, but `make mutants` proves it equivalent with eqy again in every
