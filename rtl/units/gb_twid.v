@@ -60,28 +60,28 @@ module gb_twid (
   localparam [1:0] ChainHold = 2'd2;
 
   // Per-context constants and seeds
-  reg     [       CoefW-1:0] q_reg               [0:Contexts-1];
-  reg     [         MuW-1:0] mu_reg              [0:Contexts-1];
-  reg     [       LognW-1:0] logn_reg            [0:Contexts-1];
-  reg     [Powers*CoefW-1:0] power_reg           [0:Contexts-1];
+  reg [CoefW-1:0] q_reg[0:Contexts-1];
+  reg [MuW-1:0] mu_reg[0:Contexts-1];
+  reg [LognW-1:0] logn_reg[0:Contexts-1];
+  reg [Powers*CoefW-1:0] power_reg[0:Contexts-1];
   // Lane seeds of every context in one vector, because all 128 of a context are read at once
-  reg     [Contexts*Lanes*CoefW-1:0] lane_seed_reg;
+  reg [Contexts*Lanes*CoefW-1:0] lane_seed_reg;
 
   // Squaring chain
-  reg     [             1:0] chain_state_reg;
-  reg     [             1:0] chain_ctx_reg;
-  reg     [             3:0] chain_index_reg;
-  reg                        chain_issue_reg;
-  reg     [       CoefW-1:0] chain_value_reg;
+  reg [1:0] chain_state_reg;
+  reg [1:0] chain_ctx_reg;
+  reg [3:0] chain_index_reg;
+  reg chain_issue_reg;
+  reg [CoefW-1:0] chain_value_reg;
 
   // Lane seed fill
-  reg                        fill_busy_reg;
-  reg     [             1:0] fill_ctx_reg;
-  reg     [      PairBits:0] fill_issue_reg;
-  reg     [    PairBits-1:0] fill_write_reg;
-  reg                        done_valid_reg;
-  reg     [             1:0] done_ctx_reg;
-  reg                        early_valid_reg;
+  reg fill_busy_reg;
+  reg [1:0] fill_ctx_reg;
+  reg [PairBits:0] fill_issue_reg;
+  reg [PairBits-1:0] fill_write_reg;
+  reg done_valid_reg;
+  reg [1:0] done_ctx_reg;
+  reg early_valid_reg;
 
   // Leaves of the two lane seed trees
   reg [SeedLeaves*CoefW-1:0] seed_base_reg;
@@ -92,47 +92,47 @@ module gb_twid (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Lane stage
-  reg                        lane_valid_reg;
-  reg     [ Lanes*CoefW-1:0] lane_pick_reg;
-  reg     [       CoefW-1:0] lane_scalar_reg;
-  reg     [       CoefW-1:0] lane_q_reg;
-  reg     [         MuW-1:0] lane_mu_reg;
+  reg lane_valid_reg;
+  reg [Lanes*CoefW-1:0] lane_pick_reg;
+  reg [CoefW-1:0] lane_scalar_reg;
+  reg [CoefW-1:0] lane_q_reg;
+  reg [MuW-1:0] lane_mu_reg;
 
-  wire                       chain_product_valid;
-  wire    [       CoefW-1:0] chain_product;
-  wire    [             3:0] chain_next;
-  wire    [       LognW-1:0] chain_last;
-  wire                       fill_start;
-  wire                       fill_issue;
-  wire    [    PairBits-1:0] fill_pair;
-  wire    [    PairBits-1:0] fill_reversed;
-  wire    [  SeedLeaves-1:0] fill_exp_even;
-  wire    [  SeedLeaves-1:0] fill_exp_odd;
-  wire                       seed_valid;
-  wire    [     2*CoefW-1:0] seed_pow;
+  wire chain_product_valid;
+  wire [CoefW-1:0] chain_product;
+  wire [3:0] chain_next;
+  wire [LognW-1:0] chain_last;
+  wire fill_start;
+  wire fill_issue;
+  wire [PairBits-1:0] fill_pair;
+  wire [PairBits-1:0] fill_reversed;
+  wire [SeedLeaves-1:0] fill_exp_even;
+  wire [SeedLeaves-1:0] fill_exp_odd;
+  wire seed_valid;
+  wire [2*CoefW-1:0] seed_pow;
   // The stream tree keeps request order and needs no tag
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [        TagW-1:0] stream_tag;
+  wire [TagW-1:0] stream_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   // Every lane's valid equals lane 0's
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [       Lanes-1:0] lane_out_valid;
+  wire [Lanes-1:0] lane_out_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Lane seed tree tags are unused, each tree keeps its own order, and the odd tree's
   // valid equals the even tree's
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [      2*TagW-1:0] seed_tag;
-  wire                       seed_odd_valid;
+  wire [2*TagW-1:0] seed_tag;
+  wire seed_odd_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg     [ Lanes*CoefW-1:0] lane_ctx_seeds;
-  reg     [ Lanes*CoefW-1:0] lane_pick;
+  reg [Lanes*CoefW-1:0] lane_ctx_seeds;
+  reg [Lanes*CoefW-1:0] lane_pick;
 
-  integer                    b;
-  integer                    seed;
-  integer                    ctx;
-  integer                    shift;
+  integer b;
+  integer seed;
+  integer ctx;
+  integer shift;
   genvar g;
 
   // Accept a context when the chain is free
@@ -231,15 +231,15 @@ module gb_twid (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fill_busy_reg  <= 1'b0;
-      fill_ctx_reg   <= 2'd0;
+      fill_busy_reg <= 1'b0;
+      fill_ctx_reg <= 2'd0;
       fill_issue_reg <= {(PairBits + 1) {1'b0}};
       fill_write_reg <= {PairBits{1'b0}};
       done_valid_reg <= 1'b0;
-      done_ctx_reg   <= 2'd0;
+      done_ctx_reg <= 2'd0;
       early_valid_reg <= 1'b0;
     end else begin
-      done_valid_reg <= 1'b0;
+      done_valid_reg  <= 1'b0;
       early_valid_reg <= seed_valid && (fill_write_reg == EarlyLast);
       if (fill_start) begin
         fill_busy_reg  <= 1'b1;
@@ -308,12 +308,12 @@ module gb_twid (
   );
 
   assign prep_done_valid = done_valid_reg;
-  assign prep_done_ctx   = done_ctx_reg;
+  assign prep_done_ctx = done_ctx_reg;
 
   // Forward blocks may start once the first seeds are written, because stage k reads only
   // the first 2^(k-4) seeds and the rest arrive two per cycle long before they are read
   assign prep_early_valid = early_valid_reg;
-  assign prep_early_ctx   = fill_ctx_reg;
+  assign prep_early_ctx = fill_ctx_reg;
 
   // Form psi^exp for continuing blocks
   gb_twid_pow #(

@@ -158,10 +158,10 @@ module gb_xpose (
   // A cross write puts u into one bank of the first buffer and v into the same bank of the second
   // Keep the two bank registers apart, because an indexed pair would be inferred as a memory.
   always @(posedge clk) begin
-    wreg_buf_reg <= wr_buf;
+    wreg_buf_reg   <= wr_buf;
     wreg_cross_reg <= wr_cross;
-    wreg_buf2_reg <= wr_buf2;
-    wreg_bank_reg <= wr_upper_bank;
+    wreg_buf2_reg  <= wr_buf2;
+    wreg_bank_reg  <= wr_upper_bank;
     if (wr_cross) begin
       wreg_addr0_reg <= wr_line;
       wreg_data0_reg <= wr_u;
