@@ -23,9 +23,9 @@ syn_model = $(call gb_model,$(SYN_MODELS),gb_$(1),$(SYN_SPAD_ROWS)).lib
 
 .PHONY: synth pnr syn-table pnr-table
 
-# The full-size KSR build with the layout scratchpad, every unit linked as its model
+# The full-size KSR build, every unit linked as its model
 synth:
-	@$(MAKE) --no-print-directory synth-top SYN_SPAD_ROWS=$(SPAD_ROWS_PNR)
+	@$(MAKE) --no-print-directory synth-top
 	@$(PYTHON) syn/report.py paths $(SYN_BUILD)/gb_top.sta.log
 
 # Print the README's synthesis rows of the units given in SYN_TABLE
@@ -68,7 +68,8 @@ model-%:
 
 # Write a unit's slow-corner model, its outline and the wrapper that a parent reads in
 # place of its source. The model cell is named gb_UNIT_model, so that the parameters a
-# parent passes stay on the wrapper, which synthesis flattens.
+# parent passes stay on the wrapper, which synthesis flattens. The model file gets its
+# name last, because a parent run takes an existing model as complete.
 abstract-%:
 	@echo "writing the timing model of gb_$*"
 	@model=$(basename $(call syn_model,$*)); \
@@ -77,12 +78,13 @@ abstract-%:
 	  STA_DB=$(SYN_RESULTS)/gb_$*/synth/1_synth.odb \
 	  STA_SDC=$(CURDIR)/syn/constraints.sdc \
 	  ABSTRACT_CELL=gb_$*_model \
-	  ABSTRACT_LIB=$$model.lib \
+	  ABSTRACT_LIB=$$model.partial.lib \
 	  ABSTRACT_LEF=$$model.lef \
 	  openroad -no_init -no_splash -exit syn/abstract.tcl > $(SYN_BUILD)/gb_$*.abstract.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/gb_$*.abstract.log; exit 1; }; \
-	TMPDIR=/tmp yosys -q -p "read_liberty -lib $$model.lib; write_verilog -blackboxes $$model.ports.v" \
-	  && $(PYTHON) syn/stub.py $(wildcard rtl/units/gb_$*.v rtl/common/gb_$*.v) $$model gb_$*
+	TMPDIR=/tmp yosys -q -p "read_liberty -lib $$model.partial.lib; write_verilog -blackboxes $$model.ports.v" \
+	  && $(PYTHON) syn/stub.py $(wildcard rtl/units/gb_$*.v rtl/common/gb_$*.v) $$model gb_$* \
+	  && mv $$model.partial.lib $$model.lib
 
 # Build a missing model; make synth-UNIT refreshes an existing one
 $(SYN_MODELS)/gb_%.lib:
