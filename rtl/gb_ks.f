@@ -67,4 +67,5 @@ rtl/units/gb_spad_slice.v
 rtl/units/gb_twid.v
 rtl/units/gb_twid_pow.v
 rtl/units/gb_xpose.v
+rtl/units/gb_xpose_slice.v
 rtl/gb_top.v

@@ -24,8 +24,8 @@ module gb_xpose (
     input  wire [             3:0] rd_line2,
     input  wire                    rd_half,
     input  wire [             2:0] rd_shift,
-    output reg  [`GB_LINE_W/2-1:0] rd_u,
-    output reg  [`GB_LINE_W/2-1:0] rd_v,
+    output wire [`GB_LINE_W/2-1:0] rd_u,
+    output wire [`GB_LINE_W/2-1:0] rd_v,
     // Butterfly results, written one cycle after the request
     input  wire                    wr_valid,
     input  wire [             1:0] wr_buf,
@@ -41,87 +41,52 @@ module gb_xpose (
 );
 
   localparam integer CoefW = `GB_COEF_W;
-  localparam integer LineW = `GB_LINE_W;
-  localparam integer HalfW = LineW / 2;
   localparam integer Lanes = 128;
   localparam integer Buffers = 4;
   localparam integer Banks = 2 * Buffers;
-  localparam integer Rows = 16;
   localparam integer RowW = 4;
-  localparam integer Shifts = 8;
+  localparam integer SliceW = 12;
+  localparam integer Slices = CoefW / SliceW;
 
   // Write stage
-  reg                 wreg_valid_reg;
-  reg     [      1:0] wreg_buf_reg;
-  reg                 wreg_cross_reg;
-  reg     [      1:0] wreg_buf2_reg;
-  reg                 wreg_bank_reg;
-  reg     [ RowW-1:0] wreg_addr0_reg;
-  reg     [ RowW-1:0] wreg_addr1_reg;
-  reg     [HalfW-1:0] wreg_data0_reg;
-  reg     [HalfW-1:0] wreg_data1_reg;
+  reg                      wreg_valid_reg;
+  reg     [           1:0] wreg_buf_reg;
+  reg                      wreg_cross_reg;
+  reg     [           1:0] wreg_buf2_reg;
+  reg                      wreg_bank_reg;
+  reg     [      RowW-1:0] wreg_addr0_reg;
+  reg     [      RowW-1:0] wreg_addr1_reg;
 
   // Read stage
-  reg                 rd_valid_reg;
-  reg     [      1:0] rd_buf_reg;
-  reg                 rd_cross_reg;
-  reg     [      1:0] rd_buf2_reg;
-  reg                 rd_pair_reg;
-  reg                 rd_swap_reg;
-  reg     [      2:0] rd_shift_reg;
-  reg     [      1:0] drain_buf_reg;
-  reg                 drain_swap_reg;
+  reg                      rd_valid_reg;
+  reg     [           1:0] rd_buf_reg;
+  reg                      rd_cross_reg;
+  reg     [           1:0] rd_buf2_reg;
+  reg                      rd_pair_reg;
+  reg                      rd_swap_reg;
+  reg     [           2:0] rd_shift_reg;
+  reg     [           1:0] drain_buf_reg;
+  reg                      drain_swap_reg;
 
-  reg     [Banks-1:0] bank_write;
-  reg     [Banks-1:0] bank_read;
-  reg     [Banks-1:0] bank_en;
-  reg     [Banks-1:0] bank_we;
-  reg     [ RowW-1:0] bank_addr      [0:Banks-1];
-  reg     [HalfW-1:0] bank_wdata     [0:Banks-1];
-  wire    [HalfW-1:0] bank_rdata     [0:Banks-1];
+  reg     [     Banks-1:0] bank_write;
+  reg     [     Banks-1:0] bank_read;
+  reg     [     Banks-1:0] bank_en;
+  reg     [     Banks-1:0] bank_we;
+  reg     [Banks*RowW-1:0] bank_addr;
+  reg     [     Banks-1:0] bank_fill;
+  reg     [     Banks-1:0] bank_upper;
 
-  reg     [LineW-1:0] rd_line_data;
-  reg     [HalfW-1:0] next_u;
-  reg     [HalfW-1:0] next_v;
-  reg     [LineW-1:0] wr_line_data;
-  wire                rd_parity;
-  wire                rd_upper_bank;
-  wire                wr_parity;
-  wire                wr_upper_bank;
-  wire                fill_parity;
-  wire                drain_parity;
-  wire    [HalfW-1:0] rd_bank0;
-  wire    [HalfW-1:0] rd_bank1;
-  wire    [HalfW-1:0] rd_cross_u;
-  wire    [HalfW-1:0] rd_cross_v;
-  wire    [HalfW-1:0] drain_bank0;
-  wire    [HalfW-1:0] drain_bank1;
+  wire                     rd_parity;
+  wire                     rd_upper_bank;
+  wire                     wr_parity;
+  wire                     wr_upper_bank;
+  wire                     fill_parity;
+  wire                     drain_parity;
 
-  integer             f;
-  integer             h;
-  integer             b;
-  integer             wr_shift_index;
-  integer             rd_shift_index;
-  integer             p;
-  genvar r;
-
-  // Insert a zero at bit k of b
-  function integer spread;
-    input integer lane;
-    input integer bit_pos;
-    begin
-      spread = ((lane >> bit_pos) << (bit_pos + 1)) | (lane & ((1 << bit_pos) - 1));
-    end
-  endfunction
-
-  // Remove bit k of p
-  function integer squeeze;
-    input integer pos;
-    input integer bit_pos;
-    begin
-      squeeze = ((pos >> (bit_pos + 1)) << bit_pos) | (pos & ((1 << bit_pos) - 1));
-    end
-  endfunction
+  integer                  f;
+  integer                  h;
+  genvar s;
+  genvar c;
 
   // Half h of line l lives in bank h ^ parity(l) of its buffer
   assign rd_parity = ^rd_line;
@@ -131,22 +96,6 @@ module gb_xpose (
   assign rd_upper_bank = rd_half ^ rd_parity;
   assign wr_upper_bank = wr_half ^ wr_parity;
 
-  // Permute results into bank order
-  always @(*) begin
-    wr_line_data = {HalfW{2'b00}};
-    for (p = 0; p < 2 * Lanes; p = p + 1) begin
-      for (wr_shift_index = 0; wr_shift_index < Shifts; wr_shift_index = wr_shift_index + 1) begin
-        if (wr_shift == wr_shift_index[2:0]) begin
-          if (((p >> wr_shift_index) & 1) != 0) begin
-            wr_line_data[p*CoefW+:CoefW] = wr_v[squeeze(p, wr_shift_index)*CoefW+:CoefW];
-          end else begin
-            wr_line_data[p*CoefW+:CoefW] = wr_u[squeeze(p, wr_shift_index)*CoefW+:CoefW];
-          end
-        end
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       wreg_valid_reg <= 1'b0;
@@ -155,8 +104,7 @@ module gb_xpose (
     end
   end
 
-  // A cross write puts u into one bank of the first buffer and v into the same bank of the second
-  // Keep the two bank registers apart, because an indexed pair would be inferred as a memory.
+  // Register the write's buffers and rows
   always @(posedge clk) begin
     wreg_buf_reg   <= wr_buf;
     wreg_cross_reg <= wr_cross;
@@ -164,19 +112,13 @@ module gb_xpose (
     wreg_bank_reg  <= wr_upper_bank;
     if (wr_cross) begin
       wreg_addr0_reg <= wr_line;
-      wreg_data0_reg <= wr_u;
       wreg_addr1_reg <= wr_line;
-      wreg_data1_reg <= wr_v;
     end else if (wr_pair) begin
       wreg_addr0_reg <= wr_upper_bank ? wr_line2 : wr_line;
-      wreg_data0_reg <= wr_upper_bank ? wr_v : wr_u;
       wreg_addr1_reg <= wr_upper_bank ? wr_line : wr_line2;
-      wreg_data1_reg <= wr_upper_bank ? wr_u : wr_v;
     end else begin
       wreg_addr0_reg <= wr_line;
       wreg_addr1_reg <= wr_line;
-      wreg_data0_reg <= wr_parity ? wr_line_data[HalfW+:HalfW] : wr_line_data[0+:HalfW];
-      wreg_data1_reg <= wr_parity ? wr_line_data[0+:HalfW] : wr_line_data[HalfW+:HalfW];
     end
   end
 
@@ -201,55 +143,40 @@ module gb_xpose (
   end
 
   // Steer each bank to its one user in this cycle
+  // The write data is picked per bank: fill or result register, upper or lower half.
   always @(*) begin
     for (f = 0; f < Buffers; f = f + 1) begin
       for (h = 0; h < 2; h = h + 1) begin
         bank_en[2*f+h] = 1'b0;
         bank_we[2*f+h] = 1'b0;
-        bank_addr[2*f+h] = {RowW{1'b0}};
-        bank_wdata[2*f+h] = (h != 0) ? wreg_data1_reg : wreg_data0_reg;
+        bank_addr[(2*f+h)*RowW+:RowW] = {RowW{1'b0}};
+        bank_fill[2*f+h] = 1'b0;
+        bank_upper[2*f+h] = (h != 0);
         if (bank_write[2*f+h]) begin
           bank_en[2*f+h] = 1'b1;
           bank_we[2*f+h] = 1'b1;
           if (wreg_cross_reg) begin
-            bank_addr[2*f+h]  = wreg_addr0_reg;
-            bank_wdata[2*f+h] = (wreg_buf_reg == f[1:0]) ? wreg_data0_reg : wreg_data1_reg;
+            bank_addr[(2*f+h)*RowW+:RowW] = wreg_addr0_reg;
+            bank_upper[2*f+h] = (wreg_buf_reg != f[1:0]);
           end else begin
-            bank_addr[2*f+h] = (h != 0) ? wreg_addr1_reg : wreg_addr0_reg;
+            bank_addr[(2*f+h)*RowW+:RowW] = (h != 0) ? wreg_addr1_reg : wreg_addr0_reg;
           end
         end else if (fill_valid && (fill_buf == f[1:0])) begin
           bank_en[2*f+h] = 1'b1;
           bank_we[2*f+h] = 1'b1;
-          bank_addr[2*f+h] = fill_line;
-          bank_wdata[2*f+h] = ((h != 0) ^ fill_parity) ? fill_data[HalfW+:HalfW] : fill_data[0+:HalfW];
+          bank_addr[(2*f+h)*RowW+:RowW] = fill_line;
+          bank_fill[2*f+h] = 1'b1;
+          bank_upper[2*f+h] = (h != 0) ^ fill_parity;
         end else if (bank_read[2*f+h]) begin
-          bank_en[2*f+h]   = 1'b1;
-          bank_addr[2*f+h] = (rd_pair && ((h != 0) != rd_upper_bank)) ? rd_line2 : rd_line;
+          bank_en[2*f+h] = 1'b1;
+          bank_addr[(2*f+h)*RowW+:RowW] = (rd_pair && ((h != 0) != rd_upper_bank)) ? rd_line2 : rd_line;
         end else if (drain_valid && (drain_buf == f[1:0])) begin
-          bank_en[2*f+h]   = 1'b1;
-          bank_addr[2*f+h] = drain_line;
+          bank_en[2*f+h] = 1'b1;
+          bank_addr[(2*f+h)*RowW+:RowW] = drain_line;
         end
       end
     end
   end
-
-  // Instantiate two banks per buffer
-  generate
-    for (r = 0; r < Banks; r = r + 1) begin : g_bank
-      gb_ram_sp #(
-          .WIDTH (HalfW),
-          .DEPTH (Rows),
-          .ADDR_W(RowW)
-      ) u_ram (
-          .clk(clk),
-          .en(bank_en[r]),
-          .we(bank_we[r]),
-          .addr(bank_addr[r]),
-          .wdata(bank_wdata[r]),
-          .rdata(bank_rdata[r])
-      );
-    end
-  endgenerate
 
   // Remember how to unswap the read banks
   always @(posedge clk) begin
@@ -277,40 +204,62 @@ module gb_xpose (
     end
   end
 
-  assign rd_bank0 = bank_rdata[{rd_buf_reg, 1'b0}];
-  assign rd_bank1 = bank_rdata[{rd_buf_reg, 1'b1}];
-  assign rd_cross_u = bank_rdata[{rd_buf_reg, rd_swap_reg}];
-  assign rd_cross_v = bank_rdata[{rd_buf2_reg, rd_swap_reg}];
-  assign drain_bank0 = bank_rdata[{drain_buf_reg, 1'b0}];
-  assign drain_bank1 = bank_rdata[{drain_buf_reg, 1'b1}];
-  assign drain_data = drain_swap_reg ? {drain_bank0, drain_bank1} : {drain_bank1, drain_bank0};
+  // Hold each bit slice of every coefficient in a slice of its own
+  // Every slice sees the same control, because the permutations move whole coefficients.
+  generate
+    for (s = 0; s < Slices; s = s + 1) begin : g_slice
+      wire [2*Lanes*SliceW-1:0] fill_bits;
+      wire [2*Lanes*SliceW-1:0] drain_bits;
+      wire [  Lanes*SliceW-1:0] wr_u_bits;
+      wire [  Lanes*SliceW-1:0] wr_v_bits;
+      wire [  Lanes*SliceW-1:0] rd_u_bits;
+      wire [  Lanes*SliceW-1:0] rd_v_bits;
 
-  // Permute the line into butterfly operands
-  always @(*) begin
-    rd_line_data = rd_swap_reg ? {rd_bank0, rd_bank1} : {rd_bank1, rd_bank0};
-    next_u = rd_line_data[0+:HalfW];
-    next_v = rd_line_data[HalfW+:HalfW];
-    if (rd_cross_reg) begin
-      next_u = rd_cross_u;
-      next_v = rd_cross_v;
-    end else if (!rd_pair_reg) begin
-      for (b = 0; b < Lanes; b = b + 1) begin
-        for (rd_shift_index = 0; rd_shift_index < Shifts; rd_shift_index = rd_shift_index + 1) begin
-          if (rd_shift_reg == rd_shift_index[2:0]) begin
-            next_u[b*CoefW+:CoefW] = rd_line_data[spread(b, rd_shift_index)*CoefW+:CoefW];
-            next_v[b*CoefW+:CoefW] =
-                rd_line_data[(spread(b, rd_shift_index)+(1<<rd_shift_index))*CoefW+:CoefW];
-          end
-        end
+      for (c = 0; c < 2 * Lanes; c = c + 1) begin : g_line_coef
+        assign fill_bits[c*SliceW+:SliceW] = fill_data[c*CoefW+s*SliceW+:SliceW];
+        assign drain_data[c*CoefW+s*SliceW+:SliceW] = drain_bits[c*SliceW+:SliceW];
       end
-    end
-  end
 
-  always @(posedge clk) begin
-    if (rd_valid_reg) begin
-      rd_u <= next_u;
-      rd_v <= next_v;
+      for (c = 0; c < Lanes; c = c + 1) begin : g_lane_coef
+        assign wr_u_bits[c*SliceW+:SliceW] = wr_u[c*CoefW+s*SliceW+:SliceW];
+        assign wr_v_bits[c*SliceW+:SliceW] = wr_v[c*CoefW+s*SliceW+:SliceW];
+        assign rd_u[c*CoefW+s*SliceW+:SliceW] = rd_u_bits[c*SliceW+:SliceW];
+        assign rd_v[c*CoefW+s*SliceW+:SliceW] = rd_v_bits[c*SliceW+:SliceW];
+      end
+
+      gb_xpose_slice #(
+          .SLICE_W(SliceW),
+          .BANKS  (Banks),
+          .ROW_W  (RowW)
+      ) u_slice (
+          .clk          (clk),
+          .wr_cross     (wr_cross),
+          .wr_pair      (wr_pair),
+          .wr_upper_bank(wr_upper_bank),
+          .wr_parity    (wr_parity),
+          .wr_shift     (wr_shift),
+          .wr_u         (wr_u_bits),
+          .wr_v         (wr_v_bits),
+          .bank_en      (bank_en),
+          .bank_we      (bank_we),
+          .bank_addr    (bank_addr),
+          .bank_fill    (bank_fill),
+          .bank_upper   (bank_upper),
+          .fill_data    (fill_bits),
+          .rd_valid     (rd_valid_reg),
+          .rd_buf       (rd_buf_reg),
+          .rd_cross     (rd_cross_reg),
+          .rd_buf2      (rd_buf2_reg),
+          .rd_pair      (rd_pair_reg),
+          .rd_swap      (rd_swap_reg),
+          .rd_shift     (rd_shift_reg),
+          .rd_u         (rd_u_bits),
+          .rd_v         (rd_v_bits),
+          .drain_buf    (drain_buf_reg),
+          .drain_swap   (drain_swap_reg),
+          .drain_data   (drain_bits)
+      );
     end
-  end
+  endgenerate
 
 endmodule
