@@ -1,5 +1,6 @@
 # Blocks that a unit's synthesis links as timing models of their own runs
 GB_BLOCKS_gb_twid = gb_modmul
+GB_BLOCKS_gb_auto = gb_auto_obuf gb_auto_lanes
 GB_BLOCKS_gb_xpose = gb_xpose_slice
 GB_BLOCKS_gb_ntt = gb_ntt_bfly gb_xpose gb_twid
 GB_BLOCKS_gb_bconv = gb_bconv_mac_group gb_bconv_reduce_group gb_modmul
