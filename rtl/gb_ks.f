@@ -34,6 +34,7 @@ rtl/units/gb_mdown.v
 rtl/units/gb_mdown_group.v
 rtl/units/gb_ntt.v
 rtl/units/gb_ntt_bfly.v
+rtl/units/gb_ntt_ctx.v
 rtl/units/gb_ntt_exp.v
 rtl/units/gb_ntt_lead.v
 rtl/units/gb_ntt_sched.v

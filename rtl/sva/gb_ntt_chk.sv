@@ -265,7 +265,7 @@ module gb_ntt_chk (
     Losses
   } loss_e;
 
-  longint unsigned loss_count[Losses];
+  longint unsigned loss_count     [    Losses];
   longint unsigned busy_count;
   longint unsigned cycle_count;
   longint unsigned command_count;
@@ -273,7 +273,7 @@ module gb_ntt_chk (
   longint unsigned blocked_count;
   longint unsigned latency_sum;
   longint unsigned occupancy_count[Contexts+1];
-  longint unsigned accept_cycle[Contexts];
+  longint unsigned accept_cycle   [  Contexts];
   loss_e           loss;
 
   always_comb begin
@@ -401,7 +401,7 @@ bind gb_ntt gb_ntt_chk u_gb_ntt_chk (
     .issue_valid(tok_next[0]),
     .slot_busy(u_sched.slot_busy_reg),
     .win_slot(u_sched.win_slot_reg),
-    .ctx_valid(ctx_valid_reg),
+    .ctx_valid(u_ctx.ctx_valid_reg),
     .ready_valid(ready_pop_valid),
     .ready_seeds(ready_seeds),
     .seed_prep(u_twid.prep_valid && u_twid.prep_ready),
@@ -416,13 +416,13 @@ bind gb_ntt gb_ntt_chk u_gb_ntt_chk (
     .free_found(free_found),
     .pick_found(pick_found),
     .ctx_barrier({
-      ctx_valid_reg[3] && (ctx_fill_stage_reg[3] == 2'd1) &&
-          (ctx_drained_reg[3] < (6'd1 << (ctx_logn_reg[3] - 5'd12))),
-      ctx_valid_reg[2] && (ctx_fill_stage_reg[2] == 2'd1) &&
-          (ctx_drained_reg[2] < (6'd1 << (ctx_logn_reg[2] - 5'd12))),
-      ctx_valid_reg[1] && (ctx_fill_stage_reg[1] == 2'd1) &&
-          (ctx_drained_reg[1] < (6'd1 << (ctx_logn_reg[1] - 5'd12))),
-      ctx_valid_reg[0] && (ctx_fill_stage_reg[0] == 2'd1) &&
-          (ctx_drained_reg[0] < (6'd1 << (ctx_logn_reg[0] - 5'd12)))
+      u_ctx.ctx_valid_reg[3] && (u_ctx.ctx_fill_stage_reg[3] == 2'd1) &&
+          (u_ctx.ctx_drained_reg[3] < (6'd1 << (u_ctx.ctx_logn_reg[3] - 5'd12))),
+      u_ctx.ctx_valid_reg[2] && (u_ctx.ctx_fill_stage_reg[2] == 2'd1) &&
+          (u_ctx.ctx_drained_reg[2] < (6'd1 << (u_ctx.ctx_logn_reg[2] - 5'd12))),
+      u_ctx.ctx_valid_reg[1] && (u_ctx.ctx_fill_stage_reg[1] == 2'd1) &&
+          (u_ctx.ctx_drained_reg[1] < (6'd1 << (u_ctx.ctx_logn_reg[1] - 5'd12))),
+      u_ctx.ctx_valid_reg[0] && (u_ctx.ctx_fill_stage_reg[0] == 2'd1) &&
+          (u_ctx.ctx_drained_reg[0] < (6'd1 << (u_ctx.ctx_logn_reg[0] - 5'd12)))
     })
 );

@@ -29,7 +29,6 @@ module gb_ntt (
 
   localparam integer CoefW = `GB_COEF_W;
   localparam integer MuW = `GB_MU_W;
-  localparam integer TagW = `GB_TAG_W;
   localparam integer SlotW = `GB_SLOT_W;
   localparam integer LognW = `GB_LOGN_W;
   localparam integer LineW = `GB_LINE_W;
@@ -72,43 +71,13 @@ module gb_ntt (
   localparam [2:0] BufWriteback = 3'd4;
   localparam [2:0] BufDrain = 3'd5;
 
-  // Fill stages of a context
-  localparam [1:0] FillFirst = 2'd0;
-  localparam [1:0] FillSecond = 2'd1;
-  localparam [1:0] FillDone = 2'd2;
-
-  localparam [LognW-1:0] LognBlock = 5'd12;
-  localparam [LognW-1:0] LognPair = 5'd13;
-
-  // Context table
-  reg     [Contexts-1:0] ctx_valid_reg;
-  reg     [Contexts-1:0] ctx_prep_sent_reg;
-  reg     [Contexts-1:0] ctx_ready_reg;
-  reg     [Contexts-1:0] ctx_early_reg;
-  reg     [    TagW-1:0] ctx_tag_reg       [0:Contexts-1];
-  reg     [Contexts-1:0] ctx_inverse_reg;
-  reg     [   LognW-1:0] ctx_logn_reg      [0:Contexts-1];
-  reg     [   SlotW-1:0] ctx_src_reg       [0:Contexts-1];
-  reg     [   SlotW-1:0] ctx_dst_reg       [0:Contexts-1];
-  reg     [   CoefW-1:0] ctx_q_reg         [0:Contexts-1];
-  reg     [     MuW-1:0] ctx_mu_reg        [0:Contexts-1];
-  reg     [   CoefW-1:0] ctx_root_reg      [0:Contexts-1];
-  reg     [         1:0] ctx_fill_stage_reg[0:Contexts-1];
-  reg     [         3:0] ctx_fill_index_reg[0:Contexts-1];
-  reg     [         5:0] ctx_drained_reg   [0:Contexts-1];
-  reg     [         1:0] head_reg;
-  reg     [         1:0] tail_reg;
-  reg     [         1:0] prep_ptr_reg;
-  reg                    done_valid_reg;
-  reg     [    TagW-1:0] done_tag_reg;
-
   // Buffer table
-  reg     [         2:0] buf_state_reg     [ 0:Buffers-1];
-  reg     [         1:0] buf_ctx_reg       [ 0:Buffers-1];
+  reg     [         2:0] buf_state_reg           [0:Buffers-1];
+  reg     [         1:0] buf_ctx_reg             [0:Buffers-1];
   reg     [ Buffers-1:0] buf_phase_b_reg;
-  reg     [         3:0] buf_index_reg     [ 0:Buffers-1];
+  reg     [         3:0] buf_index_reg           [0:Buffers-1];
   reg     [ Buffers-1:0] buf_pair_reg;
-  reg     [         1:0] buf_partner_reg   [ 0:Buffers-1];
+  reg     [         1:0] buf_partner_reg         [0:Buffers-1];
 
   // Fill engine
   reg                    fill_active_reg;
@@ -121,32 +90,46 @@ module gb_ntt (
   reg     [   SlotW-1:0] fill_base_reg;
   reg     [   LognW-1:0] fill_logn_reg;
   reg     [   RdLat-1:0] rsp_valid_reg;
-  reg     [         1:0] rsp_buf_reg       [   0:RdLat-1];
-  reg     [         3:0] rsp_line_reg      [   0:RdLat-1];
+  reg     [         1:0] rsp_buf_reg             [  0:RdLat-1];
+  reg     [         3:0] rsp_line_reg            [  0:RdLat-1];
 
   // Token pipeline
-  reg     [    TokW-1:0] tok_reg           [    0:Ages-1];
+  reg     [    TokW-1:0] tok_reg                 [   0:Ages-1];
 
   // Drain engine
   reg                    drain_active_reg;
   reg     [         1:0] drain_buf_reg;
   reg     [         3:0] drain_line_reg;
 
-  wire                   cmd_fire;
   wire                   prep_valid;
   wire                   prep_ready;
+  wire    [         1:0] prep_ctx;
+  wire    [   CoefW-1:0] prep_root;
+  wire    [   CoefW-1:0] prep_q;
+  wire    [     MuW-1:0] prep_mu;
+  wire    [   LognW-1:0] prep_logn;
   wire                   prep_done_valid;
   wire    [         1:0] prep_done_ctx;
   wire                   prep_early_valid;
   wire    [         1:0] prep_early_ctx;
   wire                   ready_seeds;
-  wire                   head_done;
+  wire    [Contexts-1:0] ctx_ready;
+  wire    [Contexts-1:0] ctx_early;
+  wire    [Contexts-1:0] ctx_inverse;
+  wire    [   SlotW-1:0] pick_base;
+  wire    [   LognW-1:0] pick_logn;
+  wire    [   SlotW-1:0] drain_dst;
+  wire    [   LognW-1:0] drain_logn;
+  wire    [   CoefW-1:0] bfly_q;
+  wire    [     MuW-1:0] bfly_mu;
 
   reg                    free_found;
   reg     [         1:0] free_buf;
   reg                    free_second_found;
   reg     [         1:0] free_second;
   wire                   pick_pair;
+  wire                   pick_found;
+  wire    [         1:0] pick_ctx;
   wire                   fill_room;
   wire    [         4:0] fill_last_line;
   wire    [         3:0] fill_row;
@@ -162,9 +145,6 @@ module gb_ntt (
   wire    [         1:0] rd_v_buf;
   wire    [         1:0] wr_u_buf;
   wire    [         1:0] wr_v_buf;
-  reg                    pick_found;
-  reg     [         1:0] pick_ctx;
-  reg     [         1:0] scan_ctx;
   wire                   fill_grant;
   wire                   fill_last_grant;
   wire                   fill_start;
@@ -207,7 +187,6 @@ module gb_ntt (
   wire    [ 4*LognW-1:0] ctx_logn_flat;
   wire    [    TokW-1:0] tok_scalar;
   wire    [   CoefW-1:0] scalar;
-  wire    [         4:0] pick_last_index;
 
   wire    [    TokW-1:0] tok_read;
   wire    [    TokW-1:0] tok_bfly;
@@ -237,31 +216,12 @@ module gb_ntt (
   wire    [         1:0] drain_ctx;
 
   integer                free_scan;
-  integer                ctx_scan;
   integer                rsp_age;
   integer                tok_age;
-  integer                c;
   integer                f;
   integer                buffer_index;
   genvar g;
   genvar k;
-
-  // Number of blocks of 4,096 coefficients in a row or column phase
-  function [4:0] phase_blocks;
-    input [LognW-1:0] logn;
-    begin
-      phase_blocks = 5'd1 << (logn - LognBlock);
-    end
-  endfunction
-
-  // Total blocks of one limb
-  function [5:0] limb_blocks;
-    input [LognW-1:0] logn;
-    begin
-      limb_blocks = (logn == LognBlock) ? 6'd1 :
-                    ((logn == LognPair) ? 6'd2 : {phase_blocks(logn), 1'b0});
-    end
-  endfunction
 
   // Function temporaries carry spare high bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -290,94 +250,46 @@ module gb_ntt (
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Accept commands into the context ring
-  assign cmd_ready = !ctx_valid_reg[tail_reg];
-  assign cmd_fire = cmd_valid && cmd_ready;
-  assign head_done = ctx_valid_reg[head_reg] && (ctx_drained_reg[head_reg] == limb_blocks(
-      ctx_logn_reg[head_reg]
-  ));
-
-  // Start twiddle seeds in command order
-  assign prep_valid = ctx_valid_reg[prep_ptr_reg] && !ctx_prep_sent_reg[prep_ptr_reg];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_valid_reg <= {Contexts{1'b0}};
-      ctx_prep_sent_reg <= {Contexts{1'b0}};
-      ctx_ready_reg <= {Contexts{1'b0}};
-      ctx_early_reg <= {Contexts{1'b0}};
-      head_reg <= 2'd0;
-      tail_reg <= 2'd0;
-      prep_ptr_reg <= 2'd0;
-      done_valid_reg <= 1'b0;
-      done_tag_reg <= {TagW{1'b0}};
-      for (c = 0; c < Contexts; c = c + 1) begin
-        ctx_fill_stage_reg[c] <= FillDone;
-        ctx_fill_index_reg[c] <= 4'd0;
-        ctx_drained_reg[c] <= 6'd0;
-      end
-    end else begin
-      done_valid_reg <= 1'b0;
-      if (cmd_fire) begin
-        ctx_valid_reg[tail_reg] <= 1'b1;
-        ctx_prep_sent_reg[tail_reg] <= 1'b0;
-        ctx_ready_reg[tail_reg] <= 1'b0;
-        ctx_early_reg[tail_reg] <= 1'b0;
-        ctx_fill_stage_reg[tail_reg] <= FillFirst;
-        ctx_fill_index_reg[tail_reg] <= 4'd0;
-        ctx_drained_reg[tail_reg] <= 6'd0;
-        tail_reg <= tail_reg + 2'd1;
-      end
-      if (prep_valid && prep_ready) begin
-        ctx_prep_sent_reg[prep_ptr_reg] <= 1'b1;
-        prep_ptr_reg <= prep_ptr_reg + 2'd1;
-      end
-      if (prep_done_valid) begin
-        ctx_ready_reg[prep_done_ctx] <= 1'b1;
-      end
-      if (prep_early_valid) begin
-        ctx_early_reg[prep_early_ctx] <= 1'b1;
-      end
-      if (head_done) begin
-        ctx_valid_reg[head_reg] <= 1'b0;
-        done_valid_reg <= 1'b1;
-        done_tag_reg <= ctx_tag_reg[head_reg];
-        head_reg <= head_reg + 2'd1;
-      end
-      if (fill_start && pick_pair) begin
-        ctx_fill_stage_reg[pick_ctx] <= FillDone;
-      end else if (fill_start) begin
-        if ({1'b0, ctx_fill_index_reg[pick_ctx]} == pick_last_index) begin
-          ctx_fill_index_reg[pick_ctx] <= 4'd0;
-          ctx_fill_stage_reg[pick_ctx] <= ((ctx_logn_reg[pick_ctx] == LognBlock) ||
-                                           (ctx_fill_stage_reg[pick_ctx] == FillSecond)) ?
-                                          FillDone : FillSecond;
-        end else begin
-          ctx_fill_index_reg[pick_ctx] <= ctx_fill_index_reg[pick_ctx] + 4'd1;
-        end
-      end
-      if (drain_last_grant) begin
-        ctx_drained_reg[drain_ctx] <= ctx_drained_reg[drain_ctx] + 6'd1;
-      end
-    end
-  end
-
-  // Capture the command fields
-  always @(posedge clk) begin
-    if (cmd_fire) begin
-      ctx_tag_reg[tail_reg] <= cmd_data[`GB_NTTC_TAG];
-      ctx_inverse_reg[tail_reg] <= cmd_data[`GB_NTTC_DIR];
-      ctx_logn_reg[tail_reg] <= cmd_data[`GB_NTTC_LOGN];
-      ctx_src_reg[tail_reg] <= cmd_data[`GB_NTTC_SRC];
-      ctx_dst_reg[tail_reg] <= cmd_data[`GB_NTTC_DST];
-      ctx_q_reg[tail_reg] <= cmd_data[`GB_NTTC_Q];
-      ctx_mu_reg[tail_reg] <= cmd_data[`GB_NTTC_MU];
-      ctx_root_reg[tail_reg] <= cmd_data[`GB_NTTC_ROOT];
-    end
-  end
-
-  assign done_valid = done_valid_reg;
-  assign done_tag   = done_tag_reg;
+  // Hold the commands in flight
+  gb_ntt_ctx u_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(cmd_valid),
+      .cmd_ready(cmd_ready),
+      .cmd_data(cmd_data),
+      .done_valid(done_valid),
+      .done_tag(done_tag),
+      .prep_valid(prep_valid),
+      .prep_ready(prep_ready),
+      .prep_ctx(prep_ctx),
+      .prep_root(prep_root),
+      .prep_q(prep_q),
+      .prep_mu(prep_mu),
+      .prep_logn(prep_logn),
+      .prep_done_valid(prep_done_valid),
+      .prep_done_ctx(prep_done_ctx),
+      .prep_early_valid(prep_early_valid),
+      .prep_early_ctx(prep_early_ctx),
+      .fill_start(fill_start),
+      .pick_found(pick_found),
+      .pick_ctx(pick_ctx),
+      .pick_pair(pick_pair),
+      .pick_phase_b(pick_phase_b),
+      .pick_index(pick_index),
+      .pick_base(pick_base),
+      .pick_logn(pick_logn),
+      .drain_last_grant(drain_last_grant),
+      .drain_ctx(drain_ctx),
+      .drain_dst(drain_dst),
+      .drain_logn(drain_logn),
+      .bfly_ctx(tok_bfly[TokCtx+:2]),
+      .bfly_q(bfly_q),
+      .bfly_mu(bfly_mu),
+      .ctx_ready(ctx_ready),
+      .ctx_early(ctx_early),
+      .ctx_inverse(ctx_inverse),
+      .ctx_logn(ctx_logn_flat)
+  );
 
   // Derive the twiddle seeds of each context ahead of its blocks
   gb_twid u_twid (
@@ -385,11 +297,11 @@ module gb_ntt (
       .rst_n(rst_n),
       .prep_valid(prep_valid),
       .prep_ready(prep_ready),
-      .prep_ctx(prep_ptr_reg),
-      .prep_root(ctx_root_reg[prep_ptr_reg]),
-      .prep_q(ctx_q_reg[prep_ptr_reg]),
-      .prep_mu(ctx_mu_reg[prep_ptr_reg]),
-      .prep_logn(ctx_logn_reg[prep_ptr_reg]),
+      .prep_ctx(prep_ctx),
+      .prep_root(prep_root),
+      .prep_q(prep_q),
+      .prep_mu(prep_mu),
+      .prep_logn(prep_logn),
       .prep_done_valid(prep_done_valid),
       .prep_done_ctx(prep_done_ctx),
       .prep_early_valid(prep_early_valid),
@@ -414,15 +326,12 @@ module gb_ntt (
       .tw_out(twiddle)
   );
 
-  // Flatten the buffer and context tables for the submodules
+  // Flatten the buffer table for the submodules
   generate
     for (k = 0; k < Buffers; k = k + 1) begin : g_flat_buf
       assign buf_waiting[k] = (buf_state_reg[k] == BufFill) || (buf_state_reg[k] == BufReady);
       assign buf_ctx_flat[2*k+:2] = buf_ctx_reg[k];
       assign buf_index_flat[4*k+:4] = buf_index_reg[k];
-    end
-    for (k = 0; k < Contexts; k = k + 1) begin : g_flat_ctx
-      assign ctx_logn_flat[LognW*k+:LognW] = ctx_logn_reg[k];
     end
   endgenerate
 
@@ -430,11 +339,11 @@ module gb_ntt (
   generate
     for (k = 0; k < Buffers; k = k + 1) begin : g_exp_phase
       assign buf_exp_phase_b[k] = buf_phase_b_reg[k] &&
-                                  !(buf_pair_reg[k] && !ctx_inverse_reg[buf_ctx_reg[k]]);
+                                  !(buf_pair_reg[k] && !ctx_inverse[buf_ctx_reg[k]]);
     end
   endgenerate
 
-  assign pick_exp_phase_b = pick_phase_b && !(pick_pair && !ctx_inverse_reg[pick_ctx]);
+  assign pick_exp_phase_b = pick_phase_b && !(pick_pair && !ctx_inverse[pick_ctx]);
 
   // Compute each block's first-window powers before it binds
   gb_ntt_lead #(
@@ -454,8 +363,8 @@ module gb_ntt (
       .buf_ctx(buf_ctx_flat),
       .buf_phase_b(buf_exp_phase_b),
       .buf_index(buf_index_flat),
-      .ctx_ready(ctx_early_reg),
-      .ctx_inverse(ctx_inverse_reg),
+      .ctx_ready(ctx_early),
+      .ctx_inverse(ctx_inverse),
       .ctx_logn(ctx_logn_flat),
       .head_valid(lead_valid),
       .head_ctx(lead_ctx),
@@ -473,10 +382,10 @@ module gb_ntt (
       .read_power(lead_power)
   );
 
-  // Find a free buffer and the oldest context with a block to fill
+  // Find the first two free buffers
   always @(*) begin
     free_found = 1'b0;
-    free_buf   = 2'd0;
+    free_buf = 2'd0;
     free_second_found = 1'b0;
     free_second = 2'd0;
     for (free_scan = Buffers - 1; free_scan >= 0; free_scan = free_scan - 1) begin
@@ -487,28 +396,7 @@ module gb_ntt (
         free_buf = free_scan[1:0];
       end
     end
-    pick_found = 1'b0;
-    pick_ctx   = 2'd0;
-    scan_ctx   = 2'd0;
-    for (ctx_scan = Contexts - 1; ctx_scan >= 0; ctx_scan = ctx_scan - 1) begin
-      scan_ctx = head_reg + ctx_scan[1:0];
-      if (ctx_valid_reg[scan_ctx] && (ctx_fill_stage_reg[scan_ctx] != FillDone) &&
-          ((ctx_fill_stage_reg[scan_ctx] == FillFirst) ||
-           (ctx_drained_reg[scan_ctx] >= {1'b0, phase_blocks(
-              ctx_logn_reg[scan_ctx]
-          )}))) begin
-        pick_found = 1'b1;
-        pick_ctx   = scan_ctx;
-      end
-    end
   end
-
-  assign pick_last_index = phase_blocks(ctx_logn_reg[pick_ctx]) - 5'd1;
-  // A limb of two blocks stays resident in two buffers through both phases
-  assign pick_pair = (ctx_logn_reg[pick_ctx] == LognPair);
-  assign pick_phase_b = (ctx_logn_reg[pick_ctx] == LognBlock) || pick_pair ||
-                        (ctx_inverse_reg[pick_ctx] == (ctx_fill_stage_reg[pick_ctx] == FillFirst));
-  assign pick_index = ctx_fill_index_reg[pick_ctx];
 
   // Request the block's lines in order, the next block right after the last grant
   assign fill_last_line = fill_pair_reg ? 5'd31 : 5'd15;
@@ -539,9 +427,8 @@ module gb_ntt (
       fill_buf_reg <= free_buf;
       fill_phase_b_reg <= pick_phase_b;
       fill_index_reg <= pick_index;
-      fill_base_reg <= (ctx_fill_stage_reg[pick_ctx] == FillFirst) ? ctx_src_reg[pick_ctx] :
-                                                                     ctx_dst_reg[pick_ctx];
-      fill_logn_reg <= ctx_logn_reg[pick_ctx];
+      fill_base_reg <= pick_base;
+      fill_logn_reg <= pick_logn;
       fill_pair_reg <= pick_pair;
       fill_partner_reg <= free_second;
     end
@@ -618,15 +505,14 @@ module gb_ntt (
       .rst_n(rst_n),
       .ready_valid(ready_pop_valid),
       .ready_buf(ready_head),
-      .ready_ok(ready_seeds && lead_ready &&
-                (!buf_pair_reg[ready_head] || partner_ready)),
+      .ready_ok(ready_seeds && lead_ready && (!buf_pair_reg[ready_head] || partner_ready)),
       .ready_pair(buf_pair_reg[ready_head]),
       .ready_partner(buf_partner_reg[ready_head]),
       .slot_bind(slot_bind),
       .buf_ctx(buf_ctx_flat),
       .buf_phase_b(buf_phase_b_reg),
       .buf_index(buf_index_flat),
-      .ctx_inverse(ctx_inverse_reg),
+      .ctx_inverse(ctx_inverse),
       .ctx_logn(ctx_logn_flat),
       .stream_valid(stream_valid),
       .stream_ctx(stream_ctx),
@@ -637,9 +523,9 @@ module gb_ntt (
   assign ready_pop = slot_bind;
 
   // Inverse blocks start at stage 11, which reads every lane seed
-  assign ready_seeds = ctx_inverse_reg[buf_ctx_reg[ready_head]] ? ctx_ready_reg[buf_ctx_reg[ready_head]] :
-                                                                  ctx_early_reg[buf_ctx_reg[ready_head]];
-  assign cur_buf   = tok_next[TokBuf+:2];
+  assign ready_seeds = ctx_inverse[buf_ctx_reg[ready_head]] ? ctx_ready[buf_ctx_reg[ready_head]] :
+                                                              ctx_early[buf_ctx_reg[ready_head]];
+  assign cur_buf = tok_next[TokBuf+:2];
 
   // Carry each token down the pipeline
   always @(posedge clk) begin
@@ -722,8 +608,8 @@ module gb_ntt (
           .in_u(rd_u[g*CoefW+:CoefW]),
           .in_v(rd_v[g*CoefW+:CoefW]),
           .in_w(twiddle[g*CoefW+:CoefW]),
-          .in_q(ctx_q_reg[tok_bfly[TokCtx+:2]]),
-          .in_mu(ctx_mu_reg[tok_bfly[TokCtx+:2]]),
+          .in_q(bfly_q),
+          .in_mu(bfly_mu),
           .out_valid(result_valid[g]),
           .out_u(result_u[g*CoefW+:CoefW]),
           .out_v(result_v[g*CoefW+:CoefW])
@@ -792,11 +678,8 @@ module gb_ntt (
   end
 
   assign spad_wr_req_valid = drain_active_reg;
-  assign spad_wr_req_slot = ctx_dst_reg[drain_ctx] + {8'd0, limb_line(
-      buf_phase_b_reg[drain_buf_reg],
-      buf_index_reg[drain_buf_reg],
-      drain_line_reg,
-      ctx_logn_reg[drain_ctx]
+  assign spad_wr_req_slot = drain_dst + {8'd0, limb_line(
+      buf_phase_b_reg[drain_buf_reg], buf_index_reg[drain_buf_reg], drain_line_reg, drain_logn
   )};
 
   // Move each buffer through fill, compute and drain
