@@ -441,7 +441,7 @@ bind gb_top gb_perf_chk u_gb_perf_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .older           (u_seq.older_reg),
-    .ntt_empty       (u_ntt.ctx_valid_reg == 4'd0),
+    .ntt_empty       (u_ntt.u_ctx.ctx_valid_reg == 4'd0),
     .ntt_cmd_valid   (ntt_cmd_valid),
     .ntt_cmd_ready   (ntt_cmd_ready),
     .ntt_cmd_data    (ntt_cmd_data),
