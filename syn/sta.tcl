@@ -5,7 +5,10 @@ foreach lib $::env(STA_LIBS) {
 read_db $::env(STA_DB)
 read_sdc $::env(STA_SDC)
 
-# Buffer high-fanout nets in place of the repair after placement
+# Buffer the ports as placement will, then the high-fanout nets in place of the repair
+# after placement. The repair leaves a net driven by an input port alone, so without the
+# port buffers an input that reaches many macros would show its whole load on the port.
+buffer_ports -buffer_cell BUFx2_ASAP7_75t_R
 repair_design -pre_placement
 
 # Report the worst paths, one per endpoint, then the summary

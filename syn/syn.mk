@@ -55,6 +55,11 @@ echo "timing gb_$(1) at the slow corner"; \
 	  || { tail -20 $(SYN_BUILD)/gb_$(1).sta.log; exit 1; }
 endef
 
+# Time a synthesized unit again, without synthesizing it or writing its model
+sta-%:
+	@$(call syn_sta,$*)
+	@grep -E "^(worst slack|tns|violating)" $(SYN_BUILD)/gb_$*.sta.log
+
 # Synthesize and time one unit, then write its model for the parents that link it
 model-%:
 	@mkdir -p $(SYN_BUILD) $(SYN_MODELS)
