@@ -51,13 +51,13 @@ module gb_ntt_sched #(
   reg              win_run_reg;
   reg  [      1:0] slot_busy_reg;
   reg  [      1:0] slot_first_reg;
-  reg  [      1:0] slot_buf_reg   [0:1];
-  reg  [      3:0] slot_stage_reg [0:1];
-  reg  [      3:0] slot_left_reg  [0:1];
+  reg  [      1:0] slot_buf_reg     [0:1];
+  reg  [      3:0] slot_stage_reg   [0:1];
+  reg  [      3:0] slot_left_reg    [0:1];
   reg  [      1:0] slot_pair_reg;
   reg  [      1:0] slot_upper_reg;
-  reg  [      3:0] slot_step_reg  [0:1];
-  reg  [      1:0] slot_partner_reg[0:1];
+  reg  [      3:0] slot_step_reg    [0:1];
+  reg  [      1:0] slot_partner_reg [0:1];
 
   wire             win_end;
   wire             next_slot;
@@ -241,11 +241,13 @@ module gb_ntt_sched #(
   assign cur_index = buf_index[4*cur_buf+:4];
   assign cur_logn = ctx_logn[LognW*cur_ctx+:LognW];
   assign cur_pair_slot = slot_pair_reg[win_slot_reg];
-  assign {cur_active, cur_cross, cur_cross_top, cur_pair_stage} =
-      pair_op(cur_inverse, slot_upper_reg[win_slot_reg], slot_step_reg[win_slot_reg]);
+  assign {cur_active, cur_cross, cur_cross_top, cur_pair_stage} = pair_op(
+      cur_inverse, slot_upper_reg[win_slot_reg], slot_step_reg[win_slot_reg]
+  );
   assign cur_step_next = slot_step_reg[win_slot_reg] + 4'd1;
-  assign {next_active, next_cross, next_cross_top, next_pair_stage} =
-      pair_op(cur_inverse, slot_upper_reg[win_slot_reg], cur_step_next);
+  assign {next_active, next_cross, next_cross_top, next_pair_stage} = pair_op(
+      cur_inverse, slot_upper_reg[win_slot_reg], cur_step_next
+  );
   assign cur_stage = cur_pair_slot ? cur_pair_stage : slot_stage_reg[win_slot_reg];
   assign cur_cross_op = cur_pair_slot && cur_cross;
   assign cur_pair = cur_cross_op || (cur_stage < 4'd4);
