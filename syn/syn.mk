@@ -23,10 +23,11 @@ syn_model = $(call gb_model,$(SYN_MODELS),gb_$(1),$(SYN_SPAD_ROWS)).lib
 
 .PHONY: synth pnr syn-table pnr-table
 
-# The full-size KSR build, every unit linked as its model
+# The full-size KSR build, every unit linked as its model. The paths are listed also
+# when the slack check fails.
 synth:
-	@$(MAKE) --no-print-directory synth-top
-	@$(PYTHON) syn/report.py paths $(SYN_BUILD)/gb_top.sta.log
+	@$(MAKE) --no-print-directory synth-top; status=$$?; \
+	  $(PYTHON) syn/report.py paths $(SYN_BUILD)/gb_top.sta.log && exit $$status
 
 # Print the README's synthesis rows of the units given in SYN_TABLE
 SYN_TABLE ?= modmul cmd param seq dma auto ntt_bfly ntt_sched ntt_lead xpose twid ntt \
