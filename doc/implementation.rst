@@ -28,10 +28,10 @@ The flow runs with three threads unless you set ``SYN_CORES``.
      - synthesizes ``gb_UNIT`` at full size, times it at the slow corner and
        writes its timing model
    * - ``make synth``
-     - synthesizes ``gb_top`` of the KSR build with ``SPAD_ROWS`` = 304, every
-       unit linked as its model, reports the worst path of each of 1,000
-       endpoints and lists the ten worst paths and the worst slack between
-       each pair of units
+     - synthesizes ``gb_top`` of the KSR build with the 64 MiB scratchpad
+       (``SPAD_ROWS`` = 4,864), every unit linked as its model, reports the
+       worst path of each of 1,000 endpoints and lists the ten worst paths
+       and the worst slack between each pair of units
    * - ``make syn-table``
      - prints the figures of the Results table from the reports in
        ``build/syn/``
@@ -83,9 +83,13 @@ flattens.
    * - parent
      - blocks linked as models
    * - ``gb_twid``
-     - 174 ``gb_modmul``
+     - 173 ``gb_modmul``
+   * - ``gb_xpose``
+     - 3 ``gb_xpose_slice`` (12 bits of every coefficient)
    * - ``gb_ntt``
      - 128 ``gb_ntt_bfly``, ``gb_xpose``, ``gb_twid``
+   * - ``gb_auto``
+     - ``gb_auto_obuf`` (line buffer), ``gb_auto_lanes`` (lane network)
    * - ``gb_bconv``
      - 32 ``gb_bconv_mac_group`` (8 MAC lanes), 32 ``gb_bconv_reduce_group``
        (2 reducers), the ``gb_modmul`` of the constant generator
@@ -98,8 +102,9 @@ flattens.
    * - ``gb_kexp``
      - 24 ``gb_kexp_lane``
    * - ``gb_spad``
-     - 12 ``gb_spad_bank_group``, 32 ``gb_spad_slice`` (one coefficient of
-       every bank on the write and return paths)
+     - 12 ``gb_spad_bank_group`` (8 banks of 4,864 rows), 32
+       ``gb_spad_slice`` (one coefficient of every bank on the write and
+       return paths)
    * - ``gb_top``
      - ``gb_cmd``, ``gb_param``, ``gb_seq``, ``gb_dma``, ``gb_auto``,
        ``gb_ntt``, ``gb_bconv``, ``gb_kmac``, ``gb_mdown``, ``gb_kexp``, and
@@ -119,14 +124,28 @@ are timed with their real arrivals and loads instead of port budgets.
 worst slack from the last ``make synth``, and it fails if that report is
 missing.
 
+``gb_xpose`` and ``gb_auto`` are split into blocks as well, because their
+flat runs need more memory than the shared machine can give one job (the
+flat ``gb_xpose`` run was killed in its timing step at 11 GB). ``gb_xpose``
+keeps the bank control and places three ``gb_xpose_slice`` blocks, each
+with 12 bits of every coefficient: its banks, write registers and lane
+permutations. The permutations move whole coefficients, so every slice takes
+the same control and the split keeps the behaviour exactly. ``gb_auto``
+links its line buffer and its lane network, which were already modules of
+their own. A model is built with its block's default parameters, which is
+what these parents pass.
+
 A parent run builds the model of a block that has none and reuses a model
 that exists, so you must run ``make synth-BLOCK`` again after changing a
-block. The models of ``gb_cmd``, ``gb_seq`` and ``gb_spad_bank_group``
-carry the scratchpad depth in their file names (``gb_cmd.304.lib``), and
-``make synth`` builds them with ``SPAD_ROWS`` = 304. In the synthesis
-report of a parent each model is one cell with its block's area and no
-flip-flops, and ``make syn-table`` adds the cells, flip-flops and RAM macros
-inside the models.
+block. A model file gets its name only after its wrapper is written, so a
+run that stops leaves no model that a parent would take as complete, and
+``make synth`` started again reuses every model already built. The models
+of ``gb_cmd``, ``gb_seq`` and ``gb_spad_bank_group`` carry the scratchpad
+depth in their file names (``gb_cmd.4864.lib``), and ``make synth`` builds
+them at the depth of ``SYN_SPAD_ROWS`` (4,864 unless you set it). In the
+synthesis report of a parent each model is one cell with its block's area
+and no flip-flops, and ``make syn-table`` adds the cells, flip-flops and RAM
+macros inside the models.
 
 Constraints
 -----------
@@ -214,8 +233,18 @@ Results
 
 Every unit in the table that was timed meets the 2,778 ps clock at the slow
 corner after pre-placement buffering, with ideal wires and clock, except the
-two lane groups marked below. The slack is the worst setup slack. The rows
-marked as an earlier revision were not run again on the current RTL.
+two lane groups marked below. The slack is the worst setup slack. The runs
+of this revision were made with ``make model-UNIT``, the synthesis, timing
+and model steps of ``synth-UNIT`` without its final slack check, and their
+rows name the commit. The rows marked as an earlier revision were not run
+again on the current RTL.
+
+Runs before commit 30acb31 timed a unit without the port buffers that
+``syn/sta.tcl`` now inserts ahead of the repair, which leaves a net driven by
+an input port unbuffered. That changes only paths from an input port with a
+large fanout. ``gb_auto_obuf`` showed -2,627.5 ps without them, from
+``in_valid`` through its 207 loads on the unbuffered port, and +873.3 ps
+with them (``make sta-auto_obuf`` on 30acb31).
 
 .. list-table::
    :header-rows: 1
@@ -230,23 +259,23 @@ marked as an earlier revision were not run again on the current RTL.
      - slack (ps)
    * - ``gb_modmul``
      - full
-     - ``make synth-modmul``
+     - ``make model-modmul`` on 03f83ac
      - 23,737
      - 2,962
      - 1,019
      - 0
      - 445.7
    * - ``gb_cmd``, ``KSR`` = 1
-     - full, 304 rows
-     - ``make synth-cmd``
-     - 28,588
-     - 3,903
+     - full, 4,864 rows
+     - ``make model-cmd`` on c3abc87
+     - 28,569
+     - 3,897
      - 4,666
      - 0
-     - 345.0
+     - 317.0
    * - ``gb_param``
      - full
-     - ``make synth-param``
+     - ``make model-param`` on 9eb84b9
      - 126,102
      - 130,370
      - 3,877
@@ -269,16 +298,25 @@ marked as an earlier revision were not run again on the current RTL.
      - 64
      - 723.1
    * - ``gb_auto``
-     - full, earlier revision
+     - full, flat, earlier revision
      - ``make synth-auto``
      - 357,041
      - 54,287
      - 19,767
      - 201
      - 840.9
+   * - ``gb_auto_obuf``
+     - full
+     - ``make model-auto_obuf`` on b92b614, slack by ``make sta-auto_obuf``
+       on 30acb31
+     - 3,051
+     - 16,970
+     - 558
+     - 201
+     - 873.3
    * - ``gb_ntt_bfly``
      - full
-     - ``make synth-ntt_bfly``
+     - ``make model-ntt_bfly`` on 03f83ac
      - 25,113
      - 3,435
      - 2,046
@@ -301,16 +339,24 @@ marked as an earlier revision were not run again on the current RTL.
      - 0
      - 555.1
    * - ``gb_xpose``
-     - full, earlier revision
+     - full, flat, earlier revision
      - ``make synth-xpose``
      - 486,755
      - 272,254
      - 18,461
      - 144
      - 1,239.9
+   * - ``gb_xpose_slice``
+     - full, 12 bits of every coefficient
+     - ``make model-xpose_slice`` on 9040634
+     - 223,315
+     - 94,938
+     - 6,144
+     - 48
+     - 676.8
    * - ``gb_twid``
      - full, 173 ``gb_modmul`` models
-     - ``make synth-twid``
+     - ``make model-twid`` on c3abc87
      - 4,279,348
      - 540,614
      - 208,992
@@ -327,7 +373,7 @@ marked as an earlier revision were not run again on the current RTL.
      - 954.7
    * - ``gb_bconv_mac_group``
      - full, 8 MAC lanes
-     - ``make synth-bconv_mac_group``
+     - ``make model-bconv_mac_group`` on 9eb84b9
      - 73,299
      - 8,981
      - 2,407
@@ -335,7 +381,7 @@ marked as an earlier revision were not run again on the current RTL.
      - 721.1
    * - ``gb_bconv_reduce_group``
      - full, 2 reducers
-     - ``make synth-bconv_reduce_group``
+     - ``make model-bconv_reduce_group`` on b92b614
      - 27,231
      - 3,508
      - 1,033
@@ -351,7 +397,7 @@ marked as an earlier revision were not run again on the current RTL.
      - 866.3
    * - ``gb_kmac_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
-     - ``make synth-kmac_group``
+     - ``make model-kmac_group`` on 9eb84b9
      - 197,038
      - 24,659
      - 8,191
@@ -359,15 +405,15 @@ marked as an earlier revision were not run again on the current RTL.
      - -483.5, input to output port only
    * - ``gb_kmac``
      - full, 16 group models
-     - ``make synth-kmac``
+     - ``make model-kmac`` on 9eb84b9
      - 3,324,301
      - 489,159
      - 167,798
      - 816
-     - 808.1
+     - 772.0
    * - ``gb_mdown_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
-     - ``make synth-mdown_group``
+     - ``make model-mdown_group`` on 9eb84b9
      - 196,878
      - 24,750
      - 8,588
@@ -383,7 +429,7 @@ marked as an earlier revision were not run again on the current RTL.
      - 889.8
    * - ``gb_kexp_lane``
      - full
-     - ``make synth-kexp_lane``
+     - ``make model-kexp_lane`` on c3abc87
      - 32,660
      - 4,669
      - 4,407
@@ -391,7 +437,7 @@ marked as an earlier revision were not run again on the current RTL.
      - 759.3
    * - ``gb_kexp``
      - full, 24 lane models
-     - ``make synth-kexp``
+     - ``make model-kexp`` on 30acb31
      - 860,812
      - 161,570
      - 108,231
@@ -405,14 +451,22 @@ marked as an earlier revision were not run again on the current RTL.
      - 9,217
      - 80
      - 80.7
+   * - ``gb_spad_bank_group``
+     - full, 4,864 rows
+     - ``make model-spad_bank_group`` on b92b614, timing not finished
+     - 331,576
+     - 2,125,380
+     - 9,221
+     - 760
+     - not finished
    * - ``gb_spad_slice``
      - full
-     - ``make synth-spad_slice``
+     - ``make model-spad_slice`` on 30acb31
      - 179,302
      - 18,813
      - 7,200
      - 0
-     - 1,485.9
+     - 1,483.8
    * - ``gb_spad``
      - full, 304 rows, 12 bank group and 32 slice models
      - ``make synth-spad SYN_SPAD_ROWS=304``
@@ -792,18 +846,22 @@ the machine had.
 Not yet run
 -----------
 
-- ``make synth`` (``gb_top`` of the KSR build with every unit linked as its
-  model), and with it the timing of ``gb_spad``. The models of ``gb_cmd``,
-  ``gb_param``, ``gb_seq``, ``gb_dma``, ``gb_twid``, ``gb_bconv``,
-  ``gb_kmac``, ``gb_mdown``, ``gb_kexp`` and the ``gb_spad`` blocks exist.
-  Those of ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` still have to be built,
-  about 870,000 cells of synthesis.
-- ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` on the current RTL. ``gb_ntt``
-  has not been run with the current ``gb_twid`` model.
-- ``gb_spad`` at the full depth of 4,864 rows. Only its bank groups depend
-  on the depth, and the 4,864-row ``gb_spad_bank_group`` has not been
-  synthesized. ``gb_spad`` itself can only be timed inside ``gb_top``, which
-  ``make synth`` builds with 304 rows.
+- ``make synth`` (``gb_top`` of the KSR build with the 64 MiB scratchpad
+  and every unit linked as its model), and with it the timing of
+  ``gb_spad``. When this revision was recorded the models were still being
+  built one after another, each with ``make model-UNIT``: the timing and
+  models of ``gb_spad_bank_group`` at 4,864 rows, ``gb_auto_lanes``,
+  ``gb_xpose``, ``gb_bconv`` and ``gb_dma`` were under way, and
+  ``gb_auto``, ``gb_ntt``, ``gb_mdown`` and ``gb_seq`` (4,864 rows) were
+  still to come. ``make synth`` is started once the last of them exists.
+- ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` on the current RTL, that is with
+  their blocks as models.
+- ``gb_dma``, ``gb_seq``, ``gb_kmac_group``, ``gb_mdown_group``, ``gb_kmac``
+  and ``gb_mdown`` on the RTL of the work that changes them (a register on
+  the lane-group port path, use case 6), which had not been merged. Their
+  models are built from the RTL of this revision.
+- The runs made before commit 30acb31 have not been timed again with the
+  port buffers of ``syn/sta.tcl`` (``make sta-UNIT``).
 - ``make pnr`` as a whole. Of its units only ``gb_modmul``,
   ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead`` and ``gb_cmd``
   (``KSR`` = 0, earlier commit) have been signed off (Layout).

@@ -18,8 +18,11 @@ The engine is built from the modules below.
    * - module
      - contents
    * - gb_ntt
-     - command contexts, fill and drain engines, token pipeline, 128
+     - block buffer table, fill and drain engines, token pipeline, 128
        butterfly lanes
+   * - gb_ntt_ctx
+     - the four command contexts, their twiddle seed requests, the choice of
+       the next block to fill and the completions in command order
    * - gb_ntt_sched
      - the two compute slots and their windows
    * - gb_ntt_lead
@@ -30,8 +33,10 @@ The engine is built from the modules below.
      - one butterfly lane for both directions
    * - gb_xpose
      - four block buffers of 4,096 coefficients, two single-port banks each,
-       the lane permutations between lines and butterflies, and the cross
-       access to two buffers
+       with the bank control and the cross access to two buffers
+   * - gb_xpose_slice
+     - 12 bits of every coefficient of the four buffers: their banks, write
+       registers and the lane permutations between lines and butterflies
    * - gb_twid
      - twiddle generation from the command's root alone, 128 twiddles per
        cycle, with four seed contexts
@@ -556,10 +561,10 @@ their own. Each netlist, with its ports buffered as placement will buffer
 them, is reduced to a slow-corner timing model (setup and hold at every
 input, clock to output at every output, from OpenSTA's
 ``write_timing_model``) and a LEF outline. gb_twid is then synthesized with
-its multipliers as models, and gb_ntt with its 128 butterflies, gb_xpose
-and gb_twid as models. The paths inside a block are timed in the block's
-own run, and the paths between blocks are timed in the parent run at the
-full lane count and fanout.
+its multipliers as models, gb_xpose with its three bit slices as models, and
+gb_ntt with its 128 butterflies, gb_xpose and gb_twid as models. The paths
+inside a block are timed in the block's own run, and the paths between
+blocks are timed in the parent run at the full lane count and fanout.
 
 The butterfly's ports are registered on its own side (an input stage and an
 output stage). On the engine side u and v come from the read registers of
@@ -603,14 +608,22 @@ gb_xpose before its write registers. Both paths are timed in the gb_ntt run.
      - 144
      - 1,239.9
      - 2.3 GB
-   * - gb_twid, 174 gb_modmul models
-     - ``make synth-twid``
-     - 157,360
-     - 542,498
-     - 33,371
+   * - gb_xpose_slice, 12 bits of every coefficient
+     - ``make model-xpose_slice`` on 9040634
+     - 223,315
+     - 94,938
+     - 6,144
+     - 48
+     - 676.8
+     - 1.5 GB
+   * - gb_twid, 173 gb_modmul models
+     - ``make model-twid`` on c3abc87
+     - 173,020
+     - 540,614
+     - 32,705
      - 0
      - 1,041.8
-     - 0.74 GB
+     - 1.2 GB
    * - gb_ntt, 128 gb_ntt_bfly models, gb_xpose and gb_twid models
      - ``make synth-ntt``
      - 25,563
@@ -636,10 +649,9 @@ gb_xpose before its write registers. Both paths are timed in the gb_ntt run.
      - 555.1
      - 0.33 GB
 
-The gb_twid and gb_ntt rows were measured while the lane seeds still came
-from one 16-leaf tree, with 174 multipliers in gb_twid. The two 8-leaf trees
-that replaced it have one multiplier fewer, and neither block has been
-synthesized again since.
+The gb_xpose and gb_ntt rows were measured on earlier revisions, gb_xpose
+flat and gb_ntt while the lane seeds still came from one 16-leaf tree, with
+174 multipliers in gb_twid. Neither has been synthesized on the current RTL.
 
 Cells, area and flip-flops of a parent count each model as one cell of its
 block's area and none of its flip-flops. The peak memory is the largest
@@ -647,9 +659,12 @@ resident size of one process of the run. ``make synth-twid`` first runs
 ``make synth-modmul`` and writes its model, and ``make synth-ntt`` does the
 same for gb_ntt_bfly, gb_xpose and gb_twid, so one call of ``make
 synth-ntt`` synthesizes every block of the engine in turn. The models are
-written to ``build/syn/abstract``. The gb_xpose run takes about 35 minutes
-and writing its model about 30 minutes and 3.3 GB, while every other run
-takes a few minutes. ``make syn-ntt-ctrl`` synthesizes
+written to ``build/syn/abstract``. A later flat gb_xpose run was killed in
+its timing step at 11 GB on the shared machine, so gb_xpose is now
+synthesized as three bit slices, with the bank control in gb_xpose and the
+slices linked as models. One slice needs 1.5 GB at most. On a heavily loaded
+machine its run took 2 hours 18 minutes, most of it in technology mapping
+and in writing the model. ``make syn-ntt-ctrl`` synthesizes
 gb_ntt_bfly, gb_ntt_sched and gb_ntt_lead, each on its own.
 
 The worst path of each run is listed below. gb_ntt_sched and gb_ntt_lead

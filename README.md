@@ -79,9 +79,11 @@ chapter, F-5, R4-1 and R4-3) are fixed, each with a test that failed before
 its fix. The release is held back by checks that the requirements set for a
 release and that have not passed here:
 
-- `make synth` of the full-size gb_top has not run, because the models of
-  gb_auto, gb_xpose and gb_ntt were not built in time. Every unit meets
-  2,778 ps on its own (synthesis table), and gb_spad has no timing of its own.
+- `make synth` of the full-size gb_top, with the 64 MiB scratchpad, has not
+  finished: its unit models were still being built when this revision was
+  recorded, so gb_spad has no timing yet. Every unit that was timed meets
+  2,778 ps on its own, except the port-to-port paths of two lane groups
+  (synthesis table).
 - `make pnr` has routed and signed off gb_modmul and the three NTT blocks
   it lists, and gb_cmd with KSR = 0 on an earlier commit (layout table).
   gb_kexp_lane, the one-lane groups, gb_bconv_reduce_group and gb_cmd with
@@ -202,40 +204,46 @@ models, as `make syn-table` prints them. A block run that misses only between
 an input and an output port, which a parent's real arrival times replace, is
 marked so.
 
-The runs of gb_cmd, gb_ntt_bfly, gb_ntt_sched and gb_ntt_lead were made on
-commit 1b2b863, which has the fix of gb_cmd's record arbiter from commit
-6f53988. The runs of gb_seq, gb_twid and gb_param were made on the RTL of
-commit 140df8a, and the run of gb_dma on commit d6936cd, which splits its
-two capture registers. Later commits changed gb_dma_rd and gb_seq_dma_gen
-only to name two constants, with the same values. The rows of gb_modmul, the
-gb_bconv, gb_kmac, gb_mdown and gb_kexp units and blocks, the gb_spad blocks
-and the synthesis of gb_spad come from runs on commit 624e141, and their RTL
-has not changed since. The rows of gb_auto, gb_xpose and gb_ntt come from
-earlier revisions and were not run again (see Known issues).
+The rows that name a commit were run on it with `make model-UNIT`, the
+synthesis, timing and model steps of `synth-UNIT` without its final slack
+check. Runs before commit 30acb31 timed the unit without buffers on its
+ports, which changes only paths from an input port with a large fanout
+(Implementation chapter, Results). The other rows come from earlier runs:
+gb_ntt_sched and gb_ntt_lead on commit 1b2b863, gb_seq and gb_param on the
+RTL of commit 140df8a, gb_dma on commit d6936cd, and gb_bconv, gb_mdown,
+gb_kexp and the 304-row gb_spad blocks on commit 624e141, whose RTL has not
+changed since. gb_xpose is now synthesized as three bit slices and gb_auto
+with its line buffer and lane network as models (Implementation chapter,
+Timing models). Their flat rows and that of gb_ntt come from earlier
+revisions.
 
 | unit | size | cells | area (µm²) | flops | RAM macros | worst slack | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +446 ps | `synth-modmul` |
-| gb_cmd, KSR = 1 | full, 304 rows | 28,588 | 3,903 | 4,666 | 0 | +345 ps | `synth-cmd` |
-| gb_param | full | 126,102 | 130,370 | 3,877 | 492 | +517 ps | `synth-param` |
+| gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +446 ps | `model-modmul` on 03f83ac |
+| gb_cmd, KSR = 1 | full, 4,864 rows | 28,569 | 3,897 | 4,666 | 0 | +317 ps | `model-cmd` on c3abc87 |
+| gb_param | full | 126,102 | 130,370 | 3,877 | 492 | +517 ps | `model-param` on 9eb84b9 |
 | gb_seq, KSR = 1 | full, 304 rows | 74,965 | 13,876 | 10,384 | 16 | +635 ps | `synth-seq` |
 | gb_dma | full | 242,342 | 51,942 | 55,050 | 64 | +723 ps | `synth-dma` |
-| gb_auto | full, earlier revision | 357,041 | 54,287 | 19,767 | 201 | +841 ps | `synth-auto` |
-| gb_ntt_bfly | full | 25,113 | 3,435 | 2,046 | 0 | +899 ps | `synth-ntt_bfly` |
+| gb_auto | full, flat, earlier revision | 357,041 | 54,287 | 19,767 | 201 | +841 ps | `synth-auto` |
+| gb_auto_obuf | full | 3,051 | 16,970 | 558 | 201 | +873 ps | `model-auto_obuf` on b92b614, `sta-auto_obuf` on 30acb31 |
+| gb_ntt_bfly | full | 25,113 | 3,435 | 2,046 | 0 | +899 ps | `model-ntt_bfly` on 03f83ac |
 | gb_ntt_sched, gb_ntt_lead | full | 935 / 17,456 | 110 / 2,327 | 66 / 3,008 | 0 | +403 / +555 ps | `syn-ntt-ctrl` |
-| gb_xpose | full, earlier revision | 486,755 | 272,254 | 18,461 | 144 | +1,240 ps | `synth-xpose` |
-| gb_twid | full, 173 multiplier models | 4,279,348 | 540,614 | 208,992 | 0 | +1,042 ps | `synth-twid` |
+| gb_xpose | full, flat, earlier revision | 486,755 | 272,254 | 18,461 | 144 | +1,240 ps | `synth-xpose` |
+| gb_xpose_slice | full, 12 bits of every coefficient | 223,315 | 94,938 | 6,144 | 48 | +677 ps | `model-xpose_slice` on 9040634 |
+| gb_twid | full, 173 multiplier models | 4,279,348 | 540,614 | 208,992 | 0 | +1,042 ps | `model-twid` on c3abc87 |
 | gb_ntt | full, earlier revision, 128 butterfly models and the gb_xpose and gb_twid models, each counted as one cell | 25,563 | 1,272,282 | 4,488 | in gb_xpose | +955 ps | `synth-ntt` |
-| gb_bconv_mac_group, gb_bconv_reduce_group | full (8 MAC lanes, 2 reducers) | 73,299 / 27,231 | 8,981 / 3,508 | 2,407 / 1,033 | 0 | +721 / +856 ps | `synth-bconv_mac_group`, `synth-bconv_reduce_group` |
+| gb_bconv_mac_group, gb_bconv_reduce_group | full (8 MAC lanes, 2 reducers) | 73,299 / 27,231 | 8,981 / 3,508 | 2,407 / 1,033 | 0 | +721 / +856 ps | `model-bconv_mac_group` on 9eb84b9, `model-bconv_reduce_group` on b92b614 |
 | gb_bconv | full, 32 + 32 group models and the constant generator's multiplier model | 3,274,277 | 427,558 | 117,792 | 204 | +866 ps | `synth-bconv` |
-| gb_kmac_group | full (4 lanes), 8 multiplier models | 197,038 | 24,659 | 8,191 | 0 | -484 ps (input to output port only) | `synth-kmac_group` |
-| gb_kmac | full, 16 group models | 3,324,301 | 489,159 | 167,798 | 816 | +808 ps | `synth-kmac` |
-| gb_mdown_group | full (4 lanes), 8 multiplier models | 196,878 | 24,750 | 8,588 | 0 | -297 ps (input to output port only) | `synth-mdown_group` |
+| gb_kmac_group | full (4 lanes), 8 multiplier models | 197,038 | 24,659 | 8,191 | 0 | -484 ps (input to output port only) | `model-kmac_group` on 9eb84b9 |
+| gb_kmac | full, 16 group models | 3,324,301 | 489,159 | 167,798 | 816 | +772 ps | `model-kmac` on 9eb84b9 |
+| gb_mdown_group | full (4 lanes), 8 multiplier models | 196,878 | 24,750 | 8,588 | 0 | -297 ps (input to output port only) | `model-mdown_group` on 9eb84b9 |
 | gb_mdown | full, 16 group models and the scale multiplier model | 3,333,706 | 458,732 | 176,007 | 408 | +890 ps | `synth-mdown` |
-| gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +759 ps | `synth-kexp_lane` |
-| gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +245 ps | `synth-kexp` |
-| gb_spad_bank_group, gb_spad_slice | full, 304 rows | 59,481 / 179,302 | 227,732 / 18,813 | 9,217 / 7,200 | 80 / 0 | +81 / +1,486 ps | `synth-spad_bank_group SYN_SPAD_ROWS=304`, `synth-spad_slice` |
-| gb_spad | full coefficients, 304 rows, 12 bank group and 32 slice models | 6,469,759 | 3,428,191 | 341,382 | 960 | not timed: its paths are timed inside gb_top by `make synth`, which has not run | `synth-spad SYN_SPAD_ROWS=304` |
+| gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +759 ps | `model-kexp_lane` on c3abc87 |
+| gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +245 ps | `model-kexp` on 30acb31 |
+| gb_spad_bank_group | full, 304 rows | 59,481 | 227,732 | 9,217 | 80 | +81 ps | `synth-spad_bank_group SYN_SPAD_ROWS=304` |
+| gb_spad_slice | full | 179,302 | 18,813 | 7,200 | 0 | +1,484 ps | `model-spad_slice` on 30acb31 |
+| gb_spad_bank_group | full, 4,864 rows | 331,576 | 2,125,380 | 9,221 | 760 | not finished | `model-spad_bank_group` on b92b614 |
+| gb_spad | full coefficients, 304 rows, 12 bank group and 32 slice models | 6,469,759 | 3,428,191 | 341,382 | 960 | not timed: its paths are timed inside gb_top by `make synth`, which has not finished | `synth-spad SYN_SPAD_ROWS=304` |
 
 Layout at 2,778 ps with the port budgets of synthesis. Each row names the
 commit that the run was started on. `make pnr-table` prints the rows from the
@@ -325,23 +333,26 @@ report these without failing CI.
   `top_rot_mixed`, `top_rot_key_error_ahead`). With one-limb rings the passes
   of a rotation job run one after another, and `top_rot` uses 1,004,598 of
   its 1,200,000-cycle budget there.
-- Timing: every unit that was synthesized on this revision (gb_cmd with KSR
-  = 1, gb_param, gb_seq, gb_dma, gb_twid and the NTT butterfly and control
-  blocks) and the gb_bconv, gb_kmac, gb_mdown and gb_kexp units, unchanged
-  since their runs, meet 2,778 ps at full size, timed hierarchically with
-  their repeated blocks as models. The group runs of gb_kmac and gb_mdown
-  miss by 484 and 297 ps, but only from an input port to an output port, on
-  a path that the unit run times between its RAM macros. gb_spad has no
-  timing yet: OpenSTA does not finish timing it alone (239,878 port bits),
-  so its paths are timed only inside gb_top by `make synth`, which has not
-  run. The 4,864-row depth of the scratchpad has not been synthesized.
-  gb_auto, gb_xpose and gb_ntt were not synthesized again on this revision,
-  and gb_ntt not on the gb_twid model with two lane seeds per cycle. The NTT
-  engine has not been placed.
-- `make synth` (gb_top of the KSR build with every unit as its model) has
-  not run: the models of gb_auto, gb_xpose and gb_ntt, about 870,000
-  flattened cells of synthesis, did not fit the time of this revision on the
-  shared machine. The other models exist.
+- Timing: every unit and block that was synthesized on this revision meets
+  2,778 ps at full size, timed hierarchically with its repeated blocks as
+  models (synthesis table), except the group runs of gb_kmac and gb_mdown.
+  These miss by 484 and 297 ps, but only from an input port to an output
+  port, on a path that the unit run times between its RAM macros. gb_spad has no timing yet:
+  OpenSTA does not finish timing it alone (239,878 port bits), so its paths
+  are timed only inside gb_top by `make synth`, which has not finished. The
+  4,864-row bank group is synthesized (760 RAM macros) but its timing had
+  not finished. gb_auto, gb_xpose and gb_ntt have not been synthesized on
+  this revision as a whole, only gb_xpose_slice and gb_auto_obuf of their
+  blocks. The NTT engine has not been placed.
+- `make synth` (gb_top of the KSR build with the 64 MiB scratchpad and every
+  unit as its model) has not finished. The models were built one after
+  another on a machine loaded far beyond its eight cores, where a block of a
+  few hundred thousand cells took one to two hours, and those of
+  gb_spad_bank_group, gb_auto_lanes, gb_auto, gb_xpose, gb_ntt, gb_bconv,
+  gb_dma, gb_mdown and gb_seq were not done when this revision was recorded.
+  The models of gb_dma, gb_seq, gb_kmac and gb_mdown and their groups come
+  from this revision's RTL, not from the pending work on use case 6 and the
+  lane-group port register.
 - The release check of the synthesized netlist is made on the control units
   only, because the netlist of the whole gb_top is too large to simulate.
   On this revision's RTL, `top_ks`, `top_rot`, `top_mem_error` and

@@ -20,10 +20,10 @@ These files run the stock OpenROAD flow for ASAP7 on one unit at a time. You nee
 | --- | --- |
 | `make synth-UNIT` | synthesizes `gb_UNIT` at full size with its blocks linked as models, times it at the slow corner and writes its own model; fails on negative slack. `synth-spad` takes its slack from the last `make synth` |
 | `make syn-ntt-ctrl` | `synth-ntt_bfly`, `synth-ntt_sched` and `synth-ntt_lead` |
-| `make synth` | `gb_top` of the KSR build with `SPAD_ROWS` = 304 and every unit linked as its model (gb_spad as its bank groups and slices), with its ten worst paths and the worst slack between each pair of units |
+| `make synth` | `gb_top` of the KSR build with the 64 MiB scratchpad (`SPAD_ROWS` = 4,864) and every unit linked as its model (gb_spad as its bank groups and slices), with its ten worst paths and the worst slack between each pair of units |
 | `make syn-table` | prints the synthesis rows of the units in `SYN_TABLE` from the reports |
 | `make pnr-UNIT` | takes `gb_UNIT` through the whole flow with `SPAD_ROWS = 304` (4 MiB) and checks it at both corners |
 | `make pnr` | runs `pnr-UNIT` for every unit of `PNR_UNITS`, the lane groups at the sizes of `PNR_PARAMS_UNIT` |
 | `make pnr-table` | prints the layout rows of the units in `PNR_TABLE` from the sign-off logs; fails on a missing report or an unparsed line |
 
-The full design is far beyond 40,000 cells, so `make pnr` lays out the design unit by unit with a 4 MiB scratchpad. `NUM_CORES` is 3 unless you set `SYN_CORES`. A parent run builds a missing block model and reuses one that exists in `build/syn/abstract/`, so run `make synth-BLOCK` again after changing a block. See the Implementation chapter of the user guide for the figures.
+The full design is far beyond 40,000 cells, so `make pnr` lays out the design unit by unit with a 4 MiB scratchpad. `NUM_CORES` is 3 unless you set `SYN_CORES`. A parent run builds a missing block model and reuses one that exists in `build/syn/abstract/`, so run `make synth-BLOCK` again after changing a block. A model file is named last, so a run that stops leaves no partial model behind. See the Implementation chapter of the user guide for the figures.
