@@ -192,7 +192,7 @@ state of the design than this revision, the row says so.
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact, 9 of 9 tests of `test-top-uc45` on this revision (569,983 cycles) | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
-| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 324,611 against 581,380 cycles, 55.8 % on `TOP_SEED=1` (this revision), target missed, bit-exact; the input read once and 608 transforms; no write slot lost within rotations 2 to 7, 1,905 lost before rotation 1's first write waiting for the c reads of pass 1; 56.1 % before the tail moved on at the issue of its writes, 62.8 % without the per-port read limit, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
+| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 324,398 against 581,452 cycles, 55.8 % on `TOP_SEED=1`, and 324,542 against 581,559 cycles, 55.8 % on `TOP_SEED=2` (commit f168d57), target missed, bit-exact; the input read once and 608 transforms; no write slot lost within rotations 2 to 7, 1,905 lost before rotation 1's first write waiting for the c reads of pass 1; 56.1 % before the tail moved on at the issue of its writes, 62.8 % without the per-port read limit, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
 | use case 6 with functional unit models (not the RTL datapath) | 284,565 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (432 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
@@ -299,21 +299,29 @@ The proofs that were run:
 | gb_cmd: per-queue record order, nothing lost or duplicated, one DESC_ERROR record per fetch error, a waiting record source always served, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
-Besides CI, these longer targets were run. Commit 140df8a is the design at
-the start of this revision's work; commit 683bd71 adds the record arbiter fix
-of gb_cmd and the shared read-limit definition (the same limits). This
-revision also changes gb_cmd's DRAIN and S_CONS handling, splits gb_dma_wr's
-two capture registers without changing its behaviour, and fixes gb_seq where
-the Design review chapter says so (R4-1, R4-3).
+Besides CI, these longer targets were run. Commit 03f83ac is the design at
+the start of this revision's work. Commit f168d57 adds the use case 6 tail
+change and the per-port read counters of gb_seq, the registered lane group
+results of gb_kmac and gb_mdown, and the Verible formatting, and it is the
+RTL of this revision except for two later changes that keep behaviour:
+gb_ntt's command contexts moved into gb_ntt_ctx and gb_xpose split into bit
+slices (commit 9eb84b9 and 9040634, merged in 5237e54), and the `SLOTS`
+parameter of gb_param_store (default 8). Earlier commits are named where a
+run is older.
 
 | target | revision | result |
 | --- | --- | --- |
-| `test-top-uc45` | 683bd71 | 9 of 9 pass |
-| `test-top-uc6`, `TOP_SEED=1` / `2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact, target missed |
+| `test-top-uc6`, `TOP_SEED=1,2` | f168d57 | 55.8 % / 55.8 % (324,398 and 324,542 against 581,452 and 581,559 cycles), bit-exact, target missed |
+| `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
+| `test-top-perf`, `TOP_SEED=1` | f168d57 | pass: 71,072 cycles per job, 93.88 % by NTT_BUSY, 24 of 24 bit-exact |
 | `test-seq`, `test-seq-perf` | eade38f | pass (144 checks; 5 cases, use case 6 with unit models unchanged at 284,565 cycles) |
-| `test-top-ksr` | eade38f | 27 passed, 0 failed, every rotation test of the quick suite included |
+| `test-top-ksr`, `test-top-ks` | eade38f / 12fd60e | 27 passed; 19 passed, 0 failed |
+| `test-kmac`, `test-mdown`, `test-top-perf TOP_SEED=1` | 12fd60e | 22 and 37 passed; 71,072 cycles per job, 93.88 % |
 | mutants M38 to M40 (`mutants.py run-one`) | b59f8e0 | all three killed by `test-seq` |
-| `test-top-perf`, `test-top-ks`, `test-dma`, `test-top-rot-long` | eade38f | not run to completion: `test-top-perf` was stopped in its first seed on the overloaded machine, the others were not started |
+| M32 against `top_long_rot_ranges` (`mutants.py run-one`) | 03f83ac | killed: the test fails after 106,755 cycles, and passes unmutated in 93,945 |
+| `make formal` (gb_param, gb_cmd, gb_spad) | 03f83ac, whose gb_param_ctrl, gb_cmd and gb_spad RTL is that of this revision | pass |
+| `test-ntt`, `test-ntt-long` | 9eb84b9 (gb_ntt_ctx split) | 209 and 317 passed, 0 failed |
+| `test-top-uc45` | 683bd71 | 9 of 9 pass |
 | `test-top-perf`, `TOP_SEED` 1, 2, 3 | 140df8a | pass, figures above |
 | `test-top-rand-long` | 683bd71 | KS seeds 101 to 108 and KSR seeds 101 to 104 pass; the other 36 runs not made |
 | `test-top-uc1-13` (`UC_SHARDS=2`) | 140df8a | shard 0 passes whole; shard 1 stopped at 50 of 104 legal jobs, all bit-exact |
@@ -345,8 +353,9 @@ check. Failing tests and unkilled mutants are also listed in
 report these without failing CI.
 
 - Use case 6 misses its target after its attempts: eight hoisted rotations
-  take 324,295 cycles from launch to record on this revision (`test-top-uc6`,
-  `TOP_SEED=1`), 324,611 against 581,380 cycles from doorbell to record, 55.8 %, after 56.1 % (326,247 against 581,446 cycles),
+  take 324,398 against 581,452 cycles from doorbell to record, 55.8 %
+  (`test-top-uc6`, `TOP_SEED=1`, commit f168d57, and 55.8 % on
+  `TOP_SEED=2`), after 56.1 % (326,247 against 581,446 cycles),
   110.1 %, 67.2 % and 62.8 % on earlier designs. The lost-slot counts that
   `test-top-uc6` prints show that the write channel uses every slot the
   memory model offers within a rotation, and since the tail moves on at the
