@@ -293,6 +293,9 @@ the Design review chapter says so (R4-1, R4-3).
 | `gate-top-reset` (gb_cmd and gb_seq netlists) | 140df8a, this revision | pass |
 | `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a, this revision | 4 of 4 pass |
 | `gate-top-sim` (gb_cmd and gb_seq netlists) | this revision | `top_ks` and `top_mem_error` fail |
+| `test-ntt`, `test-ntt-long` | 9eb84b9, with gb_ntt_ctx and gb_xpose_slice split out | pass (209 and 317 checks) |
+| `test-top-ks` | 644ceb8 | the first 18 tests pass; the run had not finished when this revision was recorded |
+| `test-top-ksr` | 644ceb8 | queued behind `test-top-ks`, not run yet |
 | `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
 | `test-top-rings`, `test-top-corners`, `test-top-uc3`, `test-top-commit-race`, `test-top-long-rules`, `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`, `formal-param` | earlier revisions, before this revision's changes to gb_seq, gb_dma, gb_twid and the lane groups | pass |
 
