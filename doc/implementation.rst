@@ -853,7 +853,9 @@ Not yet run
   models of ``gb_spad_bank_group`` at 4,864 rows, ``gb_auto_lanes``,
   ``gb_xpose``, ``gb_bconv`` and ``gb_dma`` were under way, and
   ``gb_auto``, ``gb_ntt``, ``gb_mdown`` and ``gb_seq`` (4,864 rows) were
-  still to come. ``make synth`` is started once the last of them exists.
+  still to come. Writing the ``gb_kmac`` model was killed for memory after
+  its timing had finished, so that model is written again. ``make synth`` is
+  started once the last of them exists.
 - ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` on the current RTL, that is with
   their blocks as models.
 - ``gb_dma``, ``gb_seq``, ``gb_kmac_group``, ``gb_mdown_group``, ``gb_kmac``
