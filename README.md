@@ -157,10 +157,11 @@ described in the Implementation chapter of the user guide.
 
 `bash .ci/run` is the CI entry point and the test command. It checks that the
 tools it needs are on the path (Verilator 5.05x, slang, Yosys with
-`read_slang`, eqy for the equivalence proof that `make mutants` runs, Verible), installs the distribution packages it calls (make,
-g++, python3, coreutils and ccache), runs `make lint` and `make elab` beside
-`make test` and then `make mutants`, and compiles through ccache. The tests
-need only Python's standard library.
+`read_slang`, eqy for the equivalence proof that `make mutants` runs,
+Verible), installs the distribution packages it calls (make, g++, python3,
+coreutils and ccache), runs `make lint` and `make elab` beside `make test` and
+then `make mutants`, and compiles through ccache. The tests need only Python's
+standard library.
 
 The documentation is in `doc/`: the interface specification
 (`doc/interface.rst`, everything seen at the ports and registers), the
@@ -479,14 +480,6 @@ report these without failing CI.
   cycles. M31 was not run against it on this revision, and on an earlier
   revision it was killed there (an overlapping output range accepted with
   status OK).
-- `make lint` fails its Verible check on this revision. `verible-verilog-format
-  --verify` rejects gb_ntt.v, gb_ntt_sched.v, gb_seq_const.v, gb_seq_ctx.v,
-  gb_seq_dma_gen.v, gb_seq_pass.v, gb_twid.v and gb_xpose.v, the checkers
-  gb_ntt_chk.sv, gb_perf_chk.sv and gb_seq_chk.sv, and the include file
-  gb_defs.vh, and every other check of `make lint` passes (235 passed, 12
-  failed). The eleven RTL and checker files have pending changes and are to
-  be formatted with them. Formatting gb_defs.vh would close up the aligned
-  values of its `` `define `` lines.
 - The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) has a
   directed test, `top_review_abort_pair_sweep`
   (`make test-top-ksr TOP_TESTS=top_review_abort_pair_sweep`, 16 offsets,
@@ -554,8 +547,6 @@ report these without failing CI.
   the short soak are the longest part (12 to 18 minutes each, side by side),
   followed by the mutants (about 4 minutes). On two cores (`taskset`) the
   same code takes 57.6 minutes.
-- gb_ntt.v holds about 630 lines of logic, slightly over the 600-line split
-  guideline.
 
 ## Layout
 
