@@ -305,4 +305,59 @@ void AxiSlave::sample(const AxiMasterOut& in, bool in_reset) {
   }
 }
 
+void AxiSlave::save(CheckpointWriter& w) const {
+  w.tag(name_.c_str());
+  w.pod(cfg);
+  w.rng(rng_);
+  w.pods(reads_);
+  w.pods(writes_);
+  w.pods(wq_);
+  w.pods(bq_);
+  w.pod(r_cur_);
+  w.pod(writes_open_);
+  w.pod(out_);
+  w.pod(prev_in_);
+  w.pod(prev_ar_wait_);
+  w.pod(prev_aw_wait_);
+  w.pod(prev_w_wait_);
+  w.pods(errors_);
+  w.pods(watches_);
+  w.pods(read_watches);
+  w.pods(request_watches);
+  w.strs(violations_);
+  for (uint64_t v : {read_beats, write_beats, read_bursts, write_bursts, error_bursts, ar_stalls,
+                     aw_stalls, w_stalls, r_gaps, b_gaps, error_beats, first_error_cycle, cycle})
+    w.pod(v);
+  w.pod(max_reads_outstanding);
+  w.pod(max_writes_outstanding);
+}
+
+void AxiSlave::load(CheckpointReader& r) {
+  r.tag(name_.c_str());
+  r.pod(cfg);
+  r.rng(rng_);
+  r.pods(reads_);
+  r.pods(writes_);
+  r.pods(wq_);
+  r.pods(bq_);
+  r.pod(r_cur_);
+  r.pod(writes_open_);
+  r.pod(out_);
+  r.pod(prev_in_);
+  r.pod(prev_ar_wait_);
+  r.pod(prev_aw_wait_);
+  r.pod(prev_w_wait_);
+  r.pods(errors_);
+  r.pods(watches_);
+  r.pods(read_watches);
+  r.pods(request_watches);
+  r.strs(violations_);
+  for (uint64_t* v : {&read_beats, &write_beats, &read_bursts, &write_bursts, &error_bursts,
+                      &ar_stalls, &aw_stalls, &w_stalls, &r_gaps, &b_gaps, &error_beats,
+                      &first_error_cycle, &cycle})
+    r.pod(*v);
+  r.pod(max_reads_outstanding);
+  r.pod(max_writes_outstanding);
+}
+
 }  // namespace gbtb

@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "checkpoint.h"
 #include "sparse_mem.h"
 
 namespace gbtb {
@@ -110,6 +111,10 @@ class AxiSlave {
   const std::vector<std::string>& violations() const { return violations_; }
   void clear_violations() { violations_.clear(); }
   bool idle() const { return reads_.empty() && writes_.empty() && bq_.empty() && wq_.empty(); }
+
+  // Every field but the name, the memory and the port kind, which the constructor sets
+  void save(CheckpointWriter& w) const;
+  void load(CheckpointReader& r);
 
   // Statistics since construction
   uint64_t read_beats = 0, write_beats = 0, read_bursts = 0, write_bursts = 0;

@@ -9,6 +9,8 @@
 #include <string>
 #include <vector>
 
+#include "checkpoint.h"
+
 namespace gbtb {
 
 struct AxilMasterOut {
@@ -164,6 +166,49 @@ class AxilMaster {
 
   const std::vector<std::string>& violations() const { return violations_; }
   void clear_violations() { violations_.clear(); }
+
+  void save(CheckpointWriter& w) const {
+    w.tag("axil");
+    w.pod(ready_p);
+    w.pod(max_delay);
+    w.rng(rng_);
+    w.pod(next_id_);
+    w.pods(writes_);
+    w.pods(reads_);
+    w.pod(uint64_t(results_.size()));
+    for (const auto& r : results_) {
+      w.pod(r.first);
+      w.pod(r.second);
+    }
+    for (bool b : {w_started_, r_started_, aw_done_, w_done_, ar_done_, prev_b_wait_, prev_r_wait_})
+      w.pod(b);
+    for (uint32_t d : {aw_delay_, w_delay_, ar_delay_}) w.pod(d);
+    w.pod(out_);
+    w.pod(prev_);
+    w.strs(violations_);
+  }
+  void load(CheckpointReader& r) {
+    r.tag("axil");
+    r.pod(ready_p);
+    r.pod(max_delay);
+    r.rng(rng_);
+    r.pod(next_id_);
+    r.pods(writes_);
+    r.pods(reads_);
+    results_.clear();
+    uint64_t n = r.get<uint64_t>();
+    for (uint64_t i = 0; i < n; i++) {
+      uint64_t id = r.get<uint64_t>();
+      r.pod(results_[id]);
+    }
+    for (bool* b : {&w_started_, &r_started_, &aw_done_, &w_done_, &ar_done_, &prev_b_wait_,
+                    &prev_r_wait_})
+      r.pod(*b);
+    for (uint32_t* d : {&aw_delay_, &w_delay_, &ar_delay_}) r.pod(*d);
+    r.pod(out_);
+    r.pod(prev_);
+    r.strs(violations_);
+  }
 
  private:
   struct Op {

@@ -19,3 +19,24 @@ test-top-rot-long:
 test-top-uc6:
 	$(call top_build,ksr_full,ksr,1,4864,0)
 	@$(call top_each_seed,$(BUILD)/top/ksr_full/Vtb_top,+tests=top_uc6)
+
+# The largest rotation job alone, on a build that can save and restore its state. One
+# thread is the default, because four ran at a fifth of its rate on the loaded shared
+# machine. The run writes a checkpoint to ROT_CKPT_DIR/latest once the job is launched,
+# then every ROT_CKPT_MINUTES and on SIGUSR1, and on SIGTERM writes one and stops. RESUME=1
+# continues from ROT_CKPT_DIR/latest with the binary that wrote it, so it does not build
+.PHONY: test-top-rot-n16-r8
+ROT_THREADS ?= 1
+ROT_CKPT_DIR ?= $(BUILD)/rot-n16-r8
+ROT_CKPT_MINUTES ?= 20
+RESUME ?= 0
+ROT_SAVE_FLAGS := --savable --threads $(ROT_THREADS) -CFLAGS -DGB_TB_SAVABLE=1
+ROT_CKPT_RUN := +checkpoint_dir=$(ROT_CKPT_DIR) +checkpoint_minutes=$(ROT_CKPT_MINUTES)
+
+test-top-rot-n16-r8:
+ifeq ($(RESUME),1)
+	$(BUILD)/top/ksr_full_save/Vtb_top $(TOP_RUN) $(ROT_CKPT_RUN) +resume=1
+else
+	$(subst --top-module,$(ROT_SAVE_FLAGS) --top-module,$(call top_build,ksr_full_save,ksr,1,4864,0))
+	$(BUILD)/top/ksr_full_save/Vtb_top $(TOP_RUN) $(ROT_CKPT_RUN) +tests=top_rot_n16_r8
+endif

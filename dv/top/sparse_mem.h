@@ -1,11 +1,15 @@
 // Sparse host memory
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstring>
 #include <memory>
 #include <unordered_map>
+#include <vector>
+
+#include "checkpoint.h"
 
 namespace gbtb {
 
@@ -66,6 +70,31 @@ class SparseMem {
   void write32(uint64_t addr, uint32_t v) { write(addr, &v, 4); }
 
   void clear() { pages_.clear(); }
+
+  // Pages in address order, so two checkpoints of the same state are the same bytes
+  void save(CheckpointWriter& w) const {
+    w.tag("memory");
+    std::vector<uint64_t> numbers;
+    numbers.reserve(pages_.size());
+    for (const auto& p : pages_) numbers.push_back(p.first);
+    std::sort(numbers.begin(), numbers.end());
+    w.pod(uint64_t(numbers.size()));
+    for (uint64_t n : numbers) {
+      w.pod(n);
+      w.bytes(pages_.at(n)->data(), kPage);
+    }
+  }
+  void load(CheckpointReader& r) {
+    r.tag("memory");
+    pages_.clear();
+    uint64_t n = r.get<uint64_t>();
+    for (uint64_t i = 0; i < n; i++) {
+      uint64_t number = r.get<uint64_t>();
+      auto& slot = pages_[number];
+      slot = std::make_unique<Page>();
+      r.bytes(slot->data(), kPage);
+    }
+  }
 
   // Unwritten bytes read as an address hash, so stale reads never look like zeros
   static uint8_t fill(uint64_t addr) {

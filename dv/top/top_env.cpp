@@ -1,9 +1,18 @@
 // Top-level test environment
 #include "top_env.h"
 
+#include <malloc.h>
+
 #include <chrono>
+#include <csignal>
 #include <cstdio>
 #include <cstring>
+#include <filesystem>
+#include <fstream>
+
+#if GB_TB_SAVABLE
+#include "verilated_save.h"
+#endif
 
 namespace gbtb {
 
@@ -23,6 +32,27 @@ void wide_to_bytes(const VlWide<16>& w, uint8_t* b) {
     uint32_t v = w[i];
     std::memcpy(b + 4 * i, &v, 4);
   }
+}
+
+// Set by SIGUSR1 (1, write a checkpoint) and SIGTERM (2, write one and stop)
+volatile std::sig_atomic_t checkpoint_request = 0;
+
+void on_checkpoint_signal(int sig) { checkpoint_request = sig == SIGTERM ? 2 : 1; }
+
+// FNV-1a hash of the running binary, so a checkpoint is never restored into another build
+uint64_t binary_hash() {
+  std::ifstream f("/proc/self/exe", std::ios::binary);
+  if (!f) throw CheckpointError("cannot read /proc/self/exe");
+  uint64_t h = 0xcbf29ce484222325ull;
+  std::vector<char> buf(1 << 20);
+  while (f) {
+    f.read(buf.data(), std::streamsize(buf.size()));
+    for (std::streamsize i = 0; i < f.gcount(); i++) {
+      h ^= uint8_t(buf[size_t(i)]);
+      h *= 0x100000001b3ull;
+    }
+  }
+  return h;
 }
 
 bool is_error_detail_status(uint8_t st) {
@@ -167,6 +197,7 @@ void Env::step(uint64_t n) {
       std::fflush(stdout);
       beat_time_ = now;
     }
+    if (checkpoint_armed_ && cycle % 1000 == 0) checkpoint_poll();
     if (deadline_ && cycle > deadline_) {
       deadline_ = 0;
       char buf[200];
@@ -333,6 +364,272 @@ void Env::expect_again(int q, uint32_t index) {
 
 void Env::wait_records(size_t total) {
   while (records.size() < total) step();
+}
+
+void Env::wait_records_resumable(size_t total) {
+  keep_expected_outputs_only();
+  if (checkpoint_dir_.empty()) {
+    wait_records(total);
+    return;
+  }
+  struct sigaction sa = {};
+  sa.sa_handler = on_checkpoint_signal;
+  sigemptyset(&sa.sa_mask);
+  sigaction(SIGUSR1, &sa, nullptr);
+  sigaction(SIGTERM, &sa, nullptr);
+  checkpoint_request = 0;
+  checkpoint_armed_ = true;
+  if (!resumed) save_checkpoint();
+  checkpoint_time_ = std::chrono::steady_clock::now();
+  try {
+    wait_records(total);
+  } catch (...) {
+    checkpoint_armed_ = false;
+    std::signal(SIGUSR1, SIG_DFL);
+    std::signal(SIGTERM, SIG_DFL);
+    throw;
+  }
+  checkpoint_armed_ = false;
+  std::signal(SIGUSR1, SIG_DFL);
+  std::signal(SIGTERM, SIG_DFL);
+}
+
+// Drop the model's memory except the outputs still to be compared, which is also all that a
+// checkpoint carries of it, so a fresh and a resumed run compare the same bytes
+void Env::keep_expected_outputs_only() {
+  std::vector<std::pair<uint64_t, std::vector<uint8_t>>> keep;
+  for (const auto& kv : expected_)
+    if (!kv.second.seen)
+      for (const auto& rg : kv.second.out_ranges)
+        keep.push_back({rg.first, model_mem.read(rg.first, rg.second)});
+  model_mem.clear();
+  for (const auto& k : keep) model_mem.write(k.first, k.second);
+  malloc_trim(0);
+}
+
+void Env::checkpoint_setup(const std::string& dir, double minutes) {
+  checkpoint_dir_ = dir;
+  checkpoint_minutes_ = minutes;
+}
+
+void Env::checkpoint_poll() {
+  int request = checkpoint_request;
+  if (cycle == stop_cycle) request = 2;
+  for (uint64_t c : checkpoint_cycles)
+    if (c == cycle && !request) request = 1;
+  double minutes =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - checkpoint_time_).count() /
+      60;
+  if (!request && !(checkpoint_minutes_ > 0 && minutes >= checkpoint_minutes_)) return;
+  checkpoint_request = 0;
+  save_checkpoint();
+  checkpoint_time_ = std::chrono::steady_clock::now();
+  if (request == 2)
+    throw Stopped("stopped at cycle " + std::to_string(cycle) + " after its checkpoint");
+}
+
+void Env::save_checkpoint() {
+#if GB_TB_SAVABLE
+  namespace fs = std::filesystem;
+  auto t0 = std::chrono::steady_clock::now();
+  const fs::path dir(checkpoint_dir_);
+  const fs::path next = dir / "next", latest = dir / "latest", previous = dir / "previous";
+
+  // Write the new one beside the others, then rotate, so a kill never leaves none
+  fs::remove_all(next);
+  fs::create_directories(next);
+  {
+    CheckpointWriter w((next / "harness.bin").string());
+    save_harness(w);
+    w.close();
+  }
+  {
+    VerilatedSave os;
+    os.open((next / "design.bin").string());
+    if (!os.isOpen()) throw CheckpointError("cannot create " + (next / "design.bin").string());
+    os << &ctx;
+    os << *top;
+    os.close();
+  }
+  {
+    std::ofstream info(next / "info.txt");
+    info << "test " << test_name << "\ncycle " << cycle << "\nseed " << seed << "\nrecords "
+         << records.size() << "\n";
+    if (!info) throw CheckpointError("cannot write " + (next / "info.txt").string());
+  }
+  if (fs::exists(latest)) {
+    fs::remove_all(previous);
+    fs::rename(latest, previous);
+  }
+  fs::rename(next, latest);
+  double secs = std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+  std::printf("    checkpoint at cycle %llu written to %s in %.0f s\n", (unsigned long long)cycle,
+              latest.string().c_str(), secs);
+  std::fflush(stdout);
+#else
+  throw CheckpointError("this build cannot write checkpoints; build it with --savable and "
+                        "-DGB_TB_SAVABLE=1");
+#endif
+}
+
+std::string Env::restore_checkpoint(const std::string& dir) {
+#if GB_TB_SAVABLE
+  const std::filesystem::path latest = std::filesystem::path(dir) / "latest";
+  {
+    CheckpointReader r((latest / "harness.bin").string());
+    load_harness(r);
+  }
+  {
+    VerilatedRestore is;
+    is.open((latest / "design.bin").string());
+    if (!is.isOpen()) throw CheckpointError("cannot open " + (latest / "design.bin").string());
+    is >> &ctx;
+    is >> *top;
+    is.close();
+  }
+  resumed = true;
+  beat_time_ = std::chrono::steady_clock::now();
+  return test_name;
+#else
+  (void)dir;
+  throw CheckpointError("this build cannot restore checkpoints; build it with --savable and "
+                        "-DGB_TB_SAVABLE=1");
+#endif
+}
+
+void Env::save_harness(CheckpointWriter& w) const {
+  w.tag("harness");
+  w.str(test_name);
+  w.pod(binary_hash());
+  w.pod(ksr);
+  w.pod(spad_rows);
+  w.pod(seed);
+
+  // Clock, rings and queues
+  for (uint64_t v : {cycle, cycle_base, deadline_, heap_, s_base_, s_cons_op_}) w.pod(v);
+  for (bool b : {in_reset, auto_consume}) w.pod(b);
+  for (int q = 0; q < 4; q++) {
+    w.pod(q_base_[q]);
+    w.pod(q_size_[q]);
+    w.pod(prod_[q]);
+  }
+  for (uint32_t v : {s_size_, s_next_, s_cons_written_}) w.pod(v);
+
+  // Scoreboard
+  w.pods(records);
+  w.pod(uint64_t(expected_.size()));
+  for (const auto& kv : expected_) {
+    w.pod(kv.first.first);
+    w.pod(kv.first.second);
+    const Expected& e = kv.second;
+    w.pod(e.rec);
+    w.pod(e.desc);
+    w.pod(uint64_t(e.out_ranges.size()));
+    for (const auto& rg : e.out_ranges) {
+      w.pod(rg.first);
+      w.pod(rg.second);
+    }
+    w.pods(e.watches);
+    w.pod(e.seen);
+    w.pod(e.check_fields);
+  }
+  w.pod(uint64_t(last_index_.size()));
+  for (const auto& kv : last_index_) {
+    w.pod(kv.first);
+    w.pod(kv.second);
+  }
+  w.strs(failures_);
+  w.pod(uint64_t(marks.size()));
+  for (const auto& kv : marks) {
+    w.str(kv.first);
+    w.pod(kv.second);
+  }
+
+  // Memories and ports
+  mem.save(w);
+  w.tag("expected outputs");
+  for (const auto& kv : expected_) {
+    if (kv.second.seen) continue;
+    for (const auto& rg : kv.second.out_ranges) {
+      std::vector<uint8_t> b = model_mem.read(rg.first, rg.second);
+      w.bytes(b.data(), b.size());
+    }
+  }
+  ct.save(w);
+  key0.save(w);
+  key1.save(w);
+  lite.save(w);
+  w.tag("end");
+}
+
+void Env::load_harness(CheckpointReader& r) {
+  r.tag("harness");
+  r.str(test_name);
+  if (r.get<uint64_t>() != binary_hash())
+    throw CheckpointError("the checkpoint was written by another build of the testbench");
+  if (r.get<bool>() != ksr || r.get<int>() != spad_rows)
+    throw CheckpointError("the checkpoint's KSR or SPAD_ROWS differs from this build's");
+  r.pod(seed);
+
+  for (uint64_t* v : {&cycle, &cycle_base, &deadline_, &heap_, &s_base_, &s_cons_op_}) r.pod(*v);
+  for (bool* b : {&in_reset, &auto_consume}) r.pod(*b);
+  for (int q = 0; q < 4; q++) {
+    r.pod(q_base_[q]);
+    r.pod(q_size_[q]);
+    r.pod(prod_[q]);
+  }
+  for (uint32_t* v : {&s_size_, &s_next_, &s_cons_written_}) r.pod(*v);
+
+  r.pods(records);
+  expected_.clear();
+  uint64_t n = r.get<uint64_t>();
+  for (uint64_t i = 0; i < n; i++) {
+    int q = r.get<int>();
+    uint32_t index = r.get<uint32_t>();
+    Expected& e = expected_[{q, index}];
+    r.pod(e.rec);
+    r.pod(e.desc);
+    e.out_ranges.resize(r.get<uint64_t>());
+    for (auto& rg : e.out_ranges) {
+      r.pod(rg.first);
+      r.pod(rg.second);
+    }
+    r.pods(e.watches);
+    r.pod(e.seen);
+    r.pod(e.check_fields);
+  }
+  last_index_.clear();
+  n = r.get<uint64_t>();
+  for (uint64_t i = 0; i < n; i++) {
+    int q = r.get<int>();
+    r.pod(last_index_[q]);
+  }
+  r.strs(failures_);
+  marks.clear();
+  n = r.get<uint64_t>();
+  for (uint64_t i = 0; i < n; i++) {
+    std::string k;
+    r.str(k);
+    r.pod(marks[k]);
+  }
+
+  mem.load(r);
+  r.tag("expected outputs");
+  model_mem.clear();
+  engine.reset();
+  for (const auto& kv : expected_) {
+    if (kv.second.seen) continue;
+    for (const auto& rg : kv.second.out_ranges) {
+      std::vector<uint8_t> b(rg.second);
+      r.bytes(b.data(), b.size());
+      model_mem.write(rg.first, b);
+    }
+  }
+  ct.load(r);
+  key0.load(r);
+  key1.load(r);
+  lite.load(r);
+  r.tag("end");
 }
 
 uint64_t Env::place_image(const std::vector<uint8_t>& bytes) {

@@ -12,6 +12,7 @@
 #include "Vgb_top.h"
 #include "axi_slave.h"
 #include "axil_master.h"
+#include "checkpoint.h"
 #include "gb_model.h"
 #include "gb_regs.h"
 #include "sparse_mem.h"
@@ -21,6 +22,11 @@ namespace gbtb {
 
 struct Timeout : std::runtime_error {
   explicit Timeout(const std::string& m) : std::runtime_error(m) {}
+};
+
+// A run stopped on request after writing its checkpoint
+struct Stopped : std::runtime_error {
+  explicit Stopped(const std::string& m) : std::runtime_error(m) {}
 };
 
 // One record as read from the status ring
@@ -84,6 +90,25 @@ class Env {
   }
   // Step until n more records have arrived, or the deadline
   void wait_records(size_t total);
+  // The same, writing checkpoints while it waits when the run asks for them. Once it is
+  // called, the model keeps only the outputs still to be compared, so the test must not
+  // enqueue jobs after it
+  void wait_records_resumable(size_t total);
+
+  // Checkpoints: the design through VerilatedSave and the harness in its own file, in
+  // DIR/latest with the one before in DIR/previous
+  void checkpoint_setup(const std::string& dir, double minutes);
+  // Also write one at each of these cycles, and stop after the one at stop_cycle (multiples of
+  // 1,000), so two runs can be compared at the same cycle
+  std::vector<uint64_t> checkpoint_cycles;
+  uint64_t stop_cycle = 0;
+  void save_checkpoint();
+  // Restore DIR/latest and return the name of the test it belongs to
+  std::string restore_checkpoint(const std::string& dir);
+  std::string test_name;
+  bool resumed = false;
+  // Test progress that a resumed test reads back, by name
+  std::map<std::string, uint64_t> marks;
   Expected& expected(int q, uint32_t index) { return expected_[{q, index}]; }
   // Drop what was expected of jobs that a reset ended
   void forget_jobs() {
@@ -133,6 +158,10 @@ class Env {
   void check_record(const SeenRecord& s);
   void drive_pins();
   void sample_pins();
+  void checkpoint_poll();
+  void keep_expected_outputs_only();
+  void save_harness(CheckpointWriter& w) const;
+  void load_harness(CheckpointReader& r);
 
   uint64_t deadline_ = 0;
   std::chrono::steady_clock::time_point beat_time_ = std::chrono::steady_clock::now();
@@ -148,6 +177,11 @@ class Env {
   std::map<std::pair<int, uint32_t>, Expected> expected_;
   std::map<int, uint32_t> last_index_;
   std::vector<std::string> failures_;
+
+  std::string checkpoint_dir_;
+  double checkpoint_minutes_ = 0;
+  bool checkpoint_armed_ = false;
+  std::chrono::steady_clock::time_point checkpoint_time_;
 };
 
 }  // namespace gbtb

@@ -674,19 +674,32 @@ void test_rot_recompute(Env& env) {
   expect_eq(env, s.rec.status, gbm::ST_OK, "status");
 }
 
-// The largest rotation job: N = 2^16, l+1 = 48, K = 12, dnum = 4
+// The largest rotation job: N = 2^16, l+1 = 48, K = 12, dnum = 4. It can checkpoint while it
+// waits for the record and continue from there in a later run
 void rot_n16(Env& env, int rots) {
-  // A rotation at this size takes about 4.5 million cycles with the ModUp recomputed
-  env.set_deadline(uint64_t(rots) * 8000000 + 4000000);
-  std::mt19937_64 rng(env.seed + 17 + rots);
-  standard_setup(env);
-  progress("building %llu rotation key sets (N = 2^16, l+1 = 48, K = 12, dnum = 4)", rots);
-  gbm::Image img = rot_image(env, 16, 48, 12, 4, 47, galois_elements(16, rots), 99);
-  load_ok(env, 0, 0, img, 0x120);
-  progress("running the model");
-  gbm::Desc d = rot_desc(env, img, 0, 0, rots, 47, true, 0x121, rng);
-  SeenRecord s = run_one(env, 0, d, "N = 2^16, l+1 = 48, K = 12 with rescale");
+  if (!env.resumed) {
+    // A rotation at this size takes about 4.5 million cycles with the ModUp recomputed
+    env.set_deadline(uint64_t(rots) * 8000000 + 4000000);
+    std::mt19937_64 rng(env.seed + 17 + rots);
+    standard_setup(env);
+    progress("building %llu rotation key sets (N = 2^16, l+1 = 48, K = 12, dnum = 4)", rots);
+    gbm::Image img = rot_image(env, 16, 48, 12, 4, 47, galois_elements(16, rots), 99);
+    load_ok(env, 0, 0, img, 0x120);
+    progress("running the model");
+    gbm::Desc d = rot_desc(env, img, 0, 0, rots, 47, true, 0x121, rng);
+    env.marks["records"] = env.records.size();
+    env.marks["doorbell"] = env.cycle;
+    env.submit(0, d);
+    progress("job launched at cycle %llu", env.cycle);
+  }
+  env.wait_records_resumable(env.marks["records"] + 1);
+  SeenRecord s = env.records.back();
+  std::printf("  N = 2^16, l+1 = 48, K = 12 with rescale: status %u, ROTS_DONE %u, %llu cycles "
+              "launch to record, %llu in the test\n",
+              s.rec.status, s.rec.rots_done, (unsigned long long)(s.end - s.start),
+              (unsigned long long)(env.cycle - env.marks["doorbell"]));
   expect_eq(env, s.rec.status, gbm::ST_OK, "status");
+  expect_eq(env, s.rec.rots_done, uint64_t(rots), "ROTS_DONE");
 }
 
 [[maybe_unused]] void test_rot_n16_r1(Env& env) { rot_n16(env, 1); }
