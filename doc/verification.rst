@@ -59,6 +59,27 @@ bound checkers of ``rtl/sva`` enabled.
 top-level suite on both builds and two seeds of the random soak. The long
 targets run outside CI.
 
+Checkpoints
+-----------
+
+A top-level run that is longer than a working session can be saved and
+continued. The build must be made with Verilator's ``--savable`` and with
+``GB_TB_SAVABLE`` defined, as ``make test-top-rot-n16-r8`` does. Its run
+writes a checkpoint once the test has launched its last job, every
+``+checkpoint_minutes`` and on SIGUSR1, and on SIGTERM it writes one and
+stops. The design's state is written with ``VerilatedSave``. The harness
+writes its own state beside it: the host memory, the outstanding bursts,
+random state and counters of the three AXI memory models and of the
+AXI4-Lite master, the status ring and queue pointers, the records seen, and
+the expected records and outputs. The model itself is not saved, because it
+has already computed every expected value when the job is launched.
+
+``+resume=1`` restores ``DIR/latest`` and continues its test. A checkpoint is
+accepted only by the binary that wrote it, so a resumed run must not be
+preceded by a build. A run resumed at cycle 60,000 of ``top_rot_n16_r8`` and
+stopped at cycle 80,000 left the same design state and the same harness
+state as a run that went through without a stop.
+
 Gate-level tests
 ----------------
 

@@ -120,6 +120,7 @@ results, and every miss, waiver and run not made is in Known issues.
 | `make test-top-perf`, `make test-top-uc3`, `make test-top-uc6` | use cases 2, 3 and 6 with their figures |
 | `make test-top-rand-long`, `make test-top-long-rules` | the random soak over 24 seeds of 100 descriptors, and the launch-limit, rotation-range and status-ring rules |
 | `make test-top-rot-long` | the largest rotation jobs, a job that repeats its ModUp, and rotations with one-limb rings |
+| `make test-top-rot-n16-r8` | `top_rot_n16_r8` alone on a savable build of the full scratchpad (`ROT_THREADS` Verilator threads, default 1), which writes a checkpoint to `build/rot-n16-r8/latest` when the job is launched, every `ROT_CKPT_MINUTES` (default 20) and on SIGUSR1, and on SIGTERM writes one and stops; `make test-top-rot-n16-r8 RESUME=1` continues from the latest checkpoint with the binary that wrote it, and the outputs are compared bit for bit with the model when the record arrives |
 | `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long`, `make test-seq-perf` | longer unit and model runs |
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
 | `make pnr-UNIT`, `make pnr`, `make pnr-table` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners, and the layout rows below |
@@ -278,6 +279,8 @@ the Design review chapter says so (R4-1, R4-3).
 | `test-top-uc1-13` (`UC_SHARDS=2`) | 140df8a | shard 0 passes whole; shard 1 stopped at 50 of 104 legal jobs, all bit-exact |
 | `test-top-long` | 140df8a | stopped in the use-case-1 sweep at 65 of 120 jobs |
 | `top_rot_n16_r8` of `test-top-rot-long` | 140df8a | killed at about cycle 300,000 of 30 million |
+| `test-top-rot-n16-r8` (`top_rot_n16_r8`) | c32de1d (the RTL of 03f83ac) | running, first of eight outputs written by cycle 3,636,000; continued with `RESUME=1` (see Known issues) |
+| `test-model-long` | 03f83ac | pass, 246 of 246 sweep checks |
 | `test-top-cov-long` (with coverage) | 683bd71 | 8 of 8 pass |
 | review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
 | `make formal` (gb_param, gb_cmd, gb_spad), `test-top-rand-ksr107` | 088ab17, this revision's RTL before the gb_seq region fixes | pass |
@@ -286,7 +289,7 @@ the Design review chapter says so (R4-1, R4-3).
 | `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a, this revision | 4 of 4 pass |
 | `gate-top-sim` (gb_cmd and gb_seq netlists) | this revision | `top_ks` and `top_mem_error` fail |
 | `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
-| `test-top-rings`, `test-top-corners`, `test-top-uc3`, `test-top-commit-race`, `test-top-long-rules`, `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`, `formal-param` | earlier revisions, before this revision's changes to gb_seq, gb_dma, gb_twid and the lane groups | pass |
+| `test-top-rings`, `test-top-corners`, `test-top-uc3`, `test-top-commit-race`, `test-top-long-rules`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`, `formal-param` | earlier revisions, before this revision's changes to gb_seq, gb_dma, gb_twid and the lane groups | pass |
 
 `make synth`, the full `make pnr`, and `test-top-uc1-13`, `test-top-long`,
 `test-top-rot-long` and `test-top-rand-long` as a whole have not been run on
@@ -314,14 +317,25 @@ report these without failing CI.
   A rotation job that cannot keep its digits runs its rotations one after
   another on one pair.
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
-  cycles) has not completed. A start on the design of commit 140df8a was
-  stopped after 3.7 million cycles of it. A second start on commit 140df8a
-  (`test-top-rot-long`'s build, run alone) was killed by the kernel with
-  SIGKILL, most likely by its out-of-memory handler on the shared machine,
-  at about cycle 300,000 and 28 minutes after it started, so neither run
-  tells whether the job is bit-exact. `top_rot_n16_r1` passed, and so did
-  the rotations on the
-  one-limb-ring build in `test-top-rot-long` (`top_rot`, `top_rot_key_error`,
+  cycles) has not completed. It runs alone in `make test-top-rot-n16-r8`,
+  which checkpoints the run so that it continues in a later session
+  (`RESUME=1`), because it does not fit one. On one thread it simulates
+  1,000 to 1,430 cycles per second while it has a core to itself and 180 to
+  470 while the shared machine runs about 30 processes at once, so the job
+  needs 6 to 8 hours of one core. A build with `--threads 2` ran at 450 to
+  1,230 cycles per second on about one core, no faster than one thread, and
+  one with `--threads 4` at 71 and 130 to 144 cycles per second on 1.2
+  cores, because its threads wait for each other whenever one of them is not
+  scheduled. The target therefore uses one thread. The run needs 2.0 GB
+  while the model computes the expected outputs and 1.1 GB while it
+  simulates, and each checkpoint takes 1.06 GB and 4 to 18 seconds to write. A run started on
+  commit c32de1d, whose RTL is that of commit 03f83ac, had written the first
+  of its eight outputs by cycle 3,636,000 and was still running when this
+  revision was recorded, so whether the job is bit-exact is not known. The
+  starts on commit 140df8a were stopped after 3.7 million cycles and killed,
+  most likely by the out-of-memory handler, at about cycle 300,000.
+  `top_rot_n16_r1` passed, and so did the rotations on the one-limb-ring
+  build in `test-top-rot-long` (`top_rot`, `top_rot_key_error`,
   `top_rot_mixed`, `top_rot_key_error_ahead`). With one-limb rings the passes
   of a rotation job run one after another, and `top_rot` uses 1,004,598 of
   its 1,200,000-cycle budget there.
