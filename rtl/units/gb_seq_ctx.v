@@ -211,8 +211,9 @@ module gb_seq_ctx #(
   wire [9:0] tr_use_done;
   wire [9:0] kmac_done;
   wire [9:0] kmac_all;
-  wire [3:0] kb_flight0;
-  wire [3:0] kb_flight1;
+  wire [3:0] open_ct;
+  wire [3:0] open_key0;
+  wire [3:0] open_key1;
   wire [9:0] md_intt_done;
   wire [9:0] md_ystep_done;
   wire [1:0] md_pass_done;
@@ -227,7 +228,11 @@ module gb_seq_ctx #(
   wire [9:0] ac_use_done;
   wire [9:0] rd_issued;
   wire [9:0] rd_done;
-  wire [6:0] wr_done;
+  wire [2:0] wr_open;
+  wire [3:0] written_passes;
+  wire prior_written;
+  wire pass_whole;
+  wire wr_all;
   wire rd_error;
   wire wr_error;
   wire [2:0] fail_pass;
@@ -291,6 +296,7 @@ module gb_seq_ctx #(
       .start         (start_pulse_reg),
       .running       (running),
       .tail_step     (tail_step),
+      .prior_written (prior_written),
       .restart       (restart),
       .two           (two_job_reg),
       .keep          (keep_job_reg),
@@ -367,7 +373,12 @@ module gb_seq_ctx #(
   wire                       write_ok = (back_ahead || ((rd_issued == rd_total_pass_reg) &&
                                                         (rd_done == rd_total_pass_reg))) &&
                                         !tail_fail && !order_block;
-  wire writes_done = (wr_done == {out_limbs, 1'b0});
+  // A job with two pairs moves its tail on once the writes of a pass are issued, and the
+  // front waits for them to complete before it reuses their pair. The last pass, and every pass
+  // with one pair, ends when its writes have completed.
+  wire tail_written = (written_passes > {1'b0, tail_pass});
+  assign prior_written = (written_passes >= {1'b0, tail_pass});
+  wire writes_done = (two_job_reg && !last_pass) ? wr_all : tail_written;
 
   // Decode the rotation fields of the offered descriptor
   wire desc_ks = (job_desc[`GB_DESC_OPCODE] == `GB_OP_KS);
@@ -483,7 +494,7 @@ module gb_seq_ctx #(
     end
   end
 
-  wire [5:0] kb_depth = fit_od ? 6'd32 : {2'd0, depth};
+  wire [ 5:0] kb_depth = fit_od ? 6'd32 : {2'd0, depth};
 
   // A region that fits holds at most 228 grains
   /* verilator lint_off UNUSEDSIGNAL */
@@ -527,6 +538,10 @@ module gb_seq_ctx #(
       start_pulse_reg <= 1'b0;
       if (abort_valid && (abort_queue == queue_reg) && !decided_reg && (state_reg != ST_IDLE)) begin
         abort_reg <= 1'b1;
+      end
+      // Count the outputs written whole, which can complete behind the tail
+      if (pass_whole) begin
+        rots_done_reg <= rots_done_reg + 4'd1;
       end
       case (state_reg)
         ST_IDLE: begin
@@ -619,27 +634,27 @@ module gb_seq_ctx #(
             decided_reg <= 1'b1;
             state_reg   <= ST_RELEASE;
           end else if (alloc_grant) begin
-            region_reg      <= 1'b1;
-            base_reg        <= alloc_base;
-            ring_depth_reg  <= depth;
-            ring_mask_reg   <= depth[2:0] - 3'd1;
-            kb_depth_reg    <= kb_depth;
-            kb_mask_reg     <= kb_depth[4:0] - 5'd1;
-            ka_depth_reg    <= ka_depth;
-            ka_mask_reg     <= ka_depth[4:0] - 5'd1;
-            off_kb_reg      <= off_tr + {5'd0, depth};
-            off_ka_reg      <= off_tr + {5'd0, depth} + {3'd0, kb_depth};
-            off_c_reg       <= off_tr + {5'd0, depth} + {3'd0, kb_depth} + {3'd0, ka_depth};
-            off_x_reg       <= off_tr + {4'd0, depth, 1'b0} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            region_reg <= 1'b1;
+            base_reg <= alloc_base;
+            ring_depth_reg <= depth;
+            ring_mask_reg <= depth[2:0] - 3'd1;
+            kb_depth_reg <= kb_depth;
+            kb_mask_reg <= kb_depth[4:0] - 5'd1;
+            ka_depth_reg <= ka_depth;
+            ka_mask_reg <= ka_depth[4:0] - 5'd1;
+            off_kb_reg <= off_tr + {5'd0, depth};
+            off_ka_reg <= off_tr + {5'd0, depth} + {3'd0, kb_depth};
+            off_c_reg <= off_tr + {5'd0, depth} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_x_reg <= off_tr + {4'd0, depth, 1'b0} + {3'd0, kb_depth} + {3'd0, ka_depth};
             off_ac_reg      <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, kb_depth} +
                                {3'd0, ka_depth};
-            off_keep_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth};
+            off_keep_reg <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth};
             off_pair_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth} +
                                foot_keep[8:0] - foot;
-            keep_job_reg    <= keep_reg;
-            two_job_reg     <= two_reg;
+            keep_job_reg <= keep_reg;
+            two_job_reg <= two_reg;
             start_pulse_reg <= 1'b1;
-            state_reg       <= ST_RUN;
+            state_reg <= ST_RUN;
           end
         end
 
@@ -655,7 +670,6 @@ module gb_seq_ctx #(
               decided_reg <= 1'b1;
               state_reg   <= ST_DRAIN;
             end else if (writes_done) begin
-              rots_done_reg <= rots_done_reg + 4'd1;
               if (last_pass) begin
                 decided_reg <= 1'b1;
                 state_reg   <= ST_DRAIN;
@@ -839,11 +853,10 @@ module gb_seq_ctx #(
       .start          (start_pulse_reg),
       .front_start    (front_start),
       .back_start     (back_start),
-      .tail_start     (tail_start),
       .rot            (rot_reg),
+      .wr_total       ({out_limbs, 1'b0}),
       .kb_pass        (kb_pass),
       .back_pass      (back_pass),
-      .tail_pass      (tail_pass),
       .ntt_issue      (ntt_issue),
       .bconv_issue    (bconv_issue),
       .kmac_issue     (kmac_issue),
@@ -882,8 +895,9 @@ module gb_seq_ctx #(
       .tr_use_done    (tr_use_done),
       .kmac_done      (kmac_done),
       .kmac_all       (kmac_all),
-      .kb_flight0     (kb_flight0),
-      .kb_flight1     (kb_flight1),
+      .open_ct        (open_ct),
+      .open_key0      (open_key0),
+      .open_key1      (open_key1),
       .md_intt_done   (md_intt_done),
       .md_ystep_done  (md_ystep_done),
       .md_pass_done   (md_pass_done),
@@ -898,7 +912,9 @@ module gb_seq_ctx #(
       .ac_full        (ac_full),
       .rd_issued      (rd_issued),
       .rd_done        (rd_done),
-      .wr_done        (wr_done),
+      .wr_open        (wr_open),
+      .written_passes (written_passes),
+      .pass_whole     (pass_whole),
       .rd_error       (rd_error),
       .wr_error       (wr_error),
       .fail_pass      (fail_pass),
@@ -1119,7 +1135,7 @@ module gb_seq_ctx #(
       .stop_key  (stop_kb),
       .stop_back (stop_back),
       .tail_start(tail_start),
-      .stop_tail(stop_tail),
+      .stop_tail (stop_tail),
       .logn      (logn),
       .shift     (shift),
       .base      (base_reg),
@@ -1147,14 +1163,14 @@ module gb_seq_ctx #(
       .addr_dest (dest_pass),
       .addr_bbase(bbase_pass),
       .kmac_all  (kmac_all),
-      .kb_flight0(kb_flight0),
-      .kb_flight1(kb_flight1),
+      .open_ct   (open_ct),
+      .open_key0 (open_key0),
+      .open_key1 (open_key1),
       .c_use_done(c_use_done),
       .comb_done (comb_done_tail),
-      .wr_done   (wr_done),
+      .wr_open   (wr_open),
       .write_ok  (write_ok),
-      .done_valid(dma_done_valid),
-      .done_tag  (dma_done_tag),
+      .wr_all    (wr_all),
       .key_done  (kb_pass_done),
       .cmd_valid (dma_cmd_valid),
       .cmd_data  (dma_cmd_data),

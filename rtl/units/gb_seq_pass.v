@@ -8,6 +8,7 @@ module gb_seq_pass (
     input  wire                        start,
     input  wire                        running,
     input  wire                        tail_step,
+    input  wire                        prior_written,
     input  wire                        restart,
     input  wire                        two,
     input  wire                        keep,
@@ -107,8 +108,9 @@ module gb_seq_pass (
   wire front_done = (kmac_done == kmac_total) && !front_start;
   wire back_done = (comb_done == comb_total) && !back_start;
   wire front_last = ({1'b0, front_pass} == rots - 4'd1);
+  // The front reuses the pair of the pass before the tail's, so that pass must be written
   wire front_next = two && running && front_done && !front_ahead && (front_pass == tail_pass) &&
-                    !front_last && !job_abort && front_open;
+                    prior_written && !front_last && !job_abort && front_open;
   wire back_next = two && running && back_done && front_ahead && !back_ahead && !front_start &&
                    !job_abort && back_open;
 
@@ -127,10 +129,10 @@ module gb_seq_pass (
   wire [8:0] off_pair1 = off_pair + off_acc1 - off_acc0;
   assign off_front0 = (two && front_pass[0]) ? off_pair : off_acc0;
   assign off_front1 = (two && front_pass[0]) ? off_pair1 : off_acc1;
-  assign off_back0 = (two && back_pass[0]) ? off_pair : off_acc0;
-  assign off_back1 = (two && back_pass[0]) ? off_pair1 : off_acc1;
-  assign off_tail0 = (two && tail_pass[0]) ? off_pair : off_acc0;
-  assign off_tail1 = (two && tail_pass[0]) ? off_pair1 : off_acc1;
+  assign off_back0  = (two && back_pass[0]) ? off_pair : off_acc0;
+  assign off_back1  = (two && back_pass[0]) ? off_pair1 : off_acc1;
+  assign off_tail0  = (two && tail_pass[0]) ? off_pair : off_acc0;
+  assign off_tail1  = (two && tail_pass[0]) ? off_pair1 : off_acc1;
 
   // Step the pass numbers
   // The key directory copy is read at the key b pass plus one and the Galois copy at the front

@@ -91,7 +91,7 @@ release and that have not passed here:
   and gb_seq netlists. With the gb_seq netlist as well, the top-level tests
   fail (every KS job rejected as TOO_LARGE), for a reason not yet found.
   The netlist of the whole gb_top is too large to simulate here.
-- Use case 6 misses its target: 56.1 % of eight separate key switches
+- Use case 6 misses its target: 55.8 % of eight separate key switches
   against 55 %.
 - Line and branch coverage was not measured again on this revision, two
   test plan cover points (N = 2^15 and 2^16) have not been counted, and
@@ -105,11 +105,11 @@ results, and every miss, waiver and run not made is in Known issues.
 
 | command | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every unit and on every build in `BUILDS` (default `ks ksr`) |
+| `make lint` | Verilator `-Wall` and slang on every unit and on every build in `BUILDS` (default `ks ksr`), and `verible-verilog-format --verify` on every RTL, checker and include file |
 | `make test` | every unit test, the model's self-checks, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) and a short random soak on both builds (`test-top-rand`) |
 | `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
-| `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check |
-| `make mutants-eqy` | eqy equivalence proofs of the surviving mutants that are waived as equivalent (not in CI) |
+| `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check, or through the elaboration check of its module where the table names `elab` |
+| `make mutants-eqy` | the eqy proof of M07, the surviving mutant that `make mutants` also proves equivalent (not in CI); `python3 dv/scripts/mutants.py prove M27` runs the sby miter of M27 |
 | `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets named in `COV_LONG`, for example `top-cov-long top-rings` (not in CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
 | `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
@@ -140,7 +140,7 @@ chapter of the user guide.
 
 `bash .ci/run` is the CI entry point and the test command. It checks that the
 tools it needs are on the path (Verilator 5.05x, slang, Yosys with
-`read_slang`, Verible), installs the distribution packages it calls (make,
+`read_slang`, eqy for the equivalence proof that `make mutants` runs, Verible), installs the distribution packages it calls (make,
 g++, python3, coreutils and ccache), runs `make lint` and `make elab` beside
 `make test` and then `make mutants`, and compiles through ccache. The tests
 need only Python's standard library.
@@ -175,7 +175,7 @@ state of the design than this revision, the row says so.
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact, 9 of 9 tests of `test-top-uc45` on this revision (569,983 cycles) | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
-| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 326,247 against 581,446 cycles, 56.1 % on `TOP_SEED=1` (commit 140df8a), and 326,570 against 581,437 cycles, 56.2 % (56.1 % by the records' stamps) on `TOP_SEED=2` (this revision), target missed, bit-exact; the input read once and 608 transforms; 62.8 % with the key traffic running ahead but without the per-port read limit of use case 2, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
+| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 324,611 against 581,380 cycles, 55.8 % on `TOP_SEED=1` (this revision), target missed, bit-exact; the input read once and 608 transforms; no write slot lost within rotations 2 to 7, 1,905 lost before rotation 1's first write waiting for the c reads of pass 1; 56.1 % before the tail moved on at the issue of its writes, 62.8 % without the per-port read limit, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
 | use case 6 with functional unit models (not the RTL datapath) | 284,565 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (432 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
@@ -229,10 +229,10 @@ earlier revisions and were not run again (see Known issues).
 | gb_ntt | full, earlier revision, 128 butterfly models and the gb_xpose and gb_twid models, each counted as one cell | 25,563 | 1,272,282 | 4,488 | in gb_xpose | +955 ps | `synth-ntt` |
 | gb_bconv_mac_group, gb_bconv_reduce_group | full (8 MAC lanes, 2 reducers) | 73,299 / 27,231 | 8,981 / 3,508 | 2,407 / 1,033 | 0 | +721 / +856 ps | `synth-bconv_mac_group`, `synth-bconv_reduce_group` |
 | gb_bconv | full, 32 + 32 group models and the constant generator's multiplier model | 3,274,277 | 427,558 | 117,792 | 204 | +866 ps | `synth-bconv` |
-| gb_kmac_group | full (4 lanes), 8 multiplier models | 197,038 | 24,659 | 8,191 | 0 | -484 ps (input to output port only) | `synth-kmac_group` |
-| gb_kmac | full, 16 group models | 3,324,301 | 489,159 | 167,798 | 816 | +808 ps | `synth-kmac` |
-| gb_mdown_group | full (4 lanes), 8 multiplier models | 196,878 | 24,750 | 8,588 | 0 | -297 ps (input to output port only) | `synth-mdown_group` |
-| gb_mdown | full, 16 group models and the scale multiplier model | 3,333,706 | 458,732 | 176,007 | 408 | +890 ps | `synth-mdown` |
+| gb_kmac_group | full (4 lanes), 8 multiplier models | 197,942 | 24,824 | 8,479 | 0 | +418 ps | `synth-kmac_group` |
+| gb_kmac | full, 16 group models | 3,336,865 | 491,769 | 172,442 | 816 | +826 ps | `synth-kmac` |
+| gb_mdown_group | full (4 lanes), 8 multiplier models | 197,056 | 24,806 | 8,732 | 0 | +456 ps | `synth-mdown_group` |
+| gb_mdown | full, 16 group models and the scale multiplier model | 3,336,611 | 459,703 | 178,331 | 408 | +859 ps | `synth-mdown` |
 | gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +759 ps | `synth-kexp_lane` |
 | gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +245 ps | `synth-kexp` |
 | gb_spad_bank_group, gb_spad_slice | full, 304 rows | 59,481 / 179,302 | 227,732 / 18,813 | 9,217 / 7,200 | 80 / 0 | +81 / +1,486 ps | `synth-spad_bank_group SYN_SPAD_ROWS=304`, `synth-spad_slice` |
@@ -273,7 +273,11 @@ the Design review chapter says so (R4-1, R4-3).
 | target | revision | result |
 | --- | --- | --- |
 | `test-top-uc45` | 683bd71 | 9 of 9 pass |
-| `test-top-uc6`, `TOP_SEED=1` / `2` | 140df8a / 683bd71 | 56.1 % / 56.2 %, bit-exact, target missed |
+| `test-top-uc6`, `TOP_SEED=1` / `2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact, target missed |
+| `test-seq`, `test-seq-perf` | eade38f | pass (144 checks; 5 cases, use case 6 with unit models unchanged at 284,565 cycles) |
+| `test-top-ksr` | eade38f | 27 passed, 0 failed, every rotation test of the quick suite included |
+| mutants M38 to M40 (`mutants.py run-one`) | b59f8e0 | all three killed by `test-seq` |
+| `test-top-perf`, `test-top-ks`, `test-dma`, `test-top-rot-long` | eade38f | not run to completion: `test-top-perf` was stopped in its first seed on the overloaded machine, the others were not started |
 | `test-top-perf`, `TOP_SEED` 1, 2, 3 | 140df8a | pass, figures above |
 | `test-top-rand-long` | 683bd71 | KS seeds 101 to 108 and KSR seeds 101 to 104 pass; the other 36 runs not made |
 | `test-top-uc1-13` (`UC_SHARDS=2`) | 140df8a | shard 0 passes whole; shard 1 stopped at 50 of 104 legal jobs, all bit-exact |
@@ -303,17 +307,18 @@ check. Failing tests and unkilled mutants are also listed in
 report these without failing CI.
 
 - Use case 6 misses its target after its attempts: eight hoisted rotations
-  take 56.1 % of eight separate key switches against 55 % (`test-top-uc6`,
-  `TOP_SEED=1`, 326,247 against 581,446 cycles), after 110.1 %, 67.2 % and,
-  with the key traffic running ahead across rotations, 62.8 %. With
-  `TOP_SEED=2` on this revision the share is 56.2 % (326,570 against
-  581,437 cycles). The key ports now run back
-  to back from the job's start: each carries its 221,184 key b beats in
-  about 280,000 cycles, at about 0.8 beats per cycle under the memory model's
-  random backpressure. The ModDown and write-back of the last rotation (about
-  45,000 cycles) follow, so the job cannot end much before 325,000 cycles
-  under this memory model while eight separate key switches take about
-  72,700 each. The remaining cause is therefore the key b traffic itself.
+  take 324,295 cycles from launch to record on this revision (`test-top-uc6`,
+  `TOP_SEED=1`), 324,611 against 581,380 cycles from doorbell to record, 55.8 %, after 56.1 % (326,247 against 581,446 cycles),
+  110.1 %, 67.2 % and 62.8 % on earlier designs. The lost-slot counts that
+  `test-top-uc6` prints show that the write channel uses every slot the
+  memory model offers within a rotation, and since the tail moves on at the
+  issue of its writes, also at every pass boundary after the first. The key
+  ports never lose a slot to RREADY or to the open-read limit. What remains
+  is the start of rotation 1's write-back at cycle 92,431: it waits for the
+  c reads of pass 1, which complete only once the ModDown of pass 1 is under
+  way, and that ModDown follows the ModUp and the ModDown of pass 0 on gb_ntt.
+  From there seven rotations at the write channel's 0.8 beats per cycle end
+  the job near 324,000 cycles, above the 319,795 that 55 % allows.
   A rotation job that cannot keep its digits runs its rotations one after
   another on one pair.
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
@@ -340,15 +345,16 @@ report these without failing CI.
   of a rotation job run one after another, and `top_rot` uses 1,004,598 of
   its 1,200,000-cycle budget there.
 - Timing: every unit that was synthesized on this revision (gb_cmd with KSR
-  = 1, gb_param, gb_seq, gb_dma, gb_twid and the NTT butterfly and control
-  blocks) and the gb_bconv, gb_kmac, gb_mdown and gb_kexp units, unchanged
-  since their runs, meet 2,778 ps at full size, timed hierarchically with
-  their repeated blocks as models. The group runs of gb_kmac and gb_mdown
-  miss by 484 and 297 ps, but only from an input port to an output port, on
-  a path that the unit run times between its RAM macros. gb_spad has no
-  timing yet: OpenSTA does not finish timing it alone (239,878 port bits),
-  so its paths are timed only inside gb_top by `make synth`, which has not
-  run. The 4,864-row depth of the scratchpad has not been synthesized.
+  = 1, gb_param, gb_seq, gb_dma, gb_twid, the NTT butterfly and control
+  blocks, and gb_kmac and gb_mdown with their lane groups) and the gb_bconv
+  and gb_kexp units, unchanged since their runs, meet 2,778 ps at full size,
+  timed hierarchically with their repeated blocks as models. The lane groups
+  of gb_kmac and gb_mdown register their results and meet 2,778 ps in their
+  own runs with their port budgets (+418 and +456 ps, `synth-kmac_group`,
+  `synth-mdown_group`). gb_spad has no timing yet: OpenSTA does not finish
+  timing it alone (239,878 port bits), so its paths are timed only inside
+  gb_top by `make synth`, which has not run. The 4,864-row depth of the
+  scratchpad has not been synthesized.
   gb_auto, gb_xpose and gb_ntt were not synthesized again on this revision,
   and gb_ntt not on the gb_twid model with two lane seeds per cycle. The NTT
   engine has not been placed.
@@ -385,44 +391,54 @@ report these without failing CI.
   `OUT_LANES` = 1 (36,718 cells) was stopped after placement to leave the
   memory to gb_cmd, and `make pnr-bconv_mac_group` resumes it from there.
   gb_bconv_reduce_group and the one-lane gb_kmac_group and gb_mdown_group
-  were not started. The group runs of gb_kmac and gb_mdown already miss in
-  synthesis on their input-to-output port paths, so their layouts are
-  expected to miss setup at the slow corner. gb_seq (72,271 cells) and the
+  were not started. gb_seq (72,271 cells) and the
   units listed in the Implementation chapter (Layout) are too large to
   route on this 23 GB machine and are only synthesized. Earlier gb_cmd
   attempts stopped in clock tree synthesis, when hold repair hit its buffer
   limit before the ports were timed against a register clock pin, and in
   detailed routing, killed by the out-of-memory handler.
-- Mutants: M27 (gb_spad) survives and is equivalent by argument only. eqy
-  did not finish partitioning gb_spad, even at two rows and one coefficient
-  per bank, and the first run of the sby miter in `dv/mutants/eqy/M27.sby`
-  (`python3 dv/scripts/mutants.py prove M27`) was undecided after 20
-  minutes. A second attempt gave the miter to abc pdr, but the miter no
-  longer elaborates on this revision: it renames `access_wdata_reg`, which
-  gb_spad no longer has (its top level keeps `access_valid_reg` and
-  `access_write_reg` but no data register), and yosys stopped with
-  `Object access_wdata_reg not found` after 14 minutes of reading and
-  flattening on the loaded machine, before the engine started. Neither
-  attempt decided anything, and the miter must be rebuilt around the
-  register that `write_en` now enables. M30 (gb_keccak_round) makes the
-  simulator stop on a combinational loop, which is not a kill. Both waivers
-  are used. M07 (gb_cmd) is proved equivalent by `make mutants-eqy`, and M16
-  (gb_kmac) is equivalent by argument only. M18's line left gb_mdown with
-  its hand-written output queue, and M28's line left gb_spad's arbiter, so
-  their rows were dropped; M33 was written for the new arbiter. M31 and M32,
-  drawn for the rotation path of gb_seq, and M34 to M37, drawn for its key
-  streams and pass control, run in `make mutants` against gb_seq's unit test
-  (`test-seq` kills M34 to M37 on this revision, where M36 survived before the
-  per-port read limits), because a top-level build for each mutant does not
-  fit CI's time. Outside CI, on
-  this revision, `mutants.py run-one` ran M31 and M34 to M37 once each
-  against the nine rotation tests of `test-top-ksr` (`TOP_TESTS`). M34 to
-  M37 were all killed in `top_rot`, the first of them: M34 by the watchdog
-  (the job hangs, 1,200,001 cycles), M35 by a failed check after 154,003
-  cycles, M36 by `a_dma_in_job` and M37 by `a_pass_order`. M31 survived all
-  nine, as it had the seven run on an earlier revision, and M32 was not run
-  again. Both are killed by `top_long_rot_ranges` of `test-top-long-rules`
-  (an overlapping output range accepted with status OK).
+- Mutants: M16 (gb_kmac) and M27 (gb_spad) survive their unit tests and are
+  the two waivers, both equivalent by argument only. M07 (gb_cmd) also
+  survives, but `make mutants` proves it equivalent with eqy again in every
+  run. eqy does not finish partitioning gb_spad, so M27 has an sby miter
+  (`dv/mutants/eqy/M27.sby`, `python3 dv/scripts/mutants.py prove M27`),
+  now built around the line slices' write-data register that `write_en`
+  enables, at two rows and one coefficient per bank. Its one run on this
+  revision was undecided: yosys took 14 minutes to build the model on the
+  loaded machine, and abc pdr had reached frame 2 without a verdict when the
+  40-minute limit stopped it. M30 (gb_keccak_round) leaves a combinational
+  loop that stops Verilator, so its row names the elaboration check instead
+  of `test-kexp`. The check elaborates gb_keccak_round with the script of
+  `make elab` and kills M30 with 64 logic loops through the iota XOR on
+  `state_out[63:0]`. `make elab` on both builds of a mutated copy was tried
+  and did not finish, because the out-of-memory handler killed both yosys
+  runs. `make mutants` of gb_kexp, gb_cmd and gb_spad passed 8 of 8 on this
+  revision. M18's line left gb_mdown with its hand-written output queue,
+  and M28's line left gb_spad's arbiter, so their rows were dropped; M33 was
+  written for the new arbiter. M31 and M32, drawn for the rotation path of
+  gb_seq, and M34 to M37, drawn for its key streams and pass control, run in
+  `make mutants` against gb_seq's unit test (`test-seq` kills M34 to M37 on
+  this revision, where M36 survived before the per-port read limits),
+  because a top-level build for each mutant does not fit CI's time. Outside
+  CI, on this revision, `mutants.py run-one` ran M31 and M34 to M37 once
+  each against the nine rotation tests of `test-top-ksr` (`TOP_TESTS`). M34
+  to M37 were all killed in `top_rot`, the first of them: M34 by the
+  watchdog (the job hangs, 1,200,001 cycles), M35 by a failed check after
+  154,003 cycles, M36 by `a_dma_in_job` and M37 by `a_pass_order`. M31
+  survived all nine, as it had the seven run on an earlier revision. M32 is
+  killed by `top_long_rot_ranges` of `test-top-long-rules` on this revision:
+  the test fails after 106,755 cycles, and it passes unmutated in 93,945
+  cycles. M31 was not run against it on this revision, and on an earlier
+  revision it was killed there (an overlapping output range accepted with
+  status OK).
+- `make lint` fails its Verible check on this revision. `verible-verilog-format
+  --verify` rejects gb_ntt.v, gb_ntt_sched.v, gb_seq_const.v, gb_seq_ctx.v,
+  gb_seq_dma_gen.v, gb_seq_pass.v, gb_twid.v and gb_xpose.v, the checkers
+  gb_ntt_chk.sv, gb_perf_chk.sv and gb_seq_chk.sv, and the include file
+  gb_defs.vh, and every other check of `make lint` passes (235 passed, 12
+  failed). The eleven RTL and checker files have pending changes and are to
+  be formatted with them. Formatting gb_defs.vh would close up the aligned
+  values of its `` `define `` lines.
 - The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) has a
   directed test, `top_review_abort_pair_sweep`
   (`make test-top-ksr TOP_TESTS=top_review_abort_pair_sweep`, 16 offsets,
@@ -454,11 +470,10 @@ report these without failing CI.
   follows the job's reads count input reads only, because the next rotation's
   key b and c reads are in flight during a rotation's write-back by design.
   The per-rotation rule is covered end to end by the rotation error tests.
-- gb_seq counts its open reads in two places: key b reads per key port in
-  gb_seq_board, and ciphertext reads inside gb_seq_dma_gen from the
-  completion tags. One counter per port in gb_seq_board would serve both.
-  The limit itself would be better placed in gb_dma, as per-engine command
-  intake with a ready per port, than as credits kept by gb_seq.
+- The open-read limit is kept as credits in gb_seq, one counter per port in
+  gb_seq_board, and gb_seq_chk checks it against the read engine queue of
+  gb_dma. It would be better placed in gb_dma, as per-engine command intake
+  with a ready per port.
 - Key expansion runs at 167.91 bytes per cycle, 99.95 % of 168, because a lane
   is offered one cycle after it goes idle and loses a round when two lanes
   finish in the same cycle. Its test accepts this with a stated tolerance.
