@@ -546,6 +546,13 @@ void Env::save_harness(CheckpointWriter& w) const {
     w.str(kv.first);
     w.pod(kv.second);
   }
+  for (const SlotCounts& counts : slots_lost) {
+    w.pod(uint64_t(counts.size()));
+    for (const auto& kv : counts) {
+      w.str(kv.first);
+      w.pod(kv.second);
+    }
+  }
 
   // Memories and ports
   mem.save(w);
@@ -613,6 +620,15 @@ void Env::load_harness(CheckpointReader& r) {
     std::string k;
     r.str(k);
     r.pod(marks[k]);
+  }
+  for (SlotCounts& counts : slots_lost) {
+    counts.clear();
+    n = r.get<uint64_t>();
+    for (uint64_t i = 0; i < n; i++) {
+      std::string k;
+      r.str(k);
+      r.pod(counts[k]);
+    }
   }
 
   mem.load(r);
