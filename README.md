@@ -283,7 +283,11 @@ the Design review chapter says so (R4-1, R4-3).
 | `test-top-uc1-13` (`UC_SHARDS=2`) | 140df8a | shard 0 passes whole; shard 1 stopped at 50 of 104 legal jobs, all bit-exact |
 | `test-top-long` | 140df8a | stopped in the use-case-1 sweep at 65 of 120 jobs |
 | `top_rot_n16_r8` of `test-top-rot-long` | 140df8a | killed at about cycle 300,000 of 30 million |
-| `test-top-rot-n16-r8` (`top_rot_n16_r8`) | c32de1d (the RTL of 03f83ac) | running, first of eight outputs written by cycle 3,636,000; continued with `RESUME=1` (see Known issues) |
+| `test-top-rot-n16-r8` (`top_rot_n16_r8`) | c32de1d (the RTL of 03f83ac) | not finished: first of eight outputs written by cycle 3,636,000; the process was paused and then ended without a result at about cycle 5,020,000, and `RESUME=1` continues it from its checkpoint at cycle 4,716,000 |
+| `test-top-commit-race` | f168d57 | pass, 49 launches swept across commits (33 got the old image, 16 the new one), each exact under its record's generation, 377,649 cycles; cover point hit once |
+| `test-top-uc45` | f168d57 | 9 of 9 pass (569,371 cycles) |
+| `test-top-rings`, `test-top-corners`, `test-top-long-rules` | f168d57 | not finished: the first builds of `test-top-corners` and `test-top-long-rules` were killed, and the runs were still going when this revision was recorded |
+| `test-top-uc3`, `test-top-cov-long`, `test-top-rand-long`, `test-ntt-long`, `test-auto-long`, `test-top-uc1-13`, `test-top-long` | f168d57 | not run: their builds were stopped to leave memory to the targets above and to CI |
 | `test-model-long` | 03f83ac | pass, 246 of 246 sweep checks |
 | `test-top-cov-long` (with coverage) | 683bd71 | 8 of 8 pass |
 | review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
@@ -335,8 +339,10 @@ report these without failing CI.
   while the model computes the expected outputs and 1.1 GB while it
   simulates, and each checkpoint takes 1.06 GB and 4 to 18 seconds to write. A run started on
   commit c32de1d, whose RTL is that of commit 03f83ac, had written the first
-  of its eight outputs by cycle 3,636,000 and was still running when this
-  revision was recorded, so whether the job is bit-exact is not known. The
+  of its eight outputs by cycle 3,636,000. It ended without a result at about
+  cycle 5,020,000 while it was paused on the shared machine, so whether the
+  job is bit-exact is not known, and `RESUME=1` continues it from its
+  checkpoint at cycle 4,716,000. The
   starts on commit 140df8a were stopped after 3.7 million cycles and killed,
   most likely by the out-of-memory handler, at about cycle 300,000.
   `top_rot_n16_r1` passed, and so did the rotations on the one-limb-ring
