@@ -286,7 +286,9 @@ the Design review chapter says so (R4-1, R4-3).
 | `test-top-rot-n16-r8` (`top_rot_n16_r8`) | c32de1d (the RTL of 03f83ac) | not finished: first of eight outputs written by cycle 3,636,000; the process was paused and then ended without a result at about cycle 5,020,000, and `RESUME=1` continues it from its checkpoint at cycle 4,716,000 |
 | `test-top-commit-race` | f168d57 | pass, 49 launches swept across commits (33 got the old image, 16 the new one), each exact under its record's generation, 377,649 cycles; cover point hit once |
 | `test-top-uc45` | f168d57 | 9 of 9 pass (569,371 cycles) |
-| `test-top-rings`, `test-top-corners`, `test-top-long-rules` | f168d57 | not finished: the first builds of `test-top-corners` and `test-top-long-rules` were killed, and the runs were still going when this revision was recorded |
+| `test-top-corners` | f168d57 | 4 of 4 pass (dnum = 1, short last digit, rescale at level 1, inputs at q-1), on its second start after its first build was killed |
+| `test-top-rings` | f168d57 | `top_ring_14`, `top_ring_15` and `top_ring_16` pass; `top_ring_16_max` was still running when this revision was recorded |
+| `test-top-long-rules` | f168d57 | not run: its first build was killed and its second was still compiling when this revision was recorded |
 | `test-top-uc3`, `test-top-cov-long`, `test-top-rand-long`, `test-ntt-long`, `test-auto-long`, `test-top-uc1-13`, `test-top-long` | f168d57 | not run: their builds were stopped to leave memory to the targets above and to CI |
 | `test-model-long` | 03f83ac | pass, 246 of 246 sweep checks |
 | `test-top-cov-long` (with coverage) | 683bd71 | 8 of 8 pass |
