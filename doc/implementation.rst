@@ -855,8 +855,7 @@ builds the KSR top level exactly as ``test-top-ksr`` does (``SPAD_ROWS`` =
 304, the same harness, memory models and C++ model), with the synthesized
 netlists of the control units ``gb_cmd``, ``gb_seq`` and ``gb_param`` in
 place of their RTL. Every other unit stays RTL. ``GATE_TOP_UNITS`` names the
-units to replace (``cmd seq`` by default, ``"cmd seq param"`` for all
-three).
+units to replace (all three by default).
 
 Run ``make gate-top-synth`` first. It calls ``make synth-UNIT`` for each unit
 with ``SYN_SPAD_ROWS=304`` and writes the results under
@@ -966,6 +965,17 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
    * - Icarus from unknown state with the three netlists
        (``gate-top-reset GATE_TOP_UNITS="cmd seq param"``, commit 03f83ac)
      - the same three checks pass, in 5 minutes and 2.8 GB
+   * - netlists of ``make gate-top-synth`` on commit 6c4c9df, which has the
+       ``gb_seq`` RTL of use case 6 and the flip-flop model
+     - ``gb_cmd`` 28,606 cells, slack +429.7 ps; ``gb_seq`` 75,253 cells
+       and 16 RAM macros, 10,402 flops, slack +547.3 ps; ``gb_param``
+       126,102 cells and 492 RAM macros, slack +517.1 ps
+   * - Icarus from unknown state with these netlists (``gate-top-reset``)
+     - the same three checks pass
+   * - Verilator top-level tests with these netlists (``gate-top-sim``)
+     - ``top_ks``, ``top_mem_error``, ``top_abort`` and ``top_rot`` pass
+       bit-exactly, 4 of 4, in 48 minutes of build and run at a peak of
+       4.9 GB
 
 The Verilator model is compiled in 32 groups (``GATE_TOP_GROUPS``), because
 the default of one group per compile job needed more memory per compiler than
@@ -986,10 +996,11 @@ Not yet run
   started once the last of them exists.
 - ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` on the current RTL, that is with
   their blocks as models.
-- ``gb_dma``, ``gb_seq``, ``gb_kmac_group``, ``gb_mdown_group``, ``gb_kmac``
-  and ``gb_mdown`` on the RTL of the work that changes them (a register on
-  the lane-group port path, use case 6), which had not been merged. Their
-  models are built from the RTL of this revision.
+- The models of ``gb_seq`` at 4,864 rows, ``gb_kmac_group``,
+  ``gb_mdown_group``, ``gb_kmac`` and ``gb_mdown`` on the RTL of this
+  revision. ``gb_kmac_group`` and ``gb_mdown_group`` were timed on it with
+  ``synth-UNIT`` (Results), but the models of the chain were built before
+  the register on their port path.
 - The runs made before commit 30acb31 have not been timed again with the
   port buffers of ``syn/sta.tcl`` (``make sta-UNIT``).
 - ``make pnr`` as a whole. Of its units only ``gb_modmul``,
@@ -997,9 +1008,6 @@ Not yet run
   (``KSR`` = 0, earlier commit) have been signed off, and none of the
   reduced forms and blocks of this revision (Layout).
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
-  to simulate here, and the top-level tests with the ``gb_cmd``, ``gb_seq``
-  and ``gb_param`` netlists after the flip-flop fix
-  (``gate-top-sim GATE_TOP_UNITS="cmd seq param"``), which waited for the
-  machine's large-build lock. Apart from the reset check of ``gb_seq`` and
-  ``gb_param`` in ``gate-top-reset`` and the replay of ``gb_seq``, no unit
-  other than ``gb_modmul`` and ``gb_cmd`` has been simulated as a netlist.
+  to simulate here. Apart from ``gb_cmd``, ``gb_seq`` and ``gb_param`` in
+  ``gate-top`` and ``gb_modmul`` in ``gate-modmul``, no unit has been
+  simulated as a netlist.

@@ -86,15 +86,19 @@ Gate-level tests
 The release check of the synthesized netlist runs on the control units,
 because the netlist of the whole top level is too large to simulate. You run
 it with ``make gate-top-synth`` and then ``make gate-top``. The KSR top level
-of ``test-top-ksr`` is built with the netlists of ``gb_cmd`` and ``gb_seq``
-in place of their RTL. ``top_ks``, ``top_rot``, ``top_mem_error`` and
+of ``test-top-ksr`` is built with the netlists of ``gb_cmd``, ``gb_seq``
+and ``gb_param`` in place of their RTL. ``top_ks``, ``top_rot``, ``top_mem_error`` and
 ``top_abort`` then run on it in Verilator against the C++ model, and the same
 design is started from unknown state in Icarus and must leave reset with
 every control output known. ``make gate-UNIT`` runs a unit's own testbench
 on its netlist in the same way, for ``gb_modmul`` and ``gb_cmd``.
 
 The bound checkers of a unit that runs as a netlist cannot bind to it and are
-left out, apart from the AXI4-Lite checker on the ports of ``gb_cmd``.
+left out, apart from the AXI4-Lite checker on the ports of ``gb_cmd``. In
+Verilator the netlist's flip-flops come from a model in ``dv/gate`` that
+updates with a nonblocking assignment, because Verilator runs the library's
+flip-flop primitive with blocking updates and lets one flop see another's
+new value on the same edge.
 Verilator simulates two states, so only the Icarus run can show an unknown
 value, and it covers only reset and the first register reads after it. How
 the netlists are prepared and what was run is given in the Implementation

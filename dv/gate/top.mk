@@ -1,5 +1,5 @@
 # Top-level tests on the netlists of the control units
-GATE_TOP_UNITS ?= cmd seq
+GATE_TOP_UNITS ?= cmd seq param
 GATE_TOP_ROWS := $(SPAD_ROWS_PNR)
 GATE_TOP_TESTS ?= top_ks,top_rot,top_mem_error,top_abort
 GATE_TOP_BUILD = $(BUILD)/gate/top

@@ -92,13 +92,12 @@ release and that have not passed here:
   after the small blocks. The other rows of the layout table have not been
   run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose and the lanes of
   gb_twid have no layout form.
-- The synthesized netlist has passed top-level tests with the gb_cmd
-  netlist in place of its RTL, and reset from unknown state with the gb_cmd,
-  gb_seq and gb_param netlists. The top-level tests with the gb_seq netlist
-  failed because Verilator ran the library's flip-flops with blocking
-  updates. That is fixed, but the tests have not been run again with the
-  three netlists. The netlist of the whole gb_top is too large to simulate
-  here.
+- The synthesized netlists of the control units gb_cmd, gb_seq and
+  gb_param pass the top-level tests `top_ks`, `top_rot`, `top_mem_error`
+  and `top_abort` bit-exactly in place of their RTL and leave reset from
+  unknown state with every control output known (`gate-top`). The netlist
+  of the whole gb_top is too large to simulate here, so the datapath units
+  have not been run as netlists.
 - Use case 6 misses its target: 55.8 % of eight separate key switches
   against 55 %.
 - Line and branch coverage was not measured again on this revision, two
@@ -133,7 +132,7 @@ results, and every miss, waiver and run not made is in Known issues.
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
 | `make pnr-UNIT`, `make pnr`, `make pnr-table` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners, and the layout rows below |
 | `make gate-UNIT`, `make gate` | the unit test on the netlist of `make synth-UNIT` with the ASAP7 cell models in Verilator, and reset from unknown state in Icarus (gb_modmul and gb_cmd) |
-| `make gate-top-synth`, `make gate-top` | the KSR top level of `test-top-ksr` with the gb_cmd and gb_seq netlists (and gb_param with `GATE_TOP_UNITS="cmd seq param"`) in place of their RTL: `top_ks`, `top_rot`, `top_mem_error` and `top_abort` in Verilator (`gate-top-sim`), and reset from unknown state in Icarus (`gate-top-reset`) |
+| `make gate-top-synth`, `make gate-top` | the KSR top level of `test-top-ksr` with the gb_cmd, gb_seq and gb_param netlists (`GATE_TOP_UNITS`) in place of their RTL: `top_ks`, `top_rot`, `top_mem_error` and `top_abort` in Verilator (`gate-top-sim`), and reset from unknown state in Icarus (`gate-top-reset`) |
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
 (`SPAD_ROWS` = 304), from one flow configuration and one SDC in `syn/`,
@@ -208,7 +207,7 @@ state of the design than this revision, the row says so.
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
-| KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the gb_cmd, gb_seq (74,886 cells, 16 RAM macros) and gb_param (126,102 cells, 492 RAM macros) netlists of commit 03f83ac's RTL, reset from unknown state in Icarus leaves every port idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param known after it; with the gb_cmd netlist (28,606 cells) and gb_seq as RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator; with the gb_seq netlist as well they have not passed (see Known issues) | one top-level test passes, every control output known after reset | `gate-top-reset GATE_TOP_UNITS="cmd seq param"`, `gate-top-sim GATE_TOP_UNITS=cmd` |
+| KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of commit 6c4c9df's RTL (gb_cmd 28,606 cells, gb_seq 75,253 cells and 16 RAM macros, gb_param 126,102 cells and 492 RAM macros), `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator (4 of 4, 48 minutes to build and run, 4.9 GB), and from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
 | CI (`bash .ci/run`) in a fresh clone with an empty HOME | 22.7 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures), with two layout runs and one synthesis at the lowest scheduling priority on the same machine; 57.6 minutes on two cores (`taskset -c 0,1`, the same code, 203 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
@@ -345,7 +344,7 @@ run is older.
 | `gate-top-reset GATE_TOP_UNITS="cmd seq param"` | 03f83ac | pass |
 | `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a, 03f83ac | 4 of 4 pass |
 | `gate-top-sim` (gb_cmd and gb_seq netlists) | 03f83ac | `top_ks` and `top_mem_error` fail, cause fixed in ecbd30e |
-| `gate-top-sim GATE_TOP_UNITS="cmd seq param"` | ecbd30e | not run, because other runs held the large-build lock for the whole session |
+| `gate-top-synth`, `gate-top-reset`, `gate-top-sim` with `GATE_TOP_UNITS="cmd seq param"` | 6c4c9df (the gb_cmd and gb_seq RTL of this revision; gb_param before its `SLOTS` parameter) | netlists +429.7, +547.3 and +517.1 ps; reset check passes; 4 of 4 top-level tests pass bit-exactly |
 | `gate-modmul` | ecbd30e | pass |
 | `gate-cmd` after `synth-cmd SYN_PARAMS="KSR 0"` | 3c0ccbd | pass, 10,682 checks; on the default KSR = 1 netlist the CONFIG check fails |
 | `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
@@ -425,23 +424,18 @@ report these without failing CI.
   were built before the lane-group register and must be built again.
 - The release check of the synthesized netlist is made on the control units
   only, because the netlist of the whole gb_top is too large to simulate.
-  On commit 03f83ac, `top_ks`, `top_rot`, `top_mem_error` and `top_abort`
-  pass bit-exactly with the gb_cmd netlist in the KSR top level
-  (`gate-top-sim GATE_TOP_UNITS=cmd`), and reset from unknown state in
-  Icarus passes with the gb_cmd, gb_seq and gb_param netlists
-  (`gate-top-reset GATE_TOP_UNITS="cmd seq param"`). With the gb_seq
-  netlist in Verilator (`gate-top-sim`), every KS job ended at once with
-  TOO_LARGE. The netlist was right: Verilator ran the library's flip-flop
-  primitive with blocking updates, so some flops took another flop's new
-  value on the same edge. Verilator now uses a nonblocking flip-flop model
-  from dv/gate (commit ecbd30e). With it the gb_seq netlist, driven by the
-  inputs that its RTL received in `top_ks`, `top_mem_error`, `top_rot` and
-  `top_abort`, gives the RTL's outputs in every cycle (a replay that is not
-  a make target).
-  The whole top-level run with the three netlists (`gate-top-sim
-  GATE_TOP_UNITS="cmd seq param"`) has not been made, because it needs the
-  machine's large-build lock, which other runs held. gb_modmul and gb_cmd
-  pass their unit tests as netlists (`gate-modmul`, `gate-cmd`).
+  With the gb_cmd, gb_seq and gb_param netlists of commit 6c4c9df's RTL,
+  `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly and
+  reset from unknown state passes (`gate-top`). The earlier failure with the
+  gb_seq netlist (every KS job ended at once with TOO_LARGE) came from
+  Verilator, which ran the library's flip-flop primitive with blocking
+  updates, so some flops took another flop's new value on the same edge.
+  Verilator now uses a nonblocking flip-flop model from dv/gate, and a
+  netlist that uses any other sequential cell fails to build. The netlists
+  were synthesized before gb_param_store gained its `SLOTS` parameter
+  (default 8, the same logic). `gate-cmd` expects the CONFIG value of
+  KSR = 0 and passes only on a netlist synthesized with
+  `SYN_PARAMS="KSR 0"`.
 - Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead and gb_cmd are
   routed and signed off at both corners (layout table). gb_cmd was laid out
   with KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN
