@@ -177,7 +177,7 @@ state of the design than this revision, the row says so.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| KS job, N = 2^12, l = 3, K = 2, dnum = 2, with / without rescale | 10,822 / 11,061 cycles, bit-exact | | `test-top-ks` |
+| KS job, N = 2^12, l = 3, K = 2, dnum = 2, with / without rescale | 9,316 / 9,099 cycles, bit-exact (commit 5237e54) | | `test-top-ks` |
 | use case 1 at N = 2^12: every legal level 1..24 and dnum in {1,2,3,4,6} | 106 legal pairs bit-exact, the 14 with alpha > K rejected (run before the rotation overlap in gb_seq) | all legal pairs bit-exact | `test-top-long` (top_uc1_sweep) |
 | use case 1 at N = 2^13, with and without rescale | 212 legal jobs bit-exact and the 28 with alpha > K rejected, on the design before the NTT, DMA and sequencer changes of commit 140df8a. On commit 140df8a one run was stopped at 171 of the 212 (28 rejections), and a run in two shards (`UC_SHARDS=2`) at 158 of the 212 with 20 rejections, all bit-exact: shard 0 passed whole (108 legal jobs bit-exact, its 12 rejections, 6,174,892 cycles) and shard 1 was stopped at 50 of its 104 | all legal pairs bit-exact | `test-top-uc1-13` |
 | use case 1, reference model: CRT error of c0' + c1'*s at N = 2^12 and 2^13 | 90 to 200 against a bound of 780 (plain) and 845 (fused) at K = 12 | within the stated bound | `test-model-long` |
