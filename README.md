@@ -187,7 +187,7 @@ state of the design than this revision, the row says so.
 | random soak, long run at the 4 MiB scratchpad | on this revision seeds 101 to 108 on the KS build and seeds 101 to 104 on the KSR build pass (1,248 descriptors), and KSR seed 107 hangs on a KS job with a read error (see Known issues). On commit a03b269 seeds 101 to 114 on the KS build (1,456 descriptors) and 101 to 110 except 107 on the KSR build passed | | `test-top-rand-long`, `test-top-rand-ksr107` |
 | launch limits, rotation output ranges, record write errors, a full ring during an abort | 5 of 5 as specified; jobs that fill the scratchpad exactly bit-exact | | `test-top-long-rules` |
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
-| use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 22 of 24 | 70,969 / 71,033 / 70,881 cycles per job, NTT utilization 93.9 % / 93.9 % / 93.9 % by NTT_BUSY (93.8 % / 93.7 % / 93.9 % by 66,560 busy cycles per job) with `TOP_SEED` 1 / 2 / 3, 24 of 24 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` |
+| use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 22 of 24 | 71,072 / 71,183 / 71,146 cycles per job, NTT utilization 93.88 % / 93.75 % / 93.69 % by NTT_BUSY (93.65 % / 93.51 % / 93.55 % by 66,560 busy cycles per job) with `TOP_SEED` 1 / 2 / 3 on commit f168d57, 24 of 24 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` |
 | use case 2 with functional unit models (not the RTL datapath) | 68,024 cycles per job, NTT busy 99.7 % | | `test-seq-perf` |
 | use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation, no commit lost, illegal images rejected; at most 17 extra idle cycles per slot change | at most 1,500 | `test-top-uc3` |
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact, 9 of 9 tests of `test-top-uc45` on this revision (569,983 cycles) | | `test-top-ks`, `test-top-uc45` |
@@ -314,7 +314,7 @@ run is older.
 | --- | --- | --- |
 | `test-top-uc6`, `TOP_SEED=1,2` | f168d57 | 55.8 % / 55.8 % (324,398 and 324,542 against 581,452 and 581,559 cycles), bit-exact, target missed |
 | `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
-| `test-top-perf`, `TOP_SEED=1` | f168d57 | pass: 71,072 cycles per job, 93.88 % by NTT_BUSY, 24 of 24 bit-exact |
+| `test-top-perf`, `TOP_SEED=1,2,3` | f168d57 | pass: 71,072 / 71,183 / 71,146 cycles per job, 93.88 % / 93.75 % / 93.69 % by NTT_BUSY, 24 of 24 bit-exact on each |
 | `test-seq`, `test-seq-perf` | eade38f | pass (144 checks; 5 cases, use case 6 with unit models unchanged at 284,565 cycles) |
 | `test-top-ksr`, `test-top-ks` | eade38f / 12fd60e | 27 passed; 19 passed, 0 failed |
 | `test-kmac`, `test-mdown`, `test-top-perf TOP_SEED=1` | 12fd60e | 22 and 37 passed; 71,072 cycles per job, 93.88 % |
