@@ -192,7 +192,7 @@ state of the design than this revision, the row says so.
 | use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation, no commit lost, illegal images rejected; at most 17 extra idle cycles per slot change | at most 1,500 | `test-top-uc3` |
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact, 9 of 9 tests of `test-top-uc45` on this revision (569,983 cycles) | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
-| largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 3,595,301 cycles (run before the digits were kept across rotations) | runs | `test-top-rot-long` |
+| largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 2,903,999 cycles (commit f168d57) | runs | `test-top-rot-long` |
 | use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 324,398 against 581,452 cycles, 55.8 % on `TOP_SEED=1`, and 324,542 against 581,559 cycles, 55.8 % on `TOP_SEED=2` (commit f168d57), target missed, bit-exact; the input read once and 608 transforms; no write slot lost within rotations 2 to 7, 1,905 lost before rotation 1's first write waiting for the c reads of pass 1; 56.1 % before the tail moved on at the issue of its writes, 62.8 % without the per-port read limit, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
 | use case 6 with functional unit models (not the RTL datapath) | 284,565 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (432 cycles per limb at 2^13) | | `test-ntt` |
@@ -315,6 +315,7 @@ run is older.
 | `test-top-uc6`, `TOP_SEED=1,2` | f168d57 | 55.8 % / 55.8 % (324,398 and 324,542 against 581,452 and 581,559 cycles), bit-exact, target missed |
 | `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
 | `test-top-perf`, `TOP_SEED=1,2,3` | f168d57 | pass: 71,072 / 71,183 / 71,146 cycles per job, 93.88 % / 93.75 % / 93.69 % by NTT_BUSY, 24 of 24 bit-exact on each |
+| `test-top-rot-long` without `top_rot_n16_r8` | f168d57 | `top_rot_n16_r1` (2,903,999 cycles), `top_review_kept_offsets` and `top_rot_recompute` pass, and on the one-limb-ring build `top_rot`, `top_rot_key_error` and `top_rot_mixed` pass; `top_rot_key_error_ahead` was still running when this revision was recorded |
 | `test-seq`, `test-seq-perf` | eade38f | pass (144 checks; 5 cases, use case 6 with unit models unchanged at 284,565 cycles) |
 | `test-top-ksr`, `test-top-ks` | eade38f / 12fd60e | 27 passed; 19 passed, 0 failed |
 | `test-kmac`, `test-mdown`, `test-top-perf TOP_SEED=1` | 12fd60e | 22 and 37 passed; 71,072 cycles per job, 93.88 % |
