@@ -208,7 +208,7 @@ state of the design than this revision, the row says so.
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
 | KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of commit 6c4c9df's RTL (gb_cmd 28,606 cells, gb_seq 75,253 cells and 16 RAM macros, gb_param 126,102 cells and 492 RAM macros), `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator (4 of 4, 48 minutes to build and run, 4.9 GB), and from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
-| CI (`bash .ci/run`) in a fresh clone with an empty HOME | 22.7 minutes on eight cores on this revision's code (203 checks, 0 failed, 2 known failures), with two layout runs and one synthesis at the lowest scheduling priority on the same machine; 57.6 minutes on two cores (`taskset -c 0,1`, the same code, 203 checks, 0 failed) | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
+| CI (`bash .ci/run`) in a fresh clone with an empty HOME | 68 minutes on eight cores on commit 5237e54 (310 checks, 0 failed), while synthesis, layout and top-level simulations kept the machine at a load of 15 to 30; 22.7 minutes on eight cores and 57.6 minutes on two cores (`taskset -c 0,1`) on the previous revision, with less beside it | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
 buffering. Every unit is synthesized at full size. Repeated blocks (lane
@@ -558,12 +558,13 @@ report these without failing CI.
   the gb_dma tag instead of bit 6 until commit cd8001e, so their hits in runs
   before it, including the `make test` hit of `c_rderr_key1_slverr_kmac`,
   are not valid.
-- CI takes 22.7 minutes on eight cores on this revision's code, against an
-  aim of about 15, measured while two layout runs and one synthesis ran at
-  the lowest priority on the same machine. The quick top-level suites and
-  the short soak are the longest part (12 to 18 minutes each, side by side),
-  followed by the mutants (about 4 minutes). On two cores (`taskset`) the
-  same code takes 57.6 minutes.
+- CI took 68 minutes on eight cores on commit 5237e54, against an aim of
+  about 15, while synthesis, layout and top-level simulations kept the
+  machine at a load of 15 to 30, and 22.7 minutes on the previous revision
+  with less beside it. The quick top-level suites and the short soak are the
+  longest part (12 to 18 minutes each on a quiet machine, side by side),
+  followed by the mutants. On two cores (`taskset`) the previous revision
+  took 57.6 minutes; this revision was not timed on two cores.
 
 ## Layout
 
