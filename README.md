@@ -315,7 +315,7 @@ run is older.
 | `test-top-uc6`, `TOP_SEED=1,2` | f168d57 | 55.8 % / 55.8 % (324,398 and 324,542 against 581,452 and 581,559 cycles), bit-exact, target missed |
 | `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
 | `test-top-perf`, `TOP_SEED=1,2,3` | f168d57 | pass: 71,072 / 71,183 / 71,146 cycles per job, 93.88 % / 93.75 % / 93.69 % by NTT_BUSY, 24 of 24 bit-exact on each |
-| `test-top-rot-long` without `top_rot_n16_r8` | f168d57 | `top_rot_n16_r1` (2,903,999 cycles), `top_review_kept_offsets` and `top_rot_recompute` pass, and on the one-limb-ring build `top_rot`, `top_rot_key_error` and `top_rot_mixed` pass; `top_rot_key_error_ahead` was still running when this revision was recorded |
+| `test-top-rot-long` without `top_rot_n16_r8` | f168d57 | `top_rot_n16_r1` (2,903,999 cycles), `top_review_kept_offsets` and `top_rot_recompute` pass, and on the one-limb-ring build `top_rot`, `top_rot_key_error`, `top_rot_mixed` and `top_rot_key_error_ahead` pass |
 | `test-auto-long` | c3574fa (this revision) | 25,549 passed, 0 failed |
 | `top-mem`, `test-top-ks`, `test-top-ksr`, `test-top-rand` (the top-level targets of `make test`) | cd8effb, the merge of the checkpointing harness | pass, in a fresh clone |
 | `test-seq`, `test-seq-perf` | eade38f | pass (144 checks; 5 cases, use case 6 with unit models unchanged at 284,565 cycles) |
