@@ -316,6 +316,8 @@ run is older.
 | `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
 | `test-top-perf`, `TOP_SEED=1,2,3` | f168d57 | pass: 71,072 / 71,183 / 71,146 cycles per job, 93.88 % / 93.75 % / 93.69 % by NTT_BUSY, 24 of 24 bit-exact on each |
 | `test-top-rot-long` without `top_rot_n16_r8` | f168d57 | `top_rot_n16_r1` (2,903,999 cycles), `top_review_kept_offsets` and `top_rot_recompute` pass, and on the one-limb-ring build `top_rot`, `top_rot_key_error`, `top_rot_mixed` and `top_rot_key_error_ahead` pass |
+| `test-top-uc3` | c3574fa (this revision) | pass: 200 jobs bit-exact under their generations, 29 legal and 4 illegal loads, a slot change adds 8 and 6 idle datapath cycles (limit 1,500) |
+| `test-top-long-rules` | f168d57 | 5 of 5 pass |
 | `test-auto-long` | c3574fa (this revision) | 25,549 passed, 0 failed |
 | `top-mem`, `test-top-ks`, `test-top-ksr`, `test-top-rand` (the top-level targets of `make test`) | cd8effb, the merge of the checkpointing harness | pass, in a fresh clone |
 | `test-seq`, `test-seq-perf` | eade38f | pass (144 checks; 5 cases, use case 6 with unit models unchanged at 284,565 cycles) |
@@ -336,8 +338,7 @@ run is older.
 | `test-top-uc45` | f168d57 | 9 of 9 pass (569,371 cycles) |
 | `test-top-corners` | f168d57 | 4 of 4 pass (dnum = 1, short last digit, rescale at level 1, inputs at q-1), on its second start after its first build was killed |
 | `test-top-rings` | f168d57 | `top_ring_14`, `top_ring_15` and `top_ring_16` pass; `top_ring_16_max` was still running when this revision was recorded |
-| `test-top-long-rules` | f168d57 | not run: its first build was killed and its second was still compiling when this revision was recorded |
-| `test-top-uc3`, `test-top-cov-long`, `test-top-rand-long`, `test-ntt-long`, `test-auto-long`, `test-top-uc1-13`, `test-top-long` | f168d57 | not run there (`test-auto-long` and `test-ntt-long` were run on the split RTL, see above): their builds were stopped to leave memory to the targets above and to CI |
+| `test-top-cov-long`, `test-top-rand-long`, `test-top-uc1-13`, `test-top-long` | f168d57 | not run (`test-top-uc3`, `test-auto-long` and `test-ntt-long` were run on later commits, see above): their builds were stopped to leave memory to the targets above and to CI |
 | `test-model-long` | 03f83ac | pass, 246 of 246 sweep checks |
 | `test-top-cov-long` (with coverage) | 683bd71 | 8 of 8 pass |
 | review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
