@@ -189,7 +189,7 @@ state of the design than this revision, the row says so.
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
 | use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 22 of 24 | 71,072 / 71,183 / 71,146 cycles per job, NTT utilization 93.88 % / 93.75 % / 93.69 % by NTT_BUSY (93.65 % / 93.51 % / 93.55 % by 66,560 busy cycles per job) with `TOP_SEED` 1 / 2 / 3 on commit f168d57, 24 of 24 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` |
 | use case 2 with functional unit models (not the RTL datapath) | 68,024 cycles per job, NTT busy 99.7 % | | `test-seq-perf` |
-| use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation, no commit lost, illegal images rejected; at most 17 extra idle cycles per slot change | at most 1,500 | `test-top-uc3` |
+| use case 3, random commits under traffic on four queues | 200 jobs, each bit-exact under its own generation, no commit lost, illegal images rejected; 8 and 6 extra idle datapath cycles per slot change on this revision (commit c3574fa; at most 17 on earlier ones) | at most 1,500 | `test-top-uc3` |
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact, 9 of 9 tests of `test-top-uc45` on this revision (569,983 cycles) | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 2,903,999 cycles (commit f168d57) | runs | `test-top-rot-long` |
