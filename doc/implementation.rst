@@ -703,9 +703,9 @@ run of ``gb_cmd`` was started on commit 03f83ac, whose ``gb_cmd`` RTL is
 that of a841a91. It met setup and hold at the slow corner after clock tree
 synthesis and after global routing, without repair. Its detailed routing
 was killed by the out-of-memory handler after 35 minutes at 8.1 GB, while
-other work filled the machine, so the run is no result. It has been started
-again after the small blocks, and ``make pnr-cmd`` resumes it from global
-routing.
+other work filled the machine, so the run is no result. A second run,
+resumed from global routing with ``make pnr-cmd``, was still in detailed
+routing when this revision was recorded.
 
 Too large to route here
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -88,8 +88,9 @@ release and that have not passed here:
   commit 03f83ac, whose gb_cmd RTL is that of this revision, met setup and
   hold at the slow corner after global routing, and its detailed routing was
   killed by the out-of-memory handler after 35 minutes at 8.1 GB, while other
-  work filled the machine. That run is no result and has been started again
-  after the small blocks. The other rows of the layout table have not been
+  work filled the machine. That run is no result. A second run resumed
+  from global routing was still in detailed routing when this revision was
+  recorded. The other rows of the layout table have not been
   run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose and the lanes of
   gb_twid have no layout form.
 - Use case 6 misses its target: 55.8 % of eight separate key switches
@@ -448,8 +449,8 @@ report these without failing CI.
   whose gb_cmd RTL is that of this revision, met setup and hold at the slow
   corner after global routing, and its detailed routing was killed by the
   out-of-memory handler after 35 minutes at 8.1 GB, while other work filled
-  the machine. That run is no result and has been started again after the
-  small blocks. Every layout run of earlier revisions that had not finished is
+  the machine. That run is no result. A second run resumed from global
+  routing was still in detailed routing when this revision was recorded. Every layout run of earlier revisions that had not finished is
   gone. The blocks of gb_param, gb_auto_remap, the reduced gb_spad blocks,
   gb_twid_pow, gb_bconv_reduce_group, gb_kexp_lane and the one-lane
   gb_bconv_mac_group had not finished a layout when this revision was made.
