@@ -31,15 +31,12 @@ module gb_bconv_chk (
   localparam int Entries = 16;
   localparam int OutDepth = 8;
 
-  // Source span of every command accepted and not yet reported
-  logic [Entries-1:0][`GB_SLOT_W-1:0] base_q;
-  logic [Entries-1:0][`GB_SLOT_W:0] span_q;
   logic [3:0] head;
   logic [4:0] count;
   logic [1:0][3:0] bank_count_reg;
+  logic rd_allowed;
 
   wire cmd_fire = cmd_valid && cmd_ready;
-  wire [3:0] tail = head + count[3:0];
   wire [1:0] cmd_op = cmd_data[`GB_BCC_OP];
   wire [8:0] cmd_lines = 9'd1 << (cmd_data[`GB_BCC_LOGN] - 5'd8);
   wire [3:0] cmd_sources = cmd_data[`GB_BCC_SRC_COUNT] + {3'd0, cmd_data[`GB_BCC_EXTRA_EN]};
@@ -83,33 +80,30 @@ module gb_bconv_chk (
       .count            (count)
   );
 
-  always_ff @(posedge clk) begin
-    if (rst_n && cmd_fire) begin
-      base_q[tail] <= cmd_data[`GB_BCC_SRC_SLOT];
-      span_q[tail] <= cmd_span;
-    end
-  end
+  // Source span of every command accepted and not yet reported
+  gb_limb_chk #(
+      .ENTRIES(Entries),
+      .INDEX_W(4),
+      .KINDS  (1),
+      .SPAN_W (`GB_SLOT_W + 1)
+  ) u_limb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_fire  (cmd_fire),
+      .cmd_base  (cmd_data[`GB_BCC_SRC_SLOT]),
+      .cmd_reads (1'b1),
+      .cmd_span  (cmd_span),
+      .head      (head),
+      .count     (count),
+      .rd_slot   (spad_rd_req_slot),
+      .rd_allowed(rd_allowed)
+  );
 
   always_ff @(posedge clk) begin
     if (rst_n && cmd_fire && (cmd_op == `GB_BCOP_SETUP)) begin
       bank_count_reg[cmd_data[`GB_BCC_BANK]] <= cmd_sources;
     end
   end
-
-  // Find the read slot among the sources of unreported commands
-  function automatic logic read_allowed(input logic [`GB_SLOT_W-1:0] slot);
-    logic found;
-    logic [3:0] index;
-    found = 1'b0;
-    for (int k = 0; k < Entries; k++) begin
-      index = head + k[3:0];
-      if ((k < count) && ({1'b0, slot} >= {1'b0, base_q[index]})
-          && ({1'b0, slot} < {1'b0, base_q[index]} + span_q[index])) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
 
   // The constant read holds until taken
   a_prd_stable :
@@ -122,9 +116,7 @@ module gb_bconv_chk (
 
   // Reads only touch the sources of commands already taken
   a_read_in_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_req_valid || read_allowed(
-      spad_rd_req_slot
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_req_valid || rd_allowed);
 
   // Source sets stay within the converter
   a_setup_sources :

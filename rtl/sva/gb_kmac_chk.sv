@@ -38,15 +38,23 @@ module gb_kmac_chk (
   localparam int Kinds = 5;
   localparam int Stages = `GB_MODMUL_LAT + 2;
 
-  // The five limbs of every command accepted and not yet reported
-  logic [Entries-1:0][Kinds-1:0][`GB_SLOT_W-1:0] base_q;
-  logic [Entries-1:0][8:0] lines_q;
-  logic [Entries-1:0] first_q;
+  // The five limbs of every command, the accumulators only past the first digit
   logic [2:0] head;
   logic [3:0] count;
+  logic rd_allowed;
 
   wire cmd_fire = cmd_valid && cmd_ready;
-  wire [2:0] tail = head + count[2:0];
+  wire operand_rsp = spad_rd_rsp_valid && (rsp_kind >= 3'd2);
+  wire cmd_first = cmd_data[`GB_KMC_FIRST];
+  wire [Kinds-1:0][`GB_SLOT_W-1:0] cmd_base = {
+    cmd_data[`GB_KMC_ACC1_SLOT],
+    cmd_data[`GB_KMC_ACC0_SLOT],
+    cmd_data[`GB_KMC_KA_SLOT],
+    cmd_data[`GB_KMC_KB_SLOT],
+    cmd_data[`GB_KMC_X_SLOT]
+  };
+  wire [Kinds-1:0] cmd_reads = {!cmd_first, !cmd_first, 3'b111};
+  wire [8:0] cmd_lines = 9'd1 << (cmd_data[`GB_KMC_LOGN] - 5'd8);
 
   gb_handshake_chk #(
       .CMD_W    (`GB_KMC_W),
@@ -77,84 +85,46 @@ module gb_kmac_chk (
       .count            (count)
   );
 
-  always_ff @(posedge clk) begin
-    if (rst_n && cmd_fire) begin
-      base_q[tail][0] <= cmd_data[`GB_KMC_X_SLOT];
-      base_q[tail][1] <= cmd_data[`GB_KMC_KB_SLOT];
-      base_q[tail][2] <= cmd_data[`GB_KMC_KA_SLOT];
-      base_q[tail][3] <= cmd_data[`GB_KMC_ACC0_SLOT];
-      base_q[tail][4] <= cmd_data[`GB_KMC_ACC1_SLOT];
-      lines_q[tail]   <= 9'd1 << (cmd_data[`GB_KMC_LOGN] - 5'd8);
-      first_q[tail]   <= cmd_data[`GB_KMC_FIRST];
-    end
-  end
-
-  // Find the read slot among the limbs of unreported commands
-  function automatic logic read_allowed(input logic [`GB_SLOT_W-1:0] slot);
-    logic found;
-    logic [2:0] index;
-    found = 1'b0;
-    for (int k = 0; k < Entries; k++) begin
-      index = head + k[2:0];
-      for (int kind = 0; kind < Kinds; kind++) begin
-        if ((k < count) && !(first_q[index] && (kind >= 3))
-            && ({1'b0, slot} >= {1'b0, base_q[index][kind]})
-            && ({1'b0, slot} < {1'b0, base_q[index][kind]} + {8'd0, lines_q[index]})) begin
-          found = 1'b1;
-        end
-      end
-    end
-    return found;
-  endfunction
+  gb_limb_chk #(
+      .ENTRIES(Entries),
+      .INDEX_W(3),
+      .KINDS  (Kinds),
+      .SPAN_W (9)
+  ) u_limb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_fire  (cmd_fire),
+      .cmd_base  (cmd_base),
+      .cmd_reads (cmd_reads),
+      .cmd_span  (cmd_lines),
+      .head      (head),
+      .count     (count),
+      .rd_slot   (spad_rd_req_slot),
+      .rd_allowed(rd_allowed)
+  );
 
   // Reads only touch the limbs of commands already taken
   a_read_in_limbs :
-  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_req_valid || read_allowed(
-      spad_rd_req_slot
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_req_valid || rd_allowed);
 
-  // Operand lines change only after the last quarter has read them
-  a_operand_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(spad_rd_rsp_valid && (rsp_kind >= 3'd2)) || !comp_active_reg || (comp_quarter_reg == 2'd3));
-
-  a_trigger_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !rsp_trigger || !comp_active_reg);
-
-  // Credits keep a place in the output queue for every finished line pair
-  a_out_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_line_in || out_queue_ready);
-
-  // Issued quarters in step with the multipliers, the accumulator read and the
-  // result registers of the groups
-  logic [Stages-1:0] issued_q;
-  logic [Stages-1:0][1:0] issued_quarter_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issued_q <= '0;
-    end else begin
-      issued_q <= {issued_q[Stages-2:0], issue_valid};
-    end
-    issued_quarter_q <= {issued_quarter_q[Stages-2:0], issue_quarter};
-  end
-
-  // The accumulator RAMs are read two cycles before the output RAM write, one
-  // cycle for the read and one for the result registers
-  a_read_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_valid == issued_q[Stages-3]);
-
-  a_read_quarter :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !pre_valid || (pre_quarter == issued_quarter_q[Stages-3]));
-
-  // Every issued quarter is written once, in issue order
-  a_result_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == issued_q[Stages-1]);
-
-  a_result_quarter :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !out_valid || (out_quarter == issued_quarter_q[Stages-1]));
+  gb_quarter_chk #(
+      .STAGES(Stages)
+  ) u_quarter (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .operand_rsp    (operand_rsp),
+      .rsp_trigger    (rsp_trigger),
+      .comp_active    (comp_active_reg),
+      .comp_quarter   (comp_quarter_reg),
+      .issue_valid    (issue_valid),
+      .issue_quarter  (issue_quarter),
+      .pre_valid      (pre_valid),
+      .pre_quarter    (pre_quarter),
+      .out_valid      (out_valid),
+      .out_quarter    (out_quarter),
+      .out_line_in    (out_line_in),
+      .out_queue_ready(out_queue_ready)
+  );
 
 endmodule
 
