@@ -12,9 +12,9 @@
 #include <vector>
 
 #include "Vgb_auto.h"
+#include "tb_util.h"
 #include "verilated.h"
 
-typedef unsigned __int128 u128;
 typedef std::vector<uint64_t> Poly;
 
 static const int kLineCoefs = 256;
@@ -23,53 +23,7 @@ static const int kRdLat = 4;
 static const int kMaxLogn = 16;
 static const uint64_t kMask36 = (1ull << 36) - 1;
 
-// Modular arithmetic and the block's NTT ordering, written from the arithmetic guide
-static uint64_t mul_mod(uint64_t a, uint64_t b, uint64_t q) { return (uint64_t)((u128)a * b % q); }
-
-static uint64_t pow_mod(uint64_t base, uint64_t exp, uint64_t q) {
-  uint64_t r = 1;
-  base %= q;
-  while (exp) {
-    if (exp & 1) r = mul_mod(r, base, q);
-    base = mul_mod(base, base, q);
-    exp >>= 1;
-  }
-  return r;
-}
-
-static bool is_prime(uint64_t n) {
-  if (n < 2) return false;
-  static const uint64_t small[] = {2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37};
-  for (uint64_t p : small)
-    if (n % p == 0) return n == p;
-  uint64_t d = n - 1;
-  int s = 0;
-  while ((d & 1) == 0) {
-    d >>= 1;
-    s++;
-  }
-  for (uint64_t a : small) {
-    uint64_t x = pow_mod(a, d, n);
-    if (x == 1 || x == n - 1) continue;
-    bool composite = true;
-    for (int i = 1; i < s; i++) {
-      x = mul_mod(x, x, n);
-      if (x == n - 1) {
-        composite = false;
-        break;
-      }
-    }
-    if (composite) return false;
-  }
-  return true;
-}
-
-static uint32_t bitrev(uint32_t x, int bits) {
-  uint32_t r = 0;
-  for (int i = 0; i < bits; i++) r |= ((x >> i) & 1u) << (bits - 1 - i);
-  return r;
-}
-
+// Test prime and the block's NTT ordering, written from the arithmetic guide
 struct Field {
   uint64_t q = 0;
   uint64_t psi_max = 0;  // primitive 2^17-th root of unity
@@ -84,15 +38,15 @@ struct Field {
       }
     }
     for (uint64_t g = 2;; g++) {
-      uint64_t r = pow_mod(g, (q - 1) >> (kMaxLogn + 1), q);
-      if (pow_mod(r, 1ull << kMaxLogn, q) == q - 1) {
+      uint64_t r = powmod(g, (q - 1) >> (kMaxLogn + 1), q);
+      if (powmod(r, 1ull << kMaxLogn, q) == q - 1) {
         psi_max = r;
         break;
       }
     }
   }
 
-  uint64_t psi(int logn) const { return pow_mod(psi_max, 1ull << (kMaxLogn - logn), q); }
+  uint64_t psi(int logn) const { return powmod(psi_max, 1ull << (kMaxLogn - logn), q); }
 
   // Index j holds a(psi^(2*bitrev_n(j)+1))
   Poly ntt_form(const Poly &a, int logn) const {
@@ -101,20 +55,20 @@ struct Field {
     Poly x(n);
     uint64_t pw = 1;
     for (size_t i = 0; i < n; i++) {
-      x[bitrev((uint32_t)i, logn)] = mul_mod(a[i], pw, q);
-      pw = mul_mod(pw, w, q);
+      x[bitrev((uint32_t)i, logn)] = mulmod(a[i], pw, q);
+      pw = mulmod(pw, w, q);
     }
-    uint64_t omega = mul_mod(w, w, q);
+    uint64_t omega = mulmod(w, w, q);
     for (size_t len = 2; len <= n; len <<= 1) {
-      uint64_t step = pow_mod(omega, n / len, q);
+      uint64_t step = powmod(omega, n / len, q);
       for (size_t s = 0; s < n; s += len) {
         uint64_t t = 1;
         for (size_t i = 0; i < len / 2; i++) {
           uint64_t u = x[s + i];
-          uint64_t v = mul_mod(x[s + i + len / 2], t, q);
+          uint64_t v = mulmod(x[s + i + len / 2], t, q);
           x[s + i] = (u + v) % q;
           x[s + i + len / 2] = (u + q - v) % q;
-          t = mul_mod(t, step, q);
+          t = mulmod(t, step, q);
         }
       }
     }
@@ -155,29 +109,6 @@ static uint32_t inverse_mod_pow2(uint32_t k, int bits) {
   uint64_t inv = 1;
   for (int i = 0; i < 6; i++) inv = inv * (2 - (uint64_t)k * inv);
   return (uint32_t)(inv & ((1ull << bits) - 1));
-}
-
-// Set or get a field of a wide Verilator vector
-template <typename W>
-static void put_bits(W &w, int lo, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    int bit = lo + i;
-    uint32_t mask = 1u << (bit & 31);
-    if ((value >> i) & 1)
-      w[bit >> 5] |= mask;
-    else
-      w[bit >> 5] &= ~mask;
-  }
-}
-
-template <typename W>
-static uint64_t get_bits(const W &w, int lo, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lo + i;
-    v |= (uint64_t)((w[bit >> 5] >> (bit & 31)) & 1u) << i;
-  }
-  return v;
 }
 
 struct Limb {
@@ -340,11 +271,11 @@ struct Bench {
     if (!rsp_queue.empty() && rsp_queue.front().first == cycle) {
       dut->spad_rd_rsp_valid = 1;
       const Poly &p = rsp_queue.front().second;
-      for (int c = 0; c < kLineCoefs; c++) put_bits(dut->spad_rd_rsp_data, c * kCoefW, kCoefW, p[c]);
+      for (int c = 0; c < kLineCoefs; c++) set_bits(dut->spad_rd_rsp_data, c * kCoefW, kCoefW, p[c]);
       rsp_queue.pop_front();
     } else {
       dut->spad_rd_rsp_valid = 0;
-      for (int c = 0; c < kLineCoefs; c++) put_bits(dut->spad_rd_rsp_data, c * kCoefW, kCoefW, rng() & kMask36);
+      for (int c = 0; c < kLineCoefs; c++) set_bits(dut->spad_rd_rsp_data, c * kCoefW, kCoefW, rng() & kMask36);
     }
     if (!dut->cmd_valid) {
       if (!to_issue.empty() && (int)(rng() % 100) >= gap_pct) {

@@ -20,29 +20,6 @@ static const uint64_t kMask36 = (1ull << 36) - 1;
 // Utilization floor of the burst stream shaped like use case 2
 static const double kBurstFloor = 85.0;
 
-// Set or get a field of a wide Verilator vector
-template <typename W>
-static void put_bits(W &w, int lo, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    int bit = lo + i;
-    uint32_t mask = 1u << (bit & 31);
-    if ((value >> i) & 1)
-      w[bit >> 5] |= mask;
-    else
-      w[bit >> 5] &= ~mask;
-  }
-}
-
-template <typename W>
-static uint64_t get_bits(const W &w, int lo, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lo + i;
-    v |= (uint64_t)((w[bit >> 5] >> (bit & 31)) & 1u) << i;
-  }
-  return v;
-}
-
 struct Command {
   uint32_t tag;
   bool inverse;
@@ -127,26 +104,26 @@ struct Bench {
     if (!rsp_queue.empty() && rsp_queue.front().first == cycle) {
       dut->spad_rd_rsp_valid = 1;
       const std::vector<uint64_t> &d = rsp_queue.front().second;
-      for (int c = 0; c < kLineCoefs; c++) put_bits(dut->spad_rd_rsp_data, 36 * c, 36, d[c]);
+      for (int c = 0; c < kLineCoefs; c++) set_bits(dut->spad_rd_rsp_data, 36 * c, 36, d[c]);
       rsp_queue.pop_front();
     } else {
       dut->spad_rd_rsp_valid = 0;
       for (int c = 0; c < kLineCoefs; c++)
-        put_bits(dut->spad_rd_rsp_data, 36 * c, 36, rng() & kMask36);
+        set_bits(dut->spad_rd_rsp_data, 36 * c, 36, rng() & kMask36);
     }
 
     // Offer the next command
     if (!dut->cmd_valid && !to_issue.empty() && !chance(gap_pct)) {
       const Command &c = to_issue.front();
       for (int w = 0; w < 5; w++) dut->cmd_data[w] = 0;
-      put_bits(dut->cmd_data, 0, 12, c.tag);
-      put_bits(dut->cmd_data, 12, 1, c.inverse ? 1 : 0);
-      put_bits(dut->cmd_data, 13, 5, c.logn);
-      put_bits(dut->cmd_data, 18, 16, c.src);
-      put_bits(dut->cmd_data, 34, 16, c.dst);
-      put_bits(dut->cmd_data, 50, 36, c.prime.q);
-      put_bits(dut->cmd_data, 86, 37, c.prime.mu);
-      put_bits(dut->cmd_data, 123, 36, root_for(c.prime, c.logn, c.inverse));
+      set_bits(dut->cmd_data, 0, 12, c.tag);
+      set_bits(dut->cmd_data, 12, 1, c.inverse ? 1 : 0);
+      set_bits(dut->cmd_data, 13, 5, c.logn);
+      set_bits(dut->cmd_data, 18, 16, c.src);
+      set_bits(dut->cmd_data, 34, 16, c.dst);
+      set_bits(dut->cmd_data, 50, 36, c.prime.q);
+      set_bits(dut->cmd_data, 86, 37, c.prime.mu);
+      set_bits(dut->cmd_data, 123, 36, root_for(c.prime, c.logn, c.inverse));
       dut->cmd_valid = 1;
     }
 
