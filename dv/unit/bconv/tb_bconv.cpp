@@ -99,90 +99,24 @@ struct Conv {
   std::vector<uint32_t> target_tags;
 };
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> ctx;
-  std::unique_ptr<Vgb_bconv> top;
-  Spad spad;
+struct Bench : StreamBench<Vgb_bconv, 5> {
   Prd prd;
-  CmdDriver<5> cmd;
-  uint64_t cycle = 0;
-  int logn = 12;
-  int lines = 16;
   uint32_t next_slot = 64;
-  uint32_t next_tag = 1;
-  int passed = 0, failed = 0;
-  int reset_leaks = 0;
-
-  // Reset in the middle of traffic, then drop everything in flight
-  void reset_mid_traffic(int cycles_before) {
-    for (int i = 0; i < cycles_before; i++) tick();
-    bool busy = !cmd.idle();
-    top->rst_n = 0;
-    for (int i = 0; i < 5; i++) tick();
-    spad.rsp.clear();
-    prd.rsp.clear();
-    cmd.queue.clear();
-    cmd.expected.clear();
-    cmd.taken = false;
-    top->cmd_valid = 0;
-    top->rst_n = 1;
-    check(busy, "reset hit traffic");
-    check(reset_leaks == 0, "ports quiet in reset");
-    printf("reset after %d cycles of traffic\n", cycles_before);
-  }
   FILE* dump = nullptr;
   uint64_t verbose = 0;
-  std::mt19937_64 rng;
 
-  void check(bool ok, const std::string& what) {
-    if (ok) {
-      passed++;
-    } else {
-      failed++;
-      printf("FAIL: %s\n", what.c_str());
-    }
-  }
+  void drive_ports() override { prd.drive(top.get(), cycle); }
+  void sample_ports() override { prd.sample(top.get(), cycle); }
+  bool ports_idle() override { return !top->prd_req_valid; }
+  void drop_ports() override { prd.rsp.clear(); }
 
-  void tick() {
-    top->clk = 0;
-    top->eval();
-    spad.drive(top.get(), cycle);
-    prd.drive(top.get(), cycle);
-    cmd.drive(top.get());
-    top->eval();
-    if (top->rst_n) {
-      spad.sample(top.get(), cycle);
-      prd.sample(top.get(), cycle);
-      cmd.sample(top.get(), cycle);
-    }
+  void trace() override {
     if (verbose && cycle < verbose)
       printf("c%llu cmd %d/%d prd %d/%d k%d a%d b%d rsp %d rd %d/%d slot %d wr %d/%d slot %d done %d\n", (unsigned long long)cycle,
              top->cmd_valid, top->cmd_ready, top->prd_req_valid, top->prd_req_ready, top->prd_req_kind,
              top->prd_req_index_a, top->prd_req_index_b, top->prd_rsp_valid, top->spad_rd_req_valid,
              top->spad_rd_req_ready, top->spad_rd_req_slot, top->spad_wr_req_valid, top->spad_wr_req_ready,
              top->spad_wr_req_slot, top->done_valid);
-    if (!top->rst_n && !(ports_quiet(top.get()) && !top->prd_req_valid)) reset_leaks++;
-    top->clk = 1;
-    top->eval();
-    cycle++;
-  }
-
-  void reset() {
-    top->rst_n = 0;
-    top->cmd_valid = 0;
-    for (int i = 0; i < 8; i++) tick();
-    top->rst_n = 1;
-    tick();
-  }
-
-  bool run_until_idle(uint64_t limit) {
-    uint64_t start = cycle;
-    while (!cmd.idle() || !spad.rsp.empty()) {
-      tick();
-      if (cycle - start > limit) return false;
-    }
-    for (int i = 0; i < 4; i++) tick();
-    return true;
   }
 
   VlWide<5> base_cmd(int op, int bank) {
@@ -387,9 +321,7 @@ static Conv modup(ParamSet* set, int pslot, int pimage, int bank, int first, int
 
 int main(int argc, char** argv) {
   Bench b;
-  b.ctx.reset(new VerilatedContext);
-  b.ctx->commandArgs(argc, argv);
-  b.top.reset(new Vgb_bconv(b.ctx.get()));
+  b.open(argc, argv);
   uint64_t seed = plusarg_u64("seed", 1);
   std::string suite = plusarg_str("suite", "quick");
   std::string dump_path = plusarg_str("dump", "");

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <memory>
 #include <random>
 #include <string>
 #include <unordered_map>
@@ -197,6 +198,100 @@ template <class T>
 inline bool ports_quiet(T* top) {
   return !top->cmd_ready && !top->spad_rd_req_valid && !top->spad_wr_req_valid && !top->done_valid;
 }
+
+// Clock, reset and completion loop of a unit behind one scratchpad and one command port.
+// A unit with more ports drives, samples and drops them in the hooks.
+template <class Top, int WORDS>
+struct StreamBench {
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Top> top;
+  Spad spad;
+  CmdDriver<WORDS> cmd;
+  uint64_t cycle = 0;
+  int logn = 12;
+  int lines = 16;
+  uint32_t next_tag = 1;
+  int passed = 0, failed = 0;
+  int reset_leaks = 0;
+  std::mt19937_64 rng;
+
+  virtual ~StreamBench() = default;
+  virtual void drive_ports() {}
+  virtual void sample_ports() {}
+  virtual void trace() {}
+  virtual bool ports_idle() { return true; }
+  virtual void drop_ports() {}
+
+  void open(int argc, char** argv) {
+    ctx.reset(new VerilatedContext);
+    ctx->commandArgs(argc, argv);
+    top.reset(new Top(ctx.get()));
+  }
+
+  void check(bool ok, const std::string& what) {
+    if (ok) {
+      passed++;
+    } else {
+      failed++;
+      printf("FAIL: %s\n", what.c_str());
+    }
+  }
+
+  void tick() {
+    top->clk = 0;
+    top->eval();
+    spad.drive(top.get(), cycle);
+    drive_ports();
+    cmd.drive(top.get());
+    top->eval();
+    if (top->rst_n) {
+      spad.sample(top.get(), cycle);
+      sample_ports();
+      cmd.sample(top.get(), cycle);
+    }
+    trace();
+    if (!top->rst_n && !(ports_quiet(top.get()) && ports_idle())) reset_leaks++;
+    top->clk = 1;
+    top->eval();
+    cycle++;
+  }
+
+  void reset() {
+    top->rst_n = 0;
+    top->cmd_valid = 0;
+    for (int i = 0; i < 8; i++) tick();
+    top->rst_n = 1;
+    tick();
+  }
+
+  // Reset in the middle of traffic, then drop everything in flight
+  void reset_mid_traffic(int cycles_before) {
+    for (int i = 0; i < cycles_before; i++) tick();
+    bool busy = !cmd.idle();
+    top->rst_n = 0;
+    for (int i = 0; i < 5; i++) tick();
+    spad.rsp.clear();
+    drop_ports();
+    cmd.queue.clear();
+    cmd.expected.clear();
+    cmd.taken = false;
+    top->cmd_valid = 0;
+    top->rst_n = 1;
+    check(busy, "reset hit traffic");
+    check(reset_leaks == 0, "ports quiet in reset");
+    printf("reset after %d cycles of traffic\n", cycles_before);
+  }
+
+  bool run_until_idle(uint64_t limit) {
+    uint64_t start = cycle;
+    while (!cmd.idle() || !spad.rsp.empty()) {
+      tick();
+      if (cycle - start > limit) return false;
+    }
+    for (int i = 0; i < 4; i++) tick();
+    return true;
+  }
+};
 
 inline uint64_t plusarg_u64(const char* name, uint64_t dflt) {
   std::string key = std::string("+") + name + "=";

@@ -10,80 +10,8 @@ using namespace unit_env;
 static const int kFTag = 0, kFFirst = 12, kFLogn = 13, kFQ = 18, kFMu = 54;
 static const int kFX = 91, kFKb = 107, kFKa = 123, kFAcc0 = 139, kFAcc1 = 155;
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> ctx;
-  std::unique_ptr<Vgb_kmac> top;
-  Spad spad;
-  CmdDriver<6> cmd;
-  uint64_t cycle = 0;
-  int logn = 12;
-  int lines = 16;
+struct Bench : StreamBench<Vgb_kmac, 6> {
   uint32_t next_slot = 32;
-  uint32_t next_tag = 1;
-  int passed = 0, failed = 0;
-  int reset_leaks = 0;
-
-  // Reset in the middle of traffic, then drop everything in flight
-  void reset_mid_traffic(int cycles_before) {
-    for (int i = 0; i < cycles_before; i++) tick();
-    bool busy = !cmd.idle();
-    top->rst_n = 0;
-    for (int i = 0; i < 5; i++) tick();
-    spad.rsp.clear();
-    cmd.queue.clear();
-    cmd.expected.clear();
-    cmd.taken = false;
-    top->cmd_valid = 0;
-    top->rst_n = 1;
-    check(busy, "reset hit traffic");
-    check(reset_leaks == 0, "ports quiet in reset");
-    printf("reset after %d cycles of traffic\n", cycles_before);
-  }
-  std::mt19937_64 rng;
-
-  void check(bool ok, const std::string& what) {
-    if (ok) {
-      passed++;
-    } else {
-      failed++;
-      printf("FAIL: %s\n", what.c_str());
-    }
-  }
-
-  void tick() {
-    top->clk = 0;
-    top->eval();
-    spad.drive(top.get(), cycle);
-    cmd.drive(top.get());
-    top->eval();
-    if (top->rst_n) {
-      spad.sample(top.get(), cycle);
-      cmd.sample(top.get(), cycle);
-    }
-    if (!top->rst_n && !(ports_quiet(top.get()))) reset_leaks++;
-    top->clk = 1;
-    top->eval();
-    cycle++;
-  }
-
-  void reset() {
-    top->rst_n = 0;
-    top->cmd_valid = 0;
-    for (int i = 0; i < 8; i++) tick();
-    top->rst_n = 1;
-    tick();
-  }
-
-  bool run_until_idle(uint64_t limit) {
-    uint64_t start = cycle;
-    while (!cmd.idle() || !spad.rsp.empty()) {
-      tick();
-      if (cycle - start > limit) return false;
-    }
-    for (int i = 0; i < 4; i++) tick();
-    return true;
-  }
-
   uint32_t alloc() {
     uint32_t s = next_slot;
     next_slot += lines;
@@ -184,9 +112,7 @@ struct Bench {
 
 int main(int argc, char** argv) {
   Bench b;
-  b.ctx.reset(new VerilatedContext);
-  b.ctx->commandArgs(argc, argv);
-  b.top.reset(new Vgb_kmac(b.ctx.get()));
+  b.open(argc, argv);
   uint64_t seed = plusarg_u64("seed", 1);
   b.logn = plusarg_u64("logn", 12);
   b.lines = 1 << (b.logn - 8);
