@@ -1,35 +1,16 @@
 #!/usr/bin/env python3
 """Write gb_kexp test commands and their expected limbs from hashlib's SHAKE128."""
 import hashlib
+import os
 import random
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "py"))
+from gbref import is_prime  # noqa: E402
 
 BLOCK_BYTES = 168
 CHUNK_BYTES = 5
 COEF_MASK = (1 << 36) - 1
-
-
-def is_prime(n):
-    if n < 2:
-        return False
-    for p in (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37):
-        if n % p == 0:
-            return n == p
-    d, s = n - 1, 0
-    while d % 2 == 0:
-        d //= 2
-        s += 1
-    for a in (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37):
-        x = pow(a, d, n)
-        if x in (1, n - 1):
-            continue
-        for _ in range(s - 1):
-            x = x * x % n
-            if x == n - 1:
-                break
-        else:
-            return False
-    return True
 
 
 def primes_near(start, step, count, upward):

@@ -5,30 +5,8 @@ import random
 import sys
 import zlib
 
-
-def isprime(value):
-    """Deterministic Miller-Rabin for values below 2^64."""
-    if value < 2:
-        return False
-    small = (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37)
-    for prime in small:
-        if value % prime == 0:
-            return value == prime
-    odd, shift = value - 1, 0
-    while odd % 2 == 0:
-        odd //= 2
-        shift += 1
-    for base in small:
-        x = pow(base, odd, value)
-        if x in (1, value - 1):
-            continue
-        for _ in range(shift - 1):
-            x = x * x % value
-            if x == value - 1:
-                break
-        else:
-            return False
-    return True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "py"))
+from gbref import is_prime  # noqa: E402
 
 BEATS = 520
 MAGIC = 0x53504247
@@ -54,7 +32,7 @@ def find_primes(logn, count, rng):
         q = k * two_n + 1
         if q <= (1 << 35):
             raise RuntimeError("ran out of primes")
-        if isprime(q):
+        if is_prime(q):
             primes.append(q)
         k -= 1
     return primes
