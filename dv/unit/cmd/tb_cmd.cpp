@@ -535,6 +535,11 @@ class Bench {
     write(qreg(q, kQSize), size);
   }
 
+  // Address of the ring entry that holds a queue's descriptor index
+  uint64_t desc_slot_addr(int q, uint32_t index) const {
+    return qref[q].base + uint64_t(index % (1u << qref[q].size)) * 64;
+  }
+
   void setup_ring(uint32_t size) {
     s_size = size;
     write(kSBaseLo, uint32_t(kStatBase));
@@ -561,7 +566,7 @@ class Bench {
     set_bits(d, 8, 3, uint64_t(slot));
     set_bits(d, 64, 64, 0x4000'0000ull + 0x1000ull * uint64_t(q));
     r.descs[index] = d;
-    mem[r.base + uint64_t(index % (1u << r.size)) * 64] = d;
+    mem[desc_slot_addr(q, index)] = d;
     r.prod += 1;
     if (ring) write(qreg(q, kQProd), r.prod);
   }
@@ -592,12 +597,11 @@ class Bench {
   // Submit descriptors and ring the doorbell
   void submit(int q, int count, bool ring = true, int opcode = -1) {
     QueueRef& r = qref[q];
-    uint32_t entries = 1u << r.size;
     for (int i = 0; i < count; ++i) {
       uint32_t index = r.prod + uint32_t(i);
       Line d = make_desc(opcode < 0 ? random_opcode() : uint8_t(opcode), q, index);
       r.descs[index] = d;
-      mem[r.base + uint64_t(index % entries) * 64] = d;
+      mem[desc_slot_addr(q, index)] = d;
     }
     r.prod += uint32_t(count);
     if (ring) write(qreg(q, kQProd), r.prod);
@@ -1251,6 +1255,23 @@ bool wait_stopped(Bench& b, int q, int budget = 600) {
   return false;
 }
 
+// Queue 3 on a four-entry ring, with descriptor fetches slow enough to be overtaken
+void start_error_sweep(Bench& b) {
+  b.reset(20);
+  b.setup_ring(4);
+  b.setup_queue(3, 0x4000'0000ull, 4);
+  b.desc_min = 6;
+  b.desc_span = 3;
+}
+
+// Restore the default fetch and record delays
+void end_error_sweep(Bench& b) {
+  b.desc_min = 2;
+  b.desc_span = 20;
+  b.stat_min = 2;
+  b.stat_span = 20;
+}
+
 // The descriptor after an older one fails its fetch while the older one is still out
 void run_error_after(Bench& b, int q, uint8_t older, int offset, int& before, int& after) {
   b.write(b.qreg(q, kQCtrl), kRun);
@@ -1265,7 +1286,7 @@ void run_error_after(Bench& b, int q, uint8_t older, int offset, int& before, in
     b.submit(q, 1, false, older);
   }
   b.submit(q, 1, false, kOpKs);
-  uint64_t bad = b.qref[q].base + uint64_t((index + 1) % (1u << b.qref[q].size)) * 64;
+  uint64_t bad = b.desc_slot_addr(q, index + 1);
   b.error_addrs.insert(bad);
   size_t dones = b.load_dones.size();
   uint64_t start = b.cycle_;
@@ -1293,11 +1314,7 @@ void run_error_after(Bench& b, int q, uint8_t older, int offset, int& before, in
 
 void test_error_after_load(Bench& b) {
   std::printf("fetch error on the descriptor after a PARAM_LOAD, swept over the load's done\n");
-  b.reset(20);
-  b.setup_ring(4);
-  b.setup_queue(3, 0x4000'0000ull, 4);
-  b.desc_min = 6;
-  b.desc_span = 3;
+  start_error_sweep(b);
   int before = 0, after = 0;
   for (int offset = 1; offset < 41; ++offset) {
     b.stat_min = 2 + offset % 4;
@@ -1305,19 +1322,12 @@ void test_error_after_load(Bench& b) {
     run_error_after(b, 3, kOpLoad, offset, before, after);
   }
   std::printf("  load done within 40 cycles of the doorbell %d times, later %d times\n", before, after);
-  b.desc_min = 2;
-  b.desc_span = 20;
-  b.stat_min = 2;
-  b.stat_span = 20;
+  end_error_sweep(b);
 }
 
 void test_error_after_others(Bench& b) {
   std::printf("fetch error on the descriptor after a KS job and after a BAD_OPCODE\n");
-  b.reset(20);
-  b.setup_ring(4);
-  b.setup_queue(3, 0x4000'0000ull, 4);
-  b.desc_min = 6;
-  b.desc_span = 3;
+  start_error_sweep(b);
   int before = 0, after = 0;
   for (int offset = 1; offset < 31; ++offset) {
     b.stat_min = 2 + offset % 4;
@@ -1325,19 +1335,12 @@ void test_error_after_others(Bench& b) {
     run_error_after(b, 3, kOpKs, offset, before, after);
     run_error_after(b, 3, 0x40, offset, before, after);
   }
-  b.desc_min = 2;
-  b.desc_span = 20;
-  b.stat_min = 2;
-  b.stat_span = 20;
+  end_error_sweep(b);
 }
 
 void test_error_abort(Bench& b) {
   std::printf("abort swept over a fetch error behind a running PARAM_LOAD\n");
-  b.reset(20);
-  b.setup_ring(4);
-  b.setup_queue(3, 0x4000'0000ull, 4);
-  b.desc_min = 6;
-  b.desc_span = 3;
+  start_error_sweep(b);
   int with_record = 0, without = 0;
   for (int offset = 0; offset < 40; ++offset) {
     b.write(b.qreg(3, kQCtrl), kRun);
@@ -1346,7 +1349,7 @@ void test_error_abort(Bench& b) {
     b.load_span = 1;
     b.submit_load(3, 2, false);
     b.submit(3, 1, false, kOpKs);
-    uint64_t bad = b.qref[3].base + uint64_t((index + 1) % (1u << b.qref[3].size)) * 64;
+    uint64_t bad = b.desc_slot_addr(3, index + 1);
     b.error_addrs.insert(bad);
     b.write(b.qreg(3, kQProd), b.qref[3].prod);
     b.idle(offset);
@@ -1383,17 +1386,12 @@ void test_error_abort(Bench& b) {
   }
   std::printf("  DESC_ERROR written %d times, fetch dropped by the abort %d times\n", with_record, without);
   b.check(with_record > 0 && without > 0, "offsets straddle the fetch error", with_record, without);
-  b.desc_min = 2;
-  b.desc_span = 20;
+  end_error_sweep(b);
 }
 
 void test_error_twice(Bench& b) {
   std::printf("second fetch error on the same index after RUN, with the load's record pending\n");
-  b.reset(20);
-  b.setup_ring(4);
-  b.setup_queue(3, 0x4000'0000ull, 4);
-  b.desc_min = 6;
-  b.desc_span = 3;
+  start_error_sweep(b);
   for (int offset = 0; offset < 20; ++offset) {
     b.write(b.qreg(3, kQCtrl), kRun);
     uint32_t index = b.qref[3].prod;
@@ -1401,7 +1399,7 @@ void test_error_twice(Bench& b) {
     b.load_span = 1;
     b.submit_load(3, 4, false);
     b.submit(3, 1, false, kOpKs);
-    uint64_t bad = b.qref[3].base + uint64_t((index + 1) % (1u << b.qref[3].size)) * 64;
+    uint64_t bad = b.desc_slot_addr(3, index + 1);
     b.error_addrs.insert(bad);
     b.write(b.qreg(3, kQProd), b.qref[3].prod);
     bool stopped = false;
@@ -1424,8 +1422,7 @@ void test_error_twice(Bench& b) {
     b.check(b.settle(), "queue runs after the retry", uint64_t(offset));
     b.check(b.all_recorded(), "every descriptor recorded after the retry", uint64_t(offset));
   }
-  b.desc_min = 2;
-  b.desc_span = 20;
+  end_error_sweep(b);
 }
 
 void test_drain_zero_size(Bench& b) {
