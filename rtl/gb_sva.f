@@ -1,3 +1,4 @@
+rtl/sva/gb_chk_pkg.sv
 rtl/sva/gb_axi_chk.sv
 rtl/sva/gb_axil_chk.sv
 rtl/sva/gb_bconv_chk.sv

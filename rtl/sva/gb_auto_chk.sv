@@ -27,6 +27,8 @@ module gb_auto_chk #(
     input logic [           3:0] tag_count
 );
 
+  import gb_chk_pkg::*;
+
   localparam integer SlotW = `GB_SLOT_W;
   localparam integer TagW = `GB_TAG_W;
   localparam integer RdLat = `GB_SPAD_RD_LAT;
@@ -86,31 +88,6 @@ module gb_auto_chk #(
     end
   end
 
-  // Requests left waiting in the previous cycle
-  logic                  cmd_wait_reg;
-  logic [ `GB_AUC_W-1:0] cmd_data_reg;
-  logic                  rd_wait_reg;
-  logic [     SlotW-1:0] rd_slot_reg;
-  logic                  wr_wait_reg;
-  logic [     SlotW-1:0] wr_slot_reg;
-  logic [`GB_LINE_W-1:0] wr_data_reg;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_wait_reg <= 1'b0;
-      rd_wait_reg  <= 1'b0;
-      wr_wait_reg  <= 1'b0;
-    end else begin
-      cmd_wait_reg <= cmd_valid && !cmd_ready;
-      rd_wait_reg  <= spad_rd_req_valid && !spad_rd_req_ready;
-      wr_wait_reg  <= spad_wr_req_valid && !spad_wr_req_ready;
-    end
-    cmd_data_reg <= cmd_data;
-    rd_slot_reg  <= spad_rd_req_slot;
-    wr_slot_reg  <= spad_wr_req_slot;
-    wr_data_reg  <= spad_wr_req_wdata;
-  end
-
   // Quiet ports in reset
   ports_quiet_in_reset :
   assert property (@(posedge clk)
@@ -118,8 +95,9 @@ module gb_auto_chk #(
 
   // Command port
   cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !cmd_wait_reg || (cmd_valid && cmd_data == cmd_data_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, cmd_valid, cmd_ready, cmd_data
+  ));
   cmd_size_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     !cmd_valid || (cmd_logn >= `GB_LOGN_MIN && cmd_logn <= `GB_LOGN_MAX));
@@ -134,12 +112,13 @@ module gb_auto_chk #(
 
   // Scratchpad requests hold until granted
   read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !rd_wait_reg || (spad_rd_req_valid && spad_rd_req_slot == rd_slot_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, spad_rd_req_valid, spad_rd_req_ready, spad_rd_req_slot
+  ));
   write_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !wr_wait_reg || (spad_wr_req_valid && spad_wr_req_slot == wr_slot_reg
-      && spad_wr_req_wdata == wr_data_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, spad_wr_req_valid, spad_wr_req_ready, {spad_wr_req_slot, spad_wr_req_wdata}
+  ));
 
   // Read data returns exactly the read latency after its grant
   read_latency :

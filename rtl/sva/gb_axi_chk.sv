@@ -48,6 +48,8 @@ module gb_axi_chk #(
     input logic                rlast
 );
 
+  import gb_chk_pkg::*;
+
   localparam integer IDS = 1 << ID_W;
   localparam integer COUNT_W = $clog2(MAX_BURSTS + 2) + 1;
   localparam integer QUEUE_DEPTH = 2 * MAX_BURSTS;
@@ -84,25 +86,9 @@ module gb_axi_chk #(
 
   // Read address held until taken
   ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      arvalid && !arready
-  )) || (arvalid && (arid == $past(
-      arid
-  )) && (araddr == $past(
-      araddr
-  )) && (arlen == $past(
-      arlen
-  )) && (arsize == $past(
-      arsize
-  )) && (arburst == $past(
-      arburst
-  )) && (arcache == $past(
-      arcache
-  )) && (arprot == $past(
-      arprot
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, arvalid, arready, {arid, araddr, arlen, arsize, arburst, arcache, arprot}
+  ));
 
   // Read bursts are INCR, full width, at most the burst length, inside one 4 KiB page
   ar_burst_legal :
@@ -120,19 +106,9 @@ module gb_axi_chk #(
 
   // Read data held until taken
   r_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      rvalid && !rready
-  )) || (rvalid && (rid == $past(
-      rid
-  )) && (rdata == $past(
-      rdata
-  )) && (rresp == $past(
-      rresp
-  )) && (rlast == $past(
-      rlast
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, rvalid, rready, {rid, rdata, rresp, rlast}
+  ));
 
   // Master handshakes idle in reset
   reset_idle_read :
@@ -203,25 +179,9 @@ module gb_axi_chk #(
 
     // Write address held until taken
     aw_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !($past(
-        rst_n
-    ) && $past(
-        awvalid && !awready
-    )) || (awvalid && (awid == $past(
-        awid
-    )) && (awaddr == $past(
-        awaddr
-    )) && (awlen == $past(
-        awlen
-    )) && (awsize == $past(
-        awsize
-    )) && (awburst == $past(
-        awburst
-    )) && (awcache == $past(
-        awcache
-    )) && (awprot == $past(
-        awprot
-    ))));
+    assert property (@(posedge clk) disable iff (!rst_n) p_held(
+        rst_n, awvalid, awready, {awid, awaddr, awlen, awsize, awburst, awcache, awprot}
+    ));
 
     // Write bursts are INCR, full width, at most the burst length, inside one 4 KiB page
     aw_burst_legal :
@@ -231,17 +191,9 @@ module gb_axi_chk #(
 
     // Write data held until taken
     w_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !($past(
-        rst_n
-    ) && $past(
-        wvalid && !wready
-    )) || (wvalid && (wdata == $past(
-        wdata
-    )) && (wstrb == $past(
-        wstrb
-    )) && (wlast == $past(
-        wlast
-    ))));
+    assert property (@(posedge clk) disable iff (!rst_n) p_held(
+        rst_n, wvalid, wready, {wdata, wstrb, wlast}
+    ));
 
     // Write data follows its address, never ahead of it
     w_after_aw :
@@ -262,15 +214,9 @@ module gb_axi_chk #(
 
     // Write response held until taken
     b_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !($past(
-        rst_n
-    ) && $past(
-        bvalid && !bready
-    )) || (bvalid && (bid == $past(
-        bid
-    )) && (bresp == $past(
-        bresp
-    ))));
+    assert property (@(posedge clk) disable iff (!rst_n) p_held(
+        rst_n, bvalid, bready, {bid, bresp}
+    ));
 
     // Master handshakes idle in reset
     reset_idle_write :

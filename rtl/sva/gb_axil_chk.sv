@@ -27,6 +27,8 @@ module gb_axil_chk #(
     input logic [         1:0] rresp
 );
 
+  import gb_chk_pkg::*;
+
   logic               aw_fire;
   logic               w_fire;
   logic               b_fire;
@@ -57,58 +59,28 @@ module gb_axil_chk #(
 
   // Requests held until taken
   aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      awvalid && !awready
-  )) || (awvalid && (awaddr == $past(
-      awaddr
-  )) && (awprot == $past(
-      awprot
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, awvalid, awready, {awaddr, awprot}
+  ));
 
   w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      wvalid && !wready
-  )) || (wvalid && (wdata == $past(
-      wdata
-  )) && (wstrb == $past(
-      wstrb
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, wvalid, wready, {wdata, wstrb}
+  ));
 
   ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      arvalid && !arready
-  )) || (arvalid && (araddr == $past(
-      araddr
-  )) && (arprot == $past(
-      arprot
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, arvalid, arready, {araddr, arprot}
+  ));
 
   // Responses held until taken
   b_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      bvalid && !bready
-  )) || (bvalid && (bresp == $past(
-      bresp
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(rst_n, bvalid, bready, bresp));
 
   r_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      rvalid && !rready
-  )) || (rvalid && (rdata == $past(
-      rdata
-  )) && (rresp == $past(
-      rresp
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, rvalid, rready, {rdata, rresp}
+  ));
 
   // One write response per address and data pair
   b_requested :

@@ -28,6 +28,8 @@ module gb_bconv_chk (
     input logic [               3:0] credit_used_reg
 );
 
+  import gb_chk_pkg::*;
+
   localparam int Entries = 16;
   localparam int OutDepth = 8;
 
@@ -107,12 +109,14 @@ module gb_bconv_chk (
 
   // The constant read holds until taken
   a_prd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && prd_req_valid && !prd_req_ready
-  ) || (prd_req_valid &&
-        ({prd_req_slot, prd_req_image, prd_req_kind, prd_req_index_a, prd_req_index_b} == $past(
-      {prd_req_slot, prd_req_image, prd_req_kind, prd_req_index_a, prd_req_index_b}
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n,
+      prd_req_valid,
+      prd_req_ready,
+      {
+        prd_req_slot, prd_req_image, prd_req_kind, prd_req_index_a, prd_req_index_b
+      }
+  ));
 
   // Reads only touch the sources of commands already taken
   a_read_in_source :

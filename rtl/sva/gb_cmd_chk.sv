@@ -46,6 +46,8 @@ module gb_cmd_chk (
     input logic [                  7:0] stage_status
 );
 
+  import gb_chk_pkg::*;
+
   localparam integer Queues = `GB_NUM_QUEUES;
 
   logic [Queues*32-1:0] next_index_reg;
@@ -135,24 +137,14 @@ module gb_cmd_chk (
 
   // Hold client requests until taken
   a_desc_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      desc_req_valid && !desc_req_ready
-  )) || (desc_req_valid && (desc_req_addr == $past(
-      desc_req_addr
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, desc_req_valid, desc_req_ready, desc_req_addr
+  ));
 
   a_stat_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      stat_req_valid && !stat_req_ready
-  )) || (stat_req_valid && (stat_req_addr == $past(
-      stat_req_addr
-  )) && (stat_req_data == $past(
-      stat_req_data
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, stat_req_valid, stat_req_ready, {stat_req_addr, stat_req_data}
+  ));
 
   a_desc_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) !desc_rsp_valid || fetch_active_reg);

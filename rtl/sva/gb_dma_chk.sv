@@ -50,6 +50,8 @@ module gb_dma_chk #(
     input logic                      beat_room
 );
 
+  import gb_chk_pkg::*;
+
   localparam integer OPEN_W = 16;
   localparam integer IMG_BEAT_W = 10;
   localparam logic [IMG_BEAT_W-1:0] IMG_LAST_BEAT = IMG_BEAT_W'(`GB_IMG_BEATS - 1);
@@ -108,13 +110,9 @@ module gb_dma_chk #(
 
   // Commands held until taken
   cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      cmd_valid && !cmd_ready
-  )) || (cmd_valid && (cmd_data == $past(
-      cmd_data
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, cmd_valid, cmd_ready, cmd_data
+  ));
 
   // Commands name a whole limb at a 1 KiB boundary on a real port
   cmd_legal :
@@ -129,54 +127,30 @@ module gb_dma_chk #(
 
   // Scratchpad requests held until granted
   spad_wr_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      spad_wr_req_valid && !spad_wr_req_ready
-  )) || (spad_wr_req_valid && (spad_wr_req_slot == $past(
-      spad_wr_req_slot
-  )) && (spad_wr_req_wdata == $past(
-      spad_wr_req_wdata
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, spad_wr_req_valid, spad_wr_req_ready, {spad_wr_req_slot, spad_wr_req_wdata}
+  ));
 
   spad_rd_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      spad_rd_req_valid && !spad_rd_req_ready
-  )) || (spad_rd_req_valid && (spad_rd_req_slot == $past(
-      spad_rd_req_slot
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, spad_rd_req_valid, spad_rd_req_ready, spad_rd_req_slot
+  ));
 
   // Client requests held until taken
   desc_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      desc_req_valid && !desc_req_ready
-  )) || (desc_req_valid && (desc_req_addr == $past(
-      desc_req_addr
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, desc_req_valid, desc_req_ready, desc_req_addr
+  ));
 
   stat_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      stat_req_valid && !stat_req_ready
-  )) || (stat_req_valid && (stat_req_addr == $past(
-      stat_req_addr
-  )) && (stat_req_data == $past(
-      stat_req_data
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, stat_req_valid, stat_req_ready, {stat_req_addr, stat_req_data}
+  ));
 
   img_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
-      rst_n
-  ) && $past(
-      img_req_valid && !img_req_ready
-  )) || (img_req_valid && (img_req_addr == $past(
-      img_req_addr
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, img_req_valid, img_req_ready, img_req_addr
+  ));
 
   // One client request of each kind at a time, each answered once
   desc_one :

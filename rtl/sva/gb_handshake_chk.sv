@@ -30,6 +30,8 @@ module gb_handshake_chk #(
     output logic [     INDEX_W:0] count
 );
 
+  import gb_chk_pkg::*;
+
   // Tags of commands accepted and not yet reported
   logic [ENTRIES-1:0][`GB_TAG_W-1:0] tag_q;
 
@@ -53,27 +55,19 @@ module gb_handshake_chk #(
 
   // Handshakes hold until taken
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && cmd_valid && !cmd_ready
-  ) || (cmd_valid && (cmd_data == $past(
-      cmd_data
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, cmd_valid, cmd_ready, cmd_data
+  ));
 
   a_rd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && spad_rd_req_valid && !spad_rd_req_ready
-  ) || (spad_rd_req_valid && (spad_rd_req_slot == $past(
-      spad_rd_req_slot
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, spad_rd_req_valid, spad_rd_req_ready, spad_rd_req_slot
+  ));
 
   a_wr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n && spad_wr_req_valid && !spad_wr_req_ready
-  ) || (spad_wr_req_valid && (spad_wr_req_slot == $past(
-      spad_wr_req_slot
-  )) && (spad_wr_req_wdata == $past(
-      spad_wr_req_wdata
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, spad_wr_req_valid, spad_wr_req_ready, {spad_wr_req_slot, spad_wr_req_wdata}
+  ));
 
   // One completion per command, in order
   a_done_has_command :

@@ -49,17 +49,12 @@ module gb_ntt_chk (
     input logic [           3:0] ctx_barrier
 );
 
+  import gb_chk_pkg::*;
+
   localparam int Contexts = 4;
   localparam int Lines = 256;
 
-  // Previous-cycle copies for the stability checks
-  logic                       cmd_wait_reg;
-  logic [     `GB_NTTC_W-1:0] cmd_data_reg;
-  logic                       rd_wait_reg;
-  logic [     `GB_SLOT_W-1:0] rd_slot_reg;
-  logic                       wr_wait_reg;
-  logic [     `GB_SLOT_W-1:0] wr_slot_reg;
-  logic [     `GB_LINE_W-1:0] wr_data_reg;
+  // Read grants waiting for their data
   logic [`GB_SPAD_RD_LAT-1:0] rd_grant_pipe_reg;
 
   // Outstanding commands and their tags in order
@@ -98,38 +93,30 @@ module gb_ntt_chk (
   assign rd_fire  = spad_rd_req_valid && spad_rd_req_ready;
   assign wr_fire  = spad_wr_req_valid && spad_wr_req_ready;
 
-  // Track requests held without a grant
+  // Age the read grants
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cmd_wait_reg <= 1'b0;
-      rd_wait_reg <= 1'b0;
-      wr_wait_reg <= 1'b0;
       rd_grant_pipe_reg <= '0;
     end else begin
-      cmd_wait_reg <= cmd_valid && !cmd_ready;
-      rd_wait_reg <= spad_rd_req_valid && !spad_rd_req_ready;
-      wr_wait_reg <= spad_wr_req_valid && !spad_wr_req_ready;
       rd_grant_pipe_reg <= {rd_grant_pipe_reg[`GB_SPAD_RD_LAT-2:0], rd_fire};
     end
-    cmd_data_reg <= cmd_data;
-    rd_slot_reg  <= spad_rd_req_slot;
-    wr_slot_reg  <= spad_wr_req_slot;
-    wr_data_reg  <= spad_wr_req_wdata;
   end
 
   // Keep commands and requests stable until taken
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !cmd_wait_reg || (cmd_valid && (cmd_data == cmd_data_reg)));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, cmd_valid, cmd_ready, cmd_data
+  ));
 
   a_rd_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !rd_wait_reg || (spad_rd_req_valid && (spad_rd_req_slot == rd_slot_reg)));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, spad_rd_req_valid, spad_rd_req_ready, spad_rd_req_slot
+  ));
 
   a_wr_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !wr_wait_reg || (spad_wr_req_valid && (spad_wr_req_slot == wr_slot_reg) &&
-                       (spad_wr_req_wdata == wr_data_reg)));
+  assert property (@(posedge clk) disable iff (!rst_n) p_held(
+      rst_n, spad_wr_req_valid, spad_wr_req_ready, {spad_wr_req_slot, spad_wr_req_wdata}
+  ));
 
   // Expect read data exactly the read latency after each grant
   a_rd_rsp_timing :

@@ -2,7 +2,7 @@ UNIT_TESTS += auto
 
 AUTO_RTL := rtl/common/gb_fifo.v rtl/common/gb_ram_1r1w.v rtl/units/gb_auto_remap.v \
 	rtl/units/gb_auto_lanes.v rtl/units/gb_auto_obuf.v rtl/units/gb_auto.v
-AUTO_SVA := rtl/sva/gb_fifo_chk.sv rtl/sva/gb_auto_chk.sv
+AUTO_SVA := rtl/sva/gb_chk_pkg.sv rtl/sva/gb_fifo_chk.sv rtl/sva/gb_auto_chk.sv
 
 $(BUILD)/auto/tb_auto: $(AUTO_RTL) $(AUTO_SVA) dv/unit/auto/tb_auto.cpp dv/unit/common/tb_util.h
 	@mkdir -p $(BUILD)/auto

@@ -4,7 +4,7 @@ BCONV_RTL := rtl/common/gb_fifo.v rtl/common/gb_ram_1r1w.v rtl/common/gb_modmul.
 	rtl/units/gb_bconv_const.v rtl/units/gb_bconv_mac.v rtl/units/gb_bconv_mac_group.v \
 	rtl/units/gb_bconv_reduce.v rtl/units/gb_bconv_reduce_group.v \
 	rtl/units/gb_bconv_out.v rtl/units/gb_bconv.v \
-	rtl/sva/gb_fifo_chk.sv rtl/sva/gb_modmul_chk.sv rtl/sva/gb_handshake_chk.sv \
+	rtl/sva/gb_chk_pkg.sv rtl/sva/gb_fifo_chk.sv rtl/sva/gb_modmul_chk.sv rtl/sva/gb_handshake_chk.sv \
 	rtl/sva/gb_limb_chk.sv rtl/sva/gb_bconv_chk.sv
 
 .PHONY: test-bconv test-bconv-long bconv-build

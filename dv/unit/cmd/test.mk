@@ -1,7 +1,7 @@
 UNIT_TESTS += cmd
 
 CMD_RTL := rtl/units/gb_cmd.v rtl/units/gb_cmd_queue.v rtl/units/gb_cmd_stat.v \
-	rtl/sva/gb_axil_chk.sv rtl/sva/gb_cmd_chk.sv
+	rtl/sva/gb_chk_pkg.sv rtl/sva/gb_axil_chk.sv rtl/sva/gb_cmd_chk.sv
 
 .PHONY: test-cmd cmd-build
 cmd-build:

@@ -1,7 +1,7 @@
 UNIT_TESTS += dma
 
 DMA_RTL := rtl/common/gb_fifo.v rtl/common/gb_ram_1r1w.v $(sort $(wildcard rtl/units/gb_dma*.v))
-DMA_SVA := rtl/sva/gb_fifo_chk.sv rtl/sva/gb_axi_chk.sv rtl/sva/gb_dma_chk.sv
+DMA_SVA := rtl/sva/gb_chk_pkg.sv rtl/sva/gb_fifo_chk.sv rtl/sva/gb_axi_chk.sv rtl/sva/gb_dma_chk.sv
 
 .PHONY: test-dma dma-build
 dma-build:

@@ -2,7 +2,7 @@ UNIT_TESTS += kmac
 
 KMAC_RTL := rtl/common/gb_fifo.v rtl/common/gb_ram_1r1w.v rtl/common/gb_modmul.v \
 	rtl/units/gb_kmac.v rtl/units/gb_kmac_group.v \
-	rtl/sva/gb_fifo_chk.sv rtl/sva/gb_modmul_chk.sv rtl/sva/gb_handshake_chk.sv \
+	rtl/sva/gb_chk_pkg.sv rtl/sva/gb_fifo_chk.sv rtl/sva/gb_modmul_chk.sv rtl/sva/gb_handshake_chk.sv \
 	rtl/sva/gb_limb_chk.sv rtl/sva/gb_quarter_chk.sv rtl/sva/gb_kmac_chk.sv
 
 .PHONY: test-kmac kmac-build

@@ -2,7 +2,7 @@ UNIT_TESTS += mdown
 
 MDOWN_RTL := rtl/common/gb_fifo.v rtl/common/gb_ram_1r1w.v rtl/common/gb_modmul.v \
 	rtl/units/gb_mdown.v rtl/units/gb_mdown_group.v \
-	rtl/sva/gb_fifo_chk.sv rtl/sva/gb_modmul_chk.sv rtl/sva/gb_handshake_chk.sv \
+	rtl/sva/gb_chk_pkg.sv rtl/sva/gb_fifo_chk.sv rtl/sva/gb_modmul_chk.sv rtl/sva/gb_handshake_chk.sv \
 	rtl/sva/gb_limb_chk.sv rtl/sva/gb_quarter_chk.sv rtl/sva/gb_mdown_chk.sv
 
 .PHONY: test-mdown mdown-build
