@@ -4,62 +4,22 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <memory>
 #include <random>
 #include <string>
 #include <unordered_map>
 #include <vector>
 
+#include "tb_util.h"
 #include "verilated.h"
 
 namespace unit_env {
 
-typedef unsigned __int128 u128;
 static const int kCoefs = 256;
 static const int kCoefW = 36;
 static const int kRdLat = 4;
 static const int kPrdLat = 2;
 static const uint64_t kMask36 = (1ull << 36) - 1;
-
-inline uint64_t mulmod(uint64_t a, uint64_t b, uint64_t m) { return (uint64_t)((u128)a * b % m); }
-
-inline uint64_t powmod(uint64_t a, uint64_t e, uint64_t m) {
-  uint64_t r = 1 % m;
-  a %= m;
-  while (e) {
-    if (e & 1) r = mulmod(r, a, m);
-    a = mulmod(a, a, m);
-    e >>= 1;
-  }
-  return r;
-}
-
-inline bool is_prime(uint64_t n) {
-  if (n < 2) return false;
-  static const uint64_t small[] = {2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37};
-  for (uint64_t p : small) {
-    if (n % p == 0) return n == p;
-  }
-  uint64_t d = n - 1;
-  int s = 0;
-  while ((d & 1) == 0) {
-    d >>= 1;
-    s++;
-  }
-  for (uint64_t a : small) {
-    uint64_t x = powmod(a, d, n);
-    if (x == 1 || x == n - 1) continue;
-    bool composite = true;
-    for (int i = 1; i < s; i++) {
-      x = mulmod(x, x, n);
-      if (x == n - 1) {
-        composite = false;
-        break;
-      }
-    }
-    if (composite) return false;
-  }
-  return true;
-}
 
 // Inverse by the extended Euclidean algorithm, independent of any table
 inline uint64_t inverse(uint64_t a, uint64_t m) {
@@ -110,30 +70,6 @@ inline void fill_words(VlWide<N>& w, uint32_t value) {
 template <std::size_t N>
 inline void fill_random(VlWide<N>& w, std::mt19937_64& rng) {
   for (std::size_t i = 0; i < N; i++) w[i] = (uint32_t)rng();
-}
-
-// Bit fields of wide Verilator ports
-template <class W>
-inline void set_bits(W& w, int lsb, int width, uint64_t value) {
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    uint32_t mask = 1u << (bit & 31);
-    if ((value >> b) & 1) {
-      w[bit >> 5] |= mask;
-    } else {
-      w[bit >> 5] &= ~mask;
-    }
-  }
-}
-
-template <class W>
-inline uint64_t get_bits(const W& w, int lsb, int width) {
-  uint64_t v = 0;
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    v |= (uint64_t)((w[bit >> 5] >> (bit & 31)) & 1) << b;
-  }
-  return v;
 }
 
 template <class W>
@@ -262,6 +198,100 @@ template <class T>
 inline bool ports_quiet(T* top) {
   return !top->cmd_ready && !top->spad_rd_req_valid && !top->spad_wr_req_valid && !top->done_valid;
 }
+
+// Clock, reset and completion loop of a unit behind one scratchpad and one command port.
+// A unit with more ports drives, samples and drops them in the hooks.
+template <class Top, int WORDS>
+struct StreamBench {
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Top> top;
+  Spad spad;
+  CmdDriver<WORDS> cmd;
+  uint64_t cycle = 0;
+  int logn = 12;
+  int lines = 16;
+  uint32_t next_tag = 1;
+  int passed = 0, failed = 0;
+  int reset_leaks = 0;
+  std::mt19937_64 rng;
+
+  virtual ~StreamBench() = default;
+  virtual void drive_ports() {}
+  virtual void sample_ports() {}
+  virtual void trace() {}
+  virtual bool ports_idle() { return true; }
+  virtual void drop_ports() {}
+
+  void open(int argc, char** argv) {
+    ctx.reset(new VerilatedContext);
+    ctx->commandArgs(argc, argv);
+    top.reset(new Top(ctx.get()));
+  }
+
+  void check(bool ok, const std::string& what) {
+    if (ok) {
+      passed++;
+    } else {
+      failed++;
+      printf("FAIL: %s\n", what.c_str());
+    }
+  }
+
+  void tick() {
+    top->clk = 0;
+    top->eval();
+    spad.drive(top.get(), cycle);
+    drive_ports();
+    cmd.drive(top.get());
+    top->eval();
+    if (top->rst_n) {
+      spad.sample(top.get(), cycle);
+      sample_ports();
+      cmd.sample(top.get(), cycle);
+    }
+    trace();
+    if (!top->rst_n && !(ports_quiet(top.get()) && ports_idle())) reset_leaks++;
+    top->clk = 1;
+    top->eval();
+    cycle++;
+  }
+
+  void reset() {
+    top->rst_n = 0;
+    top->cmd_valid = 0;
+    for (int i = 0; i < 8; i++) tick();
+    top->rst_n = 1;
+    tick();
+  }
+
+  // Reset in the middle of traffic, then drop everything in flight
+  void reset_mid_traffic(int cycles_before) {
+    for (int i = 0; i < cycles_before; i++) tick();
+    bool busy = !cmd.idle();
+    top->rst_n = 0;
+    for (int i = 0; i < 5; i++) tick();
+    spad.rsp.clear();
+    drop_ports();
+    cmd.queue.clear();
+    cmd.expected.clear();
+    cmd.taken = false;
+    top->cmd_valid = 0;
+    top->rst_n = 1;
+    check(busy, "reset hit traffic");
+    check(reset_leaks == 0, "ports quiet in reset");
+    printf("reset after %d cycles of traffic\n", cycles_before);
+  }
+
+  bool run_until_idle(uint64_t limit) {
+    uint64_t start = cycle;
+    while (!cmd.idle() || !spad.rsp.empty()) {
+      tick();
+      if (cycle - start > limit) return false;
+    }
+    for (int i = 0; i < 4; i++) tick();
+    return true;
+  }
+};
 
 inline uint64_t plusarg_u64(const char* name, uint64_t dflt) {
   std::string key = std::string("+") + name + "=";
