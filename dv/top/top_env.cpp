@@ -286,6 +286,8 @@ bool Env::compare_range(uint64_t addr, uint64_t len, std::string* why) {
 }
 
 void Env::setup_status_ring(uint32_t size_log2) {
+  // Stop polling while the ring moves, so that the old size never reads the new ring
+  s_size_ = 0;
   uint64_t bytes = 64ull << size_log2;
   s_base_ = alloc(bytes);
   mem.fill_zero(s_base_, bytes);
