@@ -3,7 +3,7 @@ UNIT_TESTS += top
 TOP_MODEL_SRC := $(filter-out dv/model/gb_cli.cpp dv/model/gb_selftest.cpp,$(wildcard dv/model/*.cpp))
 TOP_TB_SRC := dv/top/tb_top.cpp dv/top/top_env.cpp dv/top/top_tests.cpp dv/top/top_util.cpp \
 	dv/top/top_rot_tests.cpp dv/top/top_uc_tests.cpp dv/top/top_cov_tests.cpp dv/top/top_review_tests.cpp \
-	dv/top/axi_slave.cpp
+	dv/top/axi_slave.cpp dv/top/top_probe_tests.cpp
 TOP_TB_INC := -I$(CURDIR)/sw -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top
 TOP_SEED ?= 1
 TOP_KNOWN := $(shell sed -n 's/^top:\([a-z_0-9]*\).*/\1/p' dv/known_failures.txt | paste -sd, -)

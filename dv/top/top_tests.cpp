@@ -1202,6 +1202,7 @@ const std::vector<TestDef>& all_tests() {
     v.insert(v.end(), uc_tests().begin(), uc_tests().end());
     v.insert(v.end(), cov_tests().begin(), cov_tests().end());
     v.insert(v.end(), review_tests().begin(), review_tests().end());
+    v.insert(v.end(), probe_tests().begin(), probe_tests().end());
     return v;
   }();
   return all;

@@ -149,5 +149,6 @@ const std::vector<TestDef>& rot_tests();
 const std::vector<TestDef>& uc_tests();
 const std::vector<TestDef>& cov_tests();
 const std::vector<TestDef>& review_tests();
+const std::vector<TestDef>& probe_tests();
 
 }  // namespace gbtb
