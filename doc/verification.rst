@@ -41,6 +41,11 @@ bound checkers of ``rtl/sva`` enabled.
        pauses, drains, aborts, overlapping outputs and AXI errors, each record
        and output checked against the model
      - ``test-top-rand``, ``test-top-rand-long``
+   * - port and register probes
+     - directed top-level tests of the rules of the Interface chapter that
+       the other tests do not reach, each checked against that chapter and
+       the model
+     - ``test-top-probe``
    * - bound checkers
      - concurrent assertions on the command, scratchpad and AXI ports, the
        FIFOs and the sequencer's invariants, active in every simulation above
@@ -79,6 +84,119 @@ accepted only by the binary that wrote it, so a resumed run must not be
 preceded by a build. A run resumed at cycle 60,000 of ``top_rot_n16_r8`` and
 stopped at cycle 80,000 left the same design state and the same harness
 state as a run that went through without a stop.
+
+Port and register probes
+------------------------
+
+``make test-top-probe`` runs the tests below on the 4 MiB builds of the
+quick suite (``PROBE_BUILDS``, by default every build in ``BUILDS``). Each
+test takes its expected values from the Interface chapter or from the model,
+and the scoreboard checks every record and every output of a job that ends
+with OK, as in the other top-level tests. The memory models keep their random
+latency and backpressure unless a test fixes the latency to time an event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - rules (Interface chapter, section)
+   * - ``top_probe_csr_map``
+     - Register map and Control port: the response and data of every
+       address from 0x000 to 0xFFC, every reset value, no write to an
+       unmapped address or a read-only register that changes any register,
+       reserved bits, the size limits, misaligned and partial-strobe writes
+       in the order of the response table, a partial-strobe RUN, accesses
+       with address and data up to 40 cycles apart and responses held back,
+       and IDLE against CYCLE on an idle block
+   * - ``top_probe_reset``
+     - Clock and reset: a reset with two jobs, a load and a pending
+       interrupt in flight and with a write and a read response held on the
+       control port, every register after it, a write and a read in the first
+       cycle after reset, writes cut by reset at swept points of their
+       address and data phases, no AXI traffic until the block is programmed,
+       then an exact run
+   * - ``top_probe_queue_ctrl``
+     - Queue control: every command from every state, writes with several
+       bits, DRAIN with S_SIZE or Q_SIZE zero, PAUSE with a job in flight and
+       a fenced one waiting, RUN, DRAIN and PAUSE during an abort with a
+       doorbell that must wait for RUN, and DRAIN cancelled by RUN or PAUSE
+   * - ``top_probe_fetch_abort``
+     - Queue control: an abort that overtakes a failing descriptor fetch,
+       then DESC_ERROR, FETCH_ERROR and the pause after a fetch error, and
+       DRAIN fetching the same index again
+   * - ``top_probe_status_ring``
+     - Status ring and Interrupt: a full ring, S_CONS ahead of S_PROD and
+       far behind it, the 2^31 boundary, PHASE over five passes of a
+       two-entry ring, both rings at 2^16 entries, each cause against its
+       enable, and W1C
+   * - ``top_probe_launch_order``
+     - Queues and Ordering and hazards: no fetch from a paused queue, fetches
+       in index order with one descriptor ahead of launch, Q_CONS at a fence,
+       a load launched only after its queue's job and the next job only
+       after the load's record, and round-robin launch over two queues
+   * - ``top_probe_reserved_fields``
+     - Job descriptor and Memory layout: every reserved descriptor bit set,
+       the ignored fields of a load and of a KS job, and address bits below
+       4 KiB
+   * - ``top_probe_image_rules``
+     - Parameter image and Image checks: unused prime beats, table entries
+       and reserved bits filled, several legality faults at once, a CRC
+       mismatch over a legality fault, a read error over a CRC mismatch, and
+       the bursts of one image read
+   * - ``top_probe_axi_channels``
+     - AXI masters, Memory layout and Status ring: R taken while AW and W
+       are held for 20,000 cycles, B taken while R is held, BREADY high
+       outside reset (DMA chapter, Ordering), key port bursts only inside the
+       key b-halves and none for limbs above the job's level, and a record
+       written only after the write responses of its job
+   * - ``top_probe_ring_wrap``
+     - Queues and Parameter slots: LOADING during a load, references of two
+       jobs on the active image, descriptor indices over a two-entry ring,
+       both rings moved while every queue is paused, and an entry overwritten
+       once Q_CONS has passed it
+   * - ``top_probe_abort_held``
+     - Ordering and hazards and Queue control: FENCE that does not wait for
+       another queue, ABORT of a paused queue with a job in flight, and an
+       abort after a job's write-back while a full ring holds its record,
+       which keeps status OK
+   * - ``top_probe_fetch_abort_sweep``
+     - Queue control: an abort swept over 21 points around the arrival of a
+       failing descriptor fetch. A DESC_ERROR record must come with
+       FETCH_ERROR, and the index must run once after RUN.
+   * - ``top_probe_reset_sweep``
+     - Clock and reset: a reset during a load, at the first key beat, the
+       first and last output beat of a job and its record, each followed by
+       every register at its reset value, no AXI traffic, and an exact run
+
+Every probe passed on the KSR build (``make test-top-probe
+PROBE_BUILDS=ksr``) with ``TOP_SEED`` 1 and 2 on commit ed582f6, in 431,203
+and 429,464 simulated cycles, none over 92,000 in one test. No probe has
+found a fault in the design. The earlier runs failed only on faults of the
+tests themselves and of the harness, which polled a moved status ring with
+the old ring's size. The probes have not been run on the KS build. One run
+took about 20 minutes on the loaded shared machine, so the target is not part
+of ``make test``.
+
+Where the Interface chapter leaves a point open, the probes test only what
+it states:
+
+- A write to Q_SIZE or S_SIZE sets reserved bits and a value in bits 4:0
+  (for example 0x25). The chapter says reserved bits ignore writes and also
+  that a value outside 1 to 16 is ignored, so the outcome is not defined.
+- PAUSE ends a drain early. Whether that sets the STOPPED cause is not
+  stated, so the probe checks only the state and the records.
+- A PARAM_LOAD is launched when its queue has no job in flight. Whether a
+  job is in flight until its END or until its record is written is not
+  stated, so the probe checks the image read against END.
+- DESC_ERROR records carry no IRQ flag, so whether they set RECORD is not
+  stated.
+- The chapter gives no bound on how long RREADY may stay low. The probe
+  fails when an offered R beat waits 1,000 cycles while AW and W are held.
+
+Two stated rules are not probed. A cause that is set in the same cycle as a
+W1C write of it is not, because the harness cannot place the write in that
+cycle. That ``awprot`` and ``arprot`` are ignored is not either, because the
+harness drives both as zero.
 
 Gate-level tests
 ----------------

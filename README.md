@@ -127,6 +127,7 @@ results, and every miss, waiver and run not made is in Known issues.
 | `make test-top-uc45`, `make test-top-commit-race` | use cases 4 and 5 alone, and launches swept across a commit with the checker's cover point counted |
 | `make test-top-perf`, `make test-top-uc3`, `make test-top-uc6` | use cases 2, 3 and 6 with their figures |
 | `make test-top-rand-long`, `make test-top-long-rules` | the random soak over 24 seeds of 100 descriptors, and the launch-limit, rotation-range and status-ring rules |
+| `make test-top-probe` | the port and register probes of the Verification chapter on the 4 MiB build of every build in `PROBE_BUILDS` (default `BUILDS`), not in `make test` |
 | `make test-top-rot-long` | the largest rotation jobs, a job that repeats its ModUp, and rotations with one-limb rings |
 | `make test-top-rot-n16-r8` | `top_rot_n16_r8` alone on a savable build of the full scratchpad (`ROT_THREADS` Verilator threads, default 1), which writes a checkpoint to `build/rot-n16-r8/latest` when the job is launched, every `ROT_CKPT_MINUTES` (default 20) and on SIGUSR1, and on SIGTERM writes one and stops; `make test-top-rot-n16-r8 RESUME=1` continues from the latest checkpoint with the binary that wrote it, and the outputs are compared bit for bit with the model when the record arrives |
 | `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long`, `make test-seq-perf` | longer unit and model runs |
@@ -187,6 +188,7 @@ state of the design than this revision, the row says so.
 | random soak: four queues of KS, relinearization and ROT jobs, loads, pauses, drains, aborts, overlapping outputs and injected AXI errors, under random latency and backpressure | seeds 1 and 2 on both builds, 112 descriptors, every record and output as the model gives; while it was written, about 30 seeds and 1,068 descriptors, whose failures led to the fixes F-1, F-2 and F-4 of the review table | | `test-top-rand` |
 | random soak, long run at the 4 MiB scratchpad | on this revision seeds 101 to 108 on the KS build and seeds 101 to 104 on the KSR build pass (1,248 descriptors), and KSR seed 107 hangs on a KS job with a read error (see Known issues). On commit a03b269 seeds 101 to 114 on the KS build (1,456 descriptors) and 101 to 110 except 107 on the KSR build passed | | `test-top-rand-long`, `test-top-rand-ksr107` |
 | launch limits, rotation output ranges, record write errors, a full ring during an abort | 5 of 5 as specified; jobs that fill the scratchpad exactly bit-exact | | `test-top-long-rules` |
+| port and register rules of the Interface chapter: register map, reset, queue control, fetch errors and aborts, status ring, launch order, reserved fields, image rules, AXI channels | 13 of 13 probes pass on the KSR build with `TOP_SEED` 1 and 2 (commit ed582f6), no fault found | as specified | `test-top-probe` |
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
 | use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 22 of 24 | 71,072 / 71,183 / 71,146 cycles per job, NTT utilization 93.88 % / 93.75 % / 93.69 % by NTT_BUSY (93.65 % / 93.51 % / 93.55 % by 66,560 busy cycles per job) with `TOP_SEED` 1 / 2 / 3 on commit f168d57, 24 of 24 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` |
 | use case 2 with functional unit models (not the RTL datapath) | 68,024 cycles per job, NTT busy 99.7 % | | `test-seq-perf` |
@@ -313,6 +315,7 @@ run is older.
 
 | target | revision | result |
 | --- | --- | --- |
+| `test-top-probe PROBE_BUILDS=ksr`, `TOP_SEED=1,2` | ed582f6 | 13 of 13 pass on each seed (431,203 and 429,464 cycles) |
 | `test-top-uc6`, `TOP_SEED=1,2` | f168d57 | 55.8 % / 55.8 % (324,398 and 324,542 against 581,452 and 581,559 cycles), bit-exact, target missed |
 | `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
 | `test-top-perf`, `TOP_SEED=1,2,3` | f168d57 | pass: 71,072 / 71,183 / 71,146 cycles per job, 93.88 % / 93.75 % / 93.69 % by NTT_BUSY, 24 of 24 bit-exact on each |
@@ -365,6 +368,17 @@ Each line is a missing feature, a missed or unmeasured target, or a failing
 check. Failing tests and unkilled mutants are also listed in
 `dv/known_failures.txt`, which the test and mutant runners read so that they
 report these without failing CI.
+
+- The Interface chapter leaves five points open that the port and register
+  probes therefore do not test: a size write with reserved bits and a
+  legal value in bits 4:0, whether PAUSE from DRAINING sets STOPPED, whether
+  a job is in flight for the PARAM_LOAD rule until its END or its record,
+  whether a DESC_ERROR record sets RECORD, and how long RREADY may stay low
+  (Verification chapter, Port and register probes). Two stated rules are not
+  probed: a cause set in the same cycle as its W1C write, and that `awprot`
+  and `arprot` are ignored, which the harness drives as zero.
+  `test-top-probe` has been run on the KSR build only. Its KS build was
+  still compiling on the loaded machine when these results were recorded.
 
 - Use case 6 misses its target after its attempts: eight hoisted rotations
   take 324,398 against 581,452 cycles from doorbell to record, 55.8 %
