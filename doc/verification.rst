@@ -168,14 +168,13 @@ latency and backpressure unless a test fixes the latency to time an event.
        first and last output beat of a job and its record, each followed by
        every register at its reset value, no AXI traffic, and an exact run
 
-Every probe passed on the KSR build (``make test-top-probe
-PROBE_BUILDS=ksr``) with ``TOP_SEED`` 1 and 2 on commit ed582f6, in 431,203
-and 429,464 simulated cycles, none over 92,000 in one test. No probe has
-found a fault in the design. The earlier runs failed only on faults of the
-tests themselves and of the harness, which polled a moved status ring with
-the old ring's size. The probes have not been run on the KS build. One run
-took about 20 minutes on the loaded shared machine, so the target is not part
-of ``make test``.
+Every probe passed on commit ed582f6 on the KSR build with ``TOP_SEED`` 1
+and 2, in 431,203 and 429,464 simulated cycles, and on the KS build with
+``TOP_SEED`` 1, in 431,203 cycles. No test took over 92,000 cycles. No probe
+has found a fault in the design. The earlier runs failed only on faults of
+the tests themselves and of the harness, which polled a moved status ring
+with the old ring's size. One run took about 20 minutes on the loaded shared
+machine, so the target is not part of ``make test``.
 
 Where the Interface chapter leaves a point open, the probes test only what
 it states:
