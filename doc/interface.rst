@@ -331,8 +331,9 @@ LO, then HI again, and repeat if the two HI values differ.
 Every other address from 0x000 to 0xFFC is unmapped, including 0x11C, 0x13C,
 0x15C and 0x17C in the queue blocks and +0x8 and +0xC in the slot blocks.
 
-A write to Q_SIZE or S_SIZE with a value outside 1 to 16 is ignored and the
-register keeps its value. Change Q_BASE and Q_SIZE only while the queue is
+A write to Q_SIZE or S_SIZE whose bits 4:0 lie outside 1 to 16 is ignored and
+the register keeps its value. Bits 31:5 of the write are ignored, so 0x25
+sets the size to 5. Change Q_BASE and Q_SIZE only while the queue is
 paused and Q_PROD equals Q_CONS. Change S_BASE and S_SIZE only while every
 queue is paused and no job is in flight. Otherwise the ring that a descriptor
 is fetched from, or a record written to, is undefined.
@@ -380,7 +381,8 @@ highest-numbered one acts.
    * - PAUSE
      - RUNNING, DRAINING
      - PAUSED at once. No further descriptor is launched. Jobs in flight
-       finish and write their records.
+       finish and write their records. PAUSE never sets the STOPPED cause,
+       also when it ends a drain.
    * - DRAIN
      - RUNNING, PAUSED
      - DRAINING. The block latches Q_PROD as the drain target and launches
@@ -425,7 +427,8 @@ takes at most a few limb times plus the memory latency, and never waits for
 a job to run to its end.
 
 A read error on a descriptor fetch writes a DESC_ERROR record for that index,
-sets FETCH_ERROR and pauses the queue, and sets the STOPPED cause. Q_CONS
+sets FETCH_ERROR and pauses the queue, and sets the STOPPED cause. A
+DESC_ERROR record never sets the RECORD cause. Q_CONS
 does not move, so RUN or DRAIN fetches the same descriptor again.
 A fetch whose response has not arrived when an abort takes effect is
 discarded with its response, so an error on it writes no record and leaves
@@ -669,7 +672,9 @@ change between the descriptor's launch and its record, or the result is
 undefined.
 
 A PARAM_LOAD is launched only when its queue has no job in flight, and the
-queue's next descriptor waits for the load's record. A load therefore sees
+queue's next descriptor waits for the load's record. For this rule a job is in
+flight from its launch until its record is ready, the END time of the record.
+The load may launch before that record has been written to the ring. A load therefore sees
 every older job of its queue finished, and every younger job of its queue
 uses the result.
 
@@ -870,7 +875,12 @@ the AXI4 ordering rules: responses with one ID in request order, responses
 with different IDs in any order, and read beats of different IDs may be
 interleaved. Write data follows the order of the write addresses, and a write
 beat may come before its address. The block accepts every R and B transfer
-without depending on any other channel.
+without depending on any other channel. BREADY is high outside reset. RREADY
+of a port is low only while the port's read line buffer is full, and it rises
+again when the buffer has written a line into the scratchpad, which grants the
+write within its bound (Scratchpad, Arbitration and the grant bound). No
+fixed number of cycles is given for it, because a full buffer can wait for
+several such writes.
 
 The ciphertext port carries input, c0 and c1 reads, destination writes,
 descriptor fetches, status records and image reads. The key ports carry key

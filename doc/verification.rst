@@ -176,21 +176,20 @@ the tests themselves and of the harness, which polled a moved status ring
 with the old ring's size. One run took about 20 minutes on the loaded shared
 machine, so the target is not part of ``make test``.
 
-Where the Interface chapter leaves a point open, the probes test only what
-it states:
+The probes were written while the Interface chapter left five points open.
+The chapter now states each of them, taken from the design, but the probes
+still check only the weaker reading that held before:
 
-- A write to Q_SIZE or S_SIZE sets reserved bits and a value in bits 4:0
-  (for example 0x25). The chapter says reserved bits ignore writes and also
-  that a value outside 1 to 16 is ignored, so the outcome is not defined.
-- PAUSE ends a drain early. Whether that sets the STOPPED cause is not
-  stated, so the probe checks only the state and the records.
-- A PARAM_LOAD is launched when its queue has no job in flight. Whether a
-  job is in flight until its END or until its record is written is not
-  stated, so the probe checks the image read against END.
-- DESC_ERROR records carry no IRQ flag, so whether they set RECORD is not
-  stated.
-- The chapter gives no bound on how long RREADY may stay low. The probe
-  fails when an offered R beat waits 1,000 cycles while AW and W are held.
+- A write to Q_SIZE or S_SIZE ignores bits 31:5, so 0x25 sets the size to 5.
+  The probes do not write reserved bits with a legal size.
+- PAUSE never sets the STOPPED cause, also when it ends a drain. The probe
+  checks only the state and the records.
+- A job is in flight for the PARAM_LOAD rule until its record is ready (its
+  END). The probe checks the image read against END, which is this rule.
+- A DESC_ERROR record never sets RECORD. No probe checks it.
+- RREADY is low only while a read line buffer is full, and no cycle bound is
+  stated. The probe fails when an offered R beat waits 1,000 cycles while AW
+  and W are held.
 
 Two stated rules are not probed. A cause that is set in the same cycle as a
 W1C write of it is not, because the harness cannot place the write in that

@@ -370,11 +370,9 @@ check. Failing tests and unkilled mutants are also listed in
 `dv/known_failures.txt`, which the test and mutant runners read so that they
 report these without failing CI.
 
-- The Interface chapter leaves five points open that the port and register
-  probes therefore do not test: a size write with reserved bits and a
-  legal value in bits 4:0, whether PAUSE from DRAINING sets STOPPED, whether
-  a job is in flight for the PARAM_LOAD rule until its END or its record,
-  whether a DESC_ERROR record sets RECORD, and how long RREADY may stay low
+- Four rules that the Interface chapter now states are not yet probed: a
+  size write ignores bits 31:5, PAUSE never sets STOPPED, a DESC_ERROR record
+  never sets RECORD, and RREADY is low only while a read line buffer is full
   (Verification chapter, Port and register probes). Two stated rules are not
   probed: a cause set in the same cycle as its W1C write, and that `awprot`
   and `arprot` are ignored, which the harness drives as zero. The KS build
