@@ -13,6 +13,12 @@ GATE_RTL = rtl/include/*.vh rtl/common/*.v $(wildcard rtl/units/gb_$*.v rtl/unit
 IVERILOG ?= iverilog
 VVP ?= vvp
 
+# Ask the flow for the top parameters that synth-UNIT gives the unit with the same SYN_SPAD_ROWS
+# and SYN_PARAMS, because the netlist does not record them
+GATE_PARAMS = $(GATE_BUILD)/$*/params.txt
+gate_params = $(SYN_FLOW) GB_UNIT=gb_$(1) FLOW_VARIANT=synth SPAD_ROWS=$(SYN_SPAD_ROWS) \
+	GB_PARAMS="$(SYN_PARAMS)" -s print-VERILOG_TOP_PARAMS | awk -f dv/gate/synth_params.awk
+
 # Icarus ignores the edge-sensitive ifnone paths of the flop models' specify blocks and says so
 GATE_IVERILOG_SORRY = sorry: ifnone with an edge-sensitive path is not supported
 
@@ -33,8 +39,12 @@ $(addprefix gate-,$(GATE_UNITS)): gate-%:
 	@newer="$$(find $(GATE_RTL) -newer $(GATE_NETLIST) | head -1)"; \
 	  test -z "$$newer" || { echo "gate-$*: $$newer is newer than the netlist, run make synth-$* again"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/$*
+	@$(call gate_params,$*) > $(GATE_PARAMS) \
+	  || { echo "gate-$*: cannot read the synthesis parameters of gb_$*"; exit 1; }
+	@params="$$(paste -sd ' ' $(GATE_PARAMS))"; echo "gate-$*: parameters of the synth-$* netlist: $${params:-none}"
 	@echo "gate-$*: building tb_$* on the gb_$* netlist"
 	@$(VERILATOR) --cc --exe --build $(VL_GATE_FLAGS) --top-module gb_$* \
+	  $$(sed 's/^/-CFLAGS -DGB_TB_/' $(GATE_PARAMS)) \
 	  -Mdir $(GATE_BUILD)/$* -o tb_$* $(GATE_NETLIST) $(GATE_CELLS_VL) $(CURDIR)/dv/unit/$*/tb_$*.cpp \
 	  > $(GATE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/$*/build.log; echo "gate-$*: build failed"; exit 1; }
@@ -42,7 +52,8 @@ $(addprefix gate-,$(GATE_UNITS)): gate-%:
 	@stdbuf -oL $(GATE_BUILD)/$*/tb_$* +verilator+rand+reset+2
 	@echo "gate-$*: reset and first access in Icarus from unknown state"
 	@$(IVERILOG) -g2005 -Irtl/include -s tb_gate_$* -o $(GATE_BUILD)/$*/reset.vvp \
-	  dv/gate/tb_gate_$*.v $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_BUILD)/$*/reset_build.log 2>&1 \
+	  $$(sed 's/^/-Ptb_gate_$*./' $(GATE_PARAMS)) dv/gate/tb_gate_$*.v $(GATE_NETLIST) $(GATE_CELLS) \
+	  > $(GATE_BUILD)/$*/reset_build.log 2>&1 \
 	  || { grep -v "$(GATE_IVERILOG_SORRY)" $(GATE_BUILD)/$*/reset_build.log | tail -20; \
 	       echo "gate-$*: Icarus build failed"; exit 1; }
 	@! grep -v "$(GATE_IVERILOG_SORRY)" $(GATE_BUILD)/$*/reset_build.log \

@@ -4,6 +4,10 @@
 
 module tb_gate_cmd;
 
+  // Parameters of the netlist under test
+  parameter integer KSR = 0;
+  parameter integer SPAD_ROWS = `GB_SPAD_ROWS_FULL;
+
   localparam integer ResetCycles = 16;
   localparam integer CheckCycles = 12;
   localparam real HalfPeriod = 1.389;
@@ -14,8 +18,7 @@ module tb_gate_cmd;
   localparam [`GB_LITE_ADDR_W-1:0] IdAddr = 12'h000;
   localparam [`GB_LITE_ADDR_W-1:0] ConfigAddr = 12'h004;
   localparam [`GB_LITE_DATA_W-1:0] IdValue = 32'h534b4247;
-  localparam integer SpadRows = `GB_SPAD_ROWS_FULL;
-  localparam [`GB_LITE_DATA_W-1:0] ConfigValue = {SpadRows[15:0], 16'd0};
+  localparam [`GB_LITE_DATA_W-1:0] ConfigValue = {SPAD_ROWS[15:0], 15'd0, KSR != 0};
 
   reg                           clk;
   reg                           rst_n;
@@ -281,7 +284,8 @@ module tb_gate_cmd;
     // Hold reset with every other input unknown
     rst_n = 1'b0;
     drive_inputs(1'bx);
-    $display("gb_cmd netlist: %0d reset cycles from unknown state", ResetCycles);
+    $display("gb_cmd netlist with KSR = %0d and SPAD_ROWS = %0d: %0d reset cycles from unknown state",
+             KSR, SPAD_ROWS, ResetCycles);
     repeat (ResetCycles) begin
       @(posedge clk);
       #(HalfPeriod / 2);

@@ -13,6 +13,14 @@
 
 #include "Vgb_cmd.h"
 
+// Parameters of the model, those of gb_cmd's defaults unless the build sets them
+#ifndef GB_TB_KSR
+#define GB_TB_KSR 0
+#endif
+#ifndef GB_TB_SPAD_ROWS
+#define GB_TB_SPAD_ROWS 4864
+#endif
+
 namespace {
 
 // Register map
@@ -23,6 +31,9 @@ constexpr uint32_t kQBaseLo = 0x00, kQBaseHi = 0x04, kQSize = 0x08, kQProd = 0x0
                    kQCtrl = 0x14, kQStatus = 0x18;
 constexpr uint32_t kSBaseLo = 0x200, kSBaseHi = 0x204, kSSize = 0x208, kSProd = 0x20C, kSCons = 0x210;
 constexpr uint32_t kPBase = 0x300;
+
+// CONFIG holds SPAD_ROWS in bits 31:16 and KSR in bit 0
+constexpr uint32_t kConfigValue = (uint32_t(GB_TB_SPAD_ROWS) << 16) | (GB_TB_KSR != 0 ? 1u : 0u);
 
 constexpr uint32_t kRun = 1, kPause = 2, kDrain = 4, kAbort = 8;
 constexpr uint32_t kStRunning = 1, kStPaused = 2, kStDraining = 4, kStAborting = 8, kStFetchError = 16;
@@ -720,7 +731,8 @@ void test_registers(Bench& b) {
   // First access in the cycle after reset
   uint32_t id = b.read(kId, 0);
   b.check(id == 0x534B4247 && b.last_resp == 0, "ID right after reset", id, 0x534B4247);
-  b.check(b.read(kConfig) == ((4864u << 16) | 0u), "CONFIG value");
+  uint32_t config = b.read(kConfig);
+  b.check(config == kConfigValue, "CONFIG value", config, kConfigValue);
   b.check(b.read(kIrqStatus) == 0 && b.read(kIrqEnable) == 0, "IRQ registers reset to zero");
   for (int q = 0; q < kQueues; ++q) {
     b.check(b.read(b.qreg(q, kQStatus)) == kStPaused, "queue paused after reset", q);
@@ -1665,6 +1677,7 @@ void test_reset_during_access(Bench& b) {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Bench bench(0x5eed'0001);
+  std::printf("gb_cmd with KSR = %d and SPAD_ROWS = %d\n", GB_TB_KSR, GB_TB_SPAD_ROWS);
   test_registers(bench);
   std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
   test_traffic(bench, 40);
