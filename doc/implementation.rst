@@ -776,12 +776,15 @@ Gate-level simulation
 timing run reads) with the platform's cell models, the five RVT files and
 ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. It exists for
 ``gb_modmul`` and ``gb_cmd``, and ``make gate`` runs both. Run
-``make synth-UNIT`` first with the default ``SYN_SPAD_ROWS``, because the
-checks expect the parameters of the unit tests. For ``gb_cmd`` also set
-``SYN_PARAMS="KSR 0"``, because the flow synthesizes it with ``KSR`` = 1 for
-timing and the unit test reads CONFIG with ``KSR`` = 0. On a ``KSR`` = 1
-netlist the CONFIG check of ``tb_cmd`` fails and the other 10,681 checks
-pass.
+``make synth-UNIT`` first, and give ``make gate-UNIT`` the same
+``SYN_SPAD_ROWS`` and ``SYN_PARAMS``, because the netlist does not record its
+parameters. The target asks the flow which top parameters these settings
+give the unit, with a name that ``SYN_PARAMS`` repeats taking its later
+value, and passes them to both testbenches. By default the ``gb_cmd``
+netlist has ``KSR`` = 1 and ``SPAD_ROWS`` = 4,864, and the testbenches
+expect the CONFIG value that the register table gives for them
+(``0x13000001``). If the settings differ from those of the synthesis run,
+the CONFIG check fails.
 The target fails if the netlist is missing or older than any RTL file of the
 unit, or if a cell model or a simulator is missing.
 
@@ -796,11 +799,13 @@ the platform's models.
 Two checks run on each netlist:
 
 - The unit's own testbench (``tb_modmul.cpp`` or ``tb_cmd.cpp``) is built
-  unchanged in Verilator against the netlist and runs from random initial
-  state. Neither testbench reads internal signals. The bound checkers
-  (``gb_modmul_chk``, ``gb_cmd_chk`` and ``gb_axil_chk``) cannot bind to a
-  flattened netlist and are left out, so their assertions do not run at gate
-  level.
+  in Verilator against the netlist and runs from random initial state.
+  ``tb_cmd.cpp`` takes ``KSR`` and ``SPAD_ROWS`` as the macros
+  ``GB_TB_KSR`` and ``GB_TB_SPAD_ROWS``, which default to the RTL's
+  defaults in ``make test-cmd``. Neither testbench reads internal signals.
+  The bound checkers (``gb_modmul_chk``, ``gb_cmd_chk`` and ``gb_axil_chk``)
+  cannot bind to a flattened netlist and are left out, so their assertions
+  do not run at gate level.
 - Icarus Verilog starts the netlist with every flop and every input other
   than ``clk`` and ``rst_n`` unknown and holds ``rst_n`` low for 16 cycles.
   After every reset edge the AXI4-Lite slave of ``gb_cmd`` must refuse
@@ -825,26 +830,27 @@ first transfers after it.
      - ``gb_cmd``
    * - netlist
      - 23,737 cells, 1,019 flops
-     - 28,727 cells, 4,666 flops
+     - 28,569 cells, 4,666 flops, ``KSR`` = 1
    * - unit testbench in Verilator
      - 24 of 24 cases pass
-     - 5,187 checks pass, 404 status records
+     - 10,682 checks pass, 903 status records
    * - Icarus from unknown state
      - control outputs known, four products correct
      - slave idle and ``irq`` low in reset, control outputs known, ID and
        CONFIG correct
    * - build and run time, two threads on a loaded machine
-     - 12 minutes
-     - 8 minutes
+     - 3.5 minutes
+     - 5 minutes
 
-No mismatch between the RTL and the netlists was found. With the flip-flop
-of ``dv/gate``, on netlists synthesized from the RTL of commit 03f83ac,
-``gate-modmul`` passes again on commit ecbd30e (24 of 24 cases and the Icarus
-check), and ``gate-cmd`` on commit 3c0ccbd (all 10,682 checks of the current
-``tb_cmd`` and the Icarus check, netlist of 28,764 cells with ``KSR`` = 0). With ``rst_n`` held
-high on a copy of the Icarus testbench, the check reports unknown control
-outputs in both units, and with a wrong expected value it reports the
-mismatch.
+The table gives ``make gate-modmul`` and ``make gate-cmd`` on commit
+80fde5a, with netlists synthesized by ``make synth-modmul`` and
+``make synth-cmd`` with the default settings from the same RTL. No mismatch
+between the RTL and the netlists was found. Given ``SYN_PARAMS="KSR 0"``
+with the ``KSR`` = 1 netlist, ``gate-cmd`` reports the CONFIG mismatch
+(``0x13000001`` read, ``0x13000000`` expected). In runs on earlier
+commits, with ``rst_n`` held high on a copy of the Icarus testbench, the
+check reported unknown control outputs in
+both units, and with a wrong expected value it reported the mismatch.
 
 Top level with unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -132,7 +132,7 @@ results, and every miss, waiver and run not made is in Known issues.
 | `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long`, `make test-seq-perf` | longer unit and model runs |
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
 | `make pnr-UNIT`, `make pnr`, `make pnr-table` | the stock OpenROAD flow on ASAP7 through routing and sign-off checks at both corners, and the layout rows below |
-| `make gate-UNIT`, `make gate` | the unit test on the netlist of `make synth-UNIT` with the ASAP7 cell models in Verilator, and reset from unknown state in Icarus (gb_modmul and gb_cmd) |
+| `make gate-UNIT`, `make gate` | the unit test on the netlist of `make synth-UNIT` with the ASAP7 cell models in Verilator, and reset from unknown state in Icarus (gb_modmul and gb_cmd), given the `SYN_SPAD_ROWS` and `SYN_PARAMS` of the synthesis run |
 | `make gate-top-synth`, `make gate-top` | the KSR top level of `test-top-ksr` with the gb_cmd, gb_seq and gb_param netlists (`GATE_TOP_UNITS`) in place of their RTL: `top_ks`, `top_rot`, `top_mem_error` and `top_abort` in Verilator (`gate-top-sim`), and reset from unknown state in Icarus (`gate-top-reset`) |
 
 `make pnr` runs unit by unit, with the 4 MiB scratchpad configuration
@@ -206,7 +206,7 @@ state of the design than this revision, the row says so.
 | line and branch coverage per unit | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
 | test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, and on this revision `test-top-cov-long` | 77 of 100 hit in the earlier run; of its 23 missed points, 21 were hit on this revision, 20 by `test-top-cov-long` (the key port points after the checker fix of commit cd8001e) and `c_grant_aged` by `test-spad`; `c_ring_15` and `c_ring_16` were not, because `test-top-rings` has not been run with coverage | every point | `coverage`, `test-top-cov-long` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
-| gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
+| gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases; 10,682 of 10,682 checks on the default KSR = 1 gb_cmd netlist, with the CONFIG value of its parameters); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
 | KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of commit 6c4c9df's RTL (gb_cmd 28,606 cells, gb_seq 75,253 cells and 16 RAM macros, gb_param 126,102 cells and 492 RAM macros), `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator (4 of 4, 48 minutes to build and run, 4.9 GB), and from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
 | CI (`bash .ci/run`) in a fresh clone with an empty HOME | 68 minutes on eight cores on commit 5237e54 (310 checks, 0 failed), while synthesis, layout and top-level simulations kept the machine at a load of 15 to 30; 22.7 minutes on eight cores and 57.6 minutes on two cores (`taskset -c 0,1`) on the previous revision, with less beside it | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
@@ -350,8 +350,8 @@ run is older.
 | `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a, 03f83ac | 4 of 4 pass |
 | `gate-top-sim` (gb_cmd and gb_seq netlists) | 03f83ac | `top_ks` and `top_mem_error` fail, cause fixed in ecbd30e |
 | `gate-top-synth`, `gate-top-reset`, `gate-top-sim` with `GATE_TOP_UNITS="cmd seq param"` | 6c4c9df (the gb_cmd and gb_seq RTL of this revision; gb_param before its `SLOTS` parameter) | netlists +429.7, +547.3 and +517.1 ps; reset check passes; 4 of 4 top-level tests pass bit-exactly |
-| `gate-modmul` | ecbd30e | pass |
-| `gate-cmd` after `synth-cmd SYN_PARAMS="KSR 0"` | 3c0ccbd | pass, 10,682 checks; on the default KSR = 1 netlist the CONFIG check fails |
+| `synth-modmul`, `gate-modmul` | 80fde5a (netlist of the RTL of b75be71, which 80fde5a keeps) | netlist of 23,737 cells, slack +419.2 ps; 24 of 24 cases and the Icarus reset check pass |
+| `synth-cmd`, `gate-cmd`, `test-cmd` | 80fde5a (netlist of the RTL of b75be71, which 80fde5a keeps) | default KSR = 1 netlist of 28,569 cells, slack +263.7 ps; 10,682 of 10,682 checks and the Icarus reset check pass on the netlist, and 10,682 of 10,682 on the RTL; `gate-cmd SYN_PARAMS="KSR 0"` on the same netlist fails its CONFIG check (0x13000001 read, 0x13000000 expected), as it should |
 | `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
 | `test-top-rings`, `test-top-corners`, `test-top-uc3`, `test-top-commit-race`, `test-top-long-rules`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`, `formal-param` | earlier revisions, before this revision's changes to gb_seq, gb_dma, gb_twid and the lane groups | pass |
 
@@ -438,9 +438,7 @@ report these without failing CI.
   Verilator now uses a nonblocking flip-flop model from dv/gate, and a
   netlist that uses any other sequential cell fails to build. The netlists
   were synthesized before gb_param_store gained its `SLOTS` parameter
-  (default 8, the same logic). `gate-cmd` expects the CONFIG value of
-  KSR = 0 and passes only on a netlist synthesized with
-  `SYN_PARAMS="KSR 0"`.
+  (default 8, the same logic).
 - Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead and gb_cmd are
   routed and signed off at both corners (layout table). gb_cmd was laid out
   with KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN
