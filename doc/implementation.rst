@@ -982,6 +982,17 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
      - ``top_ks``, ``top_mem_error``, ``top_abort`` and ``top_rot`` pass
        bit-exactly, 4 of 4, in 48 minutes of build and run at a peak of
        4.9 GB
+   * - netlists of ``make gate-top-synth`` on commit ad8cf1c (the RTL of
+       this revision, with the ``SLOTS`` parameter of ``gb_param_store``)
+     - ``gb_cmd`` 28,606 cells, 4,666 flops, slack +380.4 ps; ``gb_seq``
+       75,253 cells and 16 RAM macros, 10,402 flops, slack +524.2 ps;
+       ``gb_param`` 126,102 cells and 492 RAM macros, 3,877 flops, slack
+       +517.1 ps
+   * - Icarus from unknown state with these netlists (``gate-top-reset``)
+     - the same three checks pass, in 7 minutes on a loaded machine
+   * - Verilator top-level tests with these netlists (``gate-top-sim``)
+     - not completed. The build was stopped after 80 minutes, still in
+       Verilator's front end at 4.9 GB, and was not started again.
 
 The Verilator model is compiled in 32 groups (``GATE_TOP_GROUPS``), because
 the default of one group per compile job needed more memory per compiler than
@@ -1013,6 +1024,8 @@ Not yet run
   ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead`` and ``gb_cmd``
   (``KSR`` = 0, earlier commit) have been signed off, and none of the
   reduced forms and blocks of this revision (Layout).
+- ``make gate-top-sim`` on the netlists of this revision. Its build did not
+  finish on the loaded machine (Top level with unit netlists).
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
   to simulate here. Apart from ``gb_cmd``, ``gb_seq`` and ``gb_param`` in
   ``gate-top`` and ``gb_modmul`` in ``gate-modmul``, no unit has been

@@ -100,11 +100,14 @@ release and that have not passed here:
   several long targets have not completed on this revision (runs table
   below).
 
-The netlist check of the release passes on the control units: the
-synthesized gb_cmd, gb_seq and gb_param netlists pass `top_ks`, `top_rot`,
-`top_mem_error` and `top_abort` bit-exactly in place of their RTL and leave
-reset from unknown state with every control output known (`gate-top`). The
-netlist of the whole gb_top is too large to simulate here.
+The netlist check of the release is made on the control units. With the
+synthesized gb_cmd, gb_seq and gb_param netlists of this revision in place of
+their RTL, the top level leaves reset from unknown state with every control
+output known (`gate-top-reset`). The top-level tests on these netlists
+(`gate-top-sim`) have not completed on this revision. On the netlists of
+commit 6c4c9df, whose gb_param predates its `SLOTS` parameter, `top_ks`,
+`top_rot`, `top_mem_error` and `top_abort` passed bit-exactly. The netlist
+of the whole gb_top is too large to simulate here.
 
 The figures, with the make target that measured each, are in Measured
 results, and every miss, waiver and run not made is in Known issues.
@@ -208,7 +211,7 @@ state of the design than this revision, the row says so.
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases; 10,682 of 10,682 checks on the default KSR = 1 gb_cmd netlist, with the CONFIG value of its parameters); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
-| KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of commit 6c4c9df's RTL (gb_cmd 28,606 cells, gb_seq 75,253 cells and 16 RAM macros, gb_param 126,102 cells and 492 RAM macros), `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator (4 of 4, 48 minutes to build and run, 4.9 GB), and from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
+| KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of this revision on commit ad8cf1c (gb_cmd 28,606 cells, slack +380.4 ps; gb_seq 75,253 cells and 16 RAM macros, +524.2 ps; gb_param 126,102 cells and 492 RAM macros, +517.1 ps), from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it; the Verilator tests were not completed on these netlists. With the netlists of commit 6c4c9df's RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` passed bit-exactly (4 of 4, 48 minutes to build and run, 4.9 GB) | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
 | CI (`bash .ci/run`) in a fresh clone with an empty HOME | 68 minutes on eight cores on commit 5237e54 (310 checks, 0 failed), while synthesis, layout and top-level simulations kept the machine at a load of 15 to 30; 22.7 minutes on eight cores and 57.6 minutes on two cores (`taskset -c 0,1`) on the previous revision, with less beside it | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
@@ -350,14 +353,16 @@ run is older.
 | `gate-top-sim GATE_TOP_UNITS=cmd` | 140df8a, 03f83ac | 4 of 4 pass |
 | `gate-top-sim` (gb_cmd and gb_seq netlists) | 03f83ac | `top_ks` and `top_mem_error` fail, cause fixed in ecbd30e |
 | `gate-top-synth`, `gate-top-reset`, `gate-top-sim` with `GATE_TOP_UNITS="cmd seq param"` | 6c4c9df (the gb_cmd and gb_seq RTL of this revision; gb_param before its `SLOTS` parameter) | netlists +429.7, +547.3 and +517.1 ps; reset check passes; 4 of 4 top-level tests pass bit-exactly |
+| `gate-top-synth`, `gate-top-reset` (default `GATE_TOP_UNITS`, cmd seq param) | ad8cf1c (the RTL of b75be71) | gb_cmd 28,606 cells, 4,666 flops, +380.4 ps; gb_seq 75,253 cells, 16 RAM macros, 10,402 flops, +524.2 ps; gb_param 126,102 cells, 492 RAM macros, 3,877 flops, +517.1 ps; reset check passes (7 minutes) |
+| `gate-top-sim` | ad8cf1c | not completed: the Verilator build was still in its front end after 80 minutes on the loaded machine (29 minutes of CPU, 4.9 GB, paused for some minutes by the machine's memory control) and was stopped so that `gate-top-reset` could run; it was not started again |
 | `synth-modmul`, `gate-modmul` | 80fde5a (netlist of the RTL of b75be71, which 80fde5a keeps) | netlist of 23,737 cells, slack +419.2 ps; 24 of 24 cases and the Icarus reset check pass |
 | `synth-cmd`, `gate-cmd`, `test-cmd` | 80fde5a (netlist of the RTL of b75be71, which 80fde5a keeps) | default KSR = 1 netlist of 28,569 cells, slack +263.7 ps; 10,682 of 10,682 checks and the Icarus reset check pass on the netlist, and 10,682 of 10,682 on the RTL; `gate-cmd SYN_PARAMS="KSR 0"` on the same netlist fails its CONFIG check (0x13000001 read, 0x13000000 expected), as it should |
 | `synth-UNIT`, `syn-ntt-ctrl`, `pnr-UNIT` | see the tables above | |
 | `test-top-rings`, `test-top-corners`, `test-top-uc3`, `test-top-commit-race`, `test-top-long-rules`, `test-ntt-long`, `test-auto-long`, `test-dma-seeds`, `formal-param` | earlier revisions, before this revision's changes to gb_seq, gb_dma, gb_twid and the lane groups | pass |
 
-`make synth`, the full `make pnr`, and `test-top-uc1-13`, `test-top-long`,
-`test-top-rot-long` and `test-top-rand-long` as a whole have not been run on
-this revision (see Known issues).
+`make synth`, the full `make pnr`, `gate-top-sim`, and `test-top-uc1-13`,
+`test-top-long`, `test-top-rot-long` and `test-top-rand-long` as a whole
+have not been run to completion on this revision (see Known issues).
 
 ## Known issues
 
@@ -429,16 +434,23 @@ report these without failing CI.
   were built before the lane-group register and must be built again.
 - The release check of the synthesized netlist is made on the control units
   only, because the netlist of the whole gb_top is too large to simulate.
-  With the gb_cmd, gb_seq and gb_param netlists of commit 6c4c9df's RTL,
-  `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly and
-  reset from unknown state passes (`gate-top`). The earlier failure with the
+  On this revision's gb_cmd, gb_seq and gb_param netlists (commit ad8cf1c)
+  reset from unknown state passes (`gate-top-reset`), but `gate-top-sim`
+  has not completed, so the top-level tests have not been run on the
+  current gb_param_store. With the netlists of commit 6c4c9df's RTL,
+  `top_ks`, `top_rot`, `top_mem_error` and `top_abort` passed bit-exactly
+  and reset from unknown state passed. The earlier failure with the
   gb_seq netlist (every KS job ended at once with TOO_LARGE) came from
   Verilator, which ran the library's flip-flop primitive with blocking
   updates, so some flops took another flop's new value on the same edge.
   Verilator now uses a nonblocking flip-flop model from dv/gate, and a
-  netlist that uses any other sequential cell fails to build. The netlists
-  were synthesized before gb_param_store gained its `SLOTS` parameter
-  (default 8, the same logic).
+  netlist that uses any other sequential cell fails to build. The
+  gb_param netlist synthesized after gb_param_store gained its `SLOTS`
+  parameter (default 8) has the same cell count and slack as before it.
+- `gate-UNIT` cannot read the parameters from the netlist, which does not
+  record them. It takes them from the `SYN_SPAD_ROWS` and `SYN_PARAMS` it
+  is given, so these must match the `synth-UNIT` run. A mismatch on gb_cmd
+  shows as a CONFIG failure, while gb_modmul has no parameters.
 - Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead and gb_cmd are
   routed and signed off at both corners (layout table). gb_cmd was laid out
   with KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN
