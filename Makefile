@@ -66,7 +66,7 @@ lint:
 	@$(PYTHON) dv/scripts/lint.py $(BUILD_ARGS)
 
 test:
-	@$(PYTHON) dv/scripts/run_tests.py $(UNIT_TESTS)
+	@COVERAGE=$(COVERAGE) $(PYTHON) dv/scripts/run_tests.py $(UNIT_TESTS)
 
 elab:
 	@$(PYTHON) dv/scripts/elab.py $(BUILD_ARGS)
@@ -77,9 +77,16 @@ mutants:
 mutants-eqy:
 	@$(PYTHON) dv/scripts/mutants.py prove $(MUTANT_PROOFS)
 
-# Line, branch and cover-point coverage of the unit tests and the quick top-level suite
+# Line, branch and cover-point coverage of the unit tests and the quick top-level suite, with
+# COV_WORKERS tests at once, COV_TOP_WORKERS of them top-level, and the long targets in COV_LONG
+COV_WORKERS ?= 4
+COV_TOP_WORKERS ?= 2
+COV_LONG ?=
+# make test COVERAGE=1 runs every test on its coverage build, so make coverage COV_REUSE=1 only reports
+COVERAGE ?= 0
 coverage:
-	@$(PYTHON) dv/scripts/coverage.py $(UNIT_TESTS)
+	@COV_WORKERS=$(COV_WORKERS) COV_TOP_WORKERS=$(COV_TOP_WORKERS) COV_LONG="$(COV_LONG)" \
+		$(PYTHON) dv/scripts/coverage.py $(UNIT_TESTS)
 
 formal: $(FORMAL_TARGETS)
 

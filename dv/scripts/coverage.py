@@ -2,13 +2,14 @@
 """Measure line and branch coverage of make test, and the test plan's cover points over make test and the long targets."""
 import collections
 import concurrent.futures
+import fcntl
 import fnmatch
 import glob
 import os
 import re
-import shutil
 import subprocess
 import sys
+import threading
 import time
 
 from flow import BUILD, ROOT, fail
@@ -17,6 +18,10 @@ from mutants import UNITS
 WORK = os.path.join(BUILD, "coverage")
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.tsv")
 TARGET = 90.0
+# A coverage build of the top level peaks near 3 GB, so one builds at a time, started when COV_TOP_MIN_GB
+# are free. COV_TOP_WORKERS top-level tests run at once and unit tests fill the other COV_WORKERS
+TOP_MIN_GB = float(os.environ.get("COV_TOP_MIN_GB", "6"))
+MEMORY_WAIT_MINUTES = int(os.environ.get("COV_MEMORY_WAIT", "60"))
 HOOK = ["dv/coverage/gb_cov_dump.sv", os.path.join(ROOT, "dv/coverage/gb_cov_dump.cpp")]
 PLAN_GLOB = "rtl/sva/gb_cov_*.sv"
 PLAN_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*$")
@@ -52,6 +57,17 @@ def read_exclusions():
     return excluded
 
 
+def ranges(numbers):
+    """Write sorted line numbers as ranges: 3-5,9."""
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ",".join(f"{a}-{b}" if b > a else str(a) for a, b in spans)
+
+
 def plan_points():
     """Return [(file, label)] of the test plan's cover points, in source order."""
     points = []
@@ -68,6 +84,74 @@ def in_plan(path, label=None):
     return fnmatch.fnmatch(path, PLAN_GLOB) or any(path == f and label in (None, n) for f, n in PLAN_EXTRA)
 
 
+def available_gb():
+    """Return the memory available to new processes, in GB."""
+    for line in open("/proc/meminfo"):
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) / 2**20
+    return 0.0
+
+
+def wait_for_memory(target, need_gb, limit_minutes):
+    """Wait until need_gb GB are available; return False if that takes longer than limit_minutes."""
+    start = time.time()
+    while available_gb() < need_gb:
+        waited = (time.time() - start) / 60
+        if waited >= limit_minutes:
+            return False
+        if int(waited * 60) % 300 < 30:
+            print(f"[{time.strftime('%H:%M:%S')}] {target} waits for {need_gb:.0f} GB, "
+                  f"{available_gb():.1f} GB available", flush=True)
+        time.sleep(30)
+    return True
+
+
+def build_locked(command):
+    """Run a top-level Verilator build once no other holds the lock and the memory is free."""
+    os.makedirs(WORK, exist_ok=True)
+    with open(os.path.join(WORK, "top-build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not wait_for_memory(command[0], TOP_MIN_GB, MEMORY_WAIT_MINUTES):
+            print(f"build not started: less than {TOP_MIN_GB:.0f} GB available for {MEMORY_WAIT_MINUTES} minutes")
+            return 1
+        print(f"[{time.strftime('%H:%M:%S')}] build started with {available_gb():.1f} GB available", flush=True)
+        return subprocess.call(command)
+
+
+# Tests of make test without a Verilator build
+NOT_VERILATED = ("model", "top-mem")
+
+FOLDER_LOCKS = {}
+FOLDER_LOCKS_GUARD = threading.Lock()
+
+
+def prepare(test, folder=None, build_lock=True):
+    """Write the bind file of one test and return (make command, environment, data folder, build folders)."""
+    data = os.path.join(WORK, "data", folder or test)
+    for path in glob.glob(os.path.join(data, "cov-*.dat")):
+        os.remove(path)
+    os.makedirs(data, exist_ok=True)
+    target = f"test-{test}"
+    dry = subprocess.run(["make", "-n", target, f"BUILD={WORK}"], cwd=ROOT, stdout=subprocess.PIPE,
+                         stderr=subprocess.STDOUT, text=True).stdout
+    tops = sorted(set(re.findall(r"--top-module (\S+)", dry)))
+
+    # Keep the bind file's time stamp when it does not change, so Verilator can skip an unchanged build
+    bind = os.path.join(data, "bind.sv")
+    text = "".join(f"bind {top} gb_cov_dump u_cov_dump ();\n" for top in tops)
+    if not os.path.exists(bind) or open(bind).read() != text:
+        with open(bind, "w") as handle:
+            handle.write(text)
+    extra = " ".join(["--coverage-line", "--coverage-user", *HOOK, *PLAN_UNIT.get(test, []), bind])
+    command = ["make", "--no-print-directory", target, f"BUILD={WORK}", f"VL_EXTRA={extra}"]
+    if build_lock and test.startswith("top"):
+        # Top-level builds go one at a time through the build lock, while earlier tests simulate
+        verilator = os.environ.get("VERILATOR", "verilator")
+        command.append(f"VERILATOR={sys.executable} {os.path.abspath(__file__)} build-lock {verilator}")
+    folders = sorted(set(re.findall(r"-Mdir (\S+)", dry)))
+    return command, dict(os.environ, GB_COV_DIR=data), data, folders
+
+
 def run_test(test, folder=None, reuse=False):
     """Build and run one test with coverage; return (test, rc, seconds, data files)."""
     data = os.path.join(WORK, "data", folder or test)
@@ -76,23 +160,21 @@ def run_test(test, folder=None, reuse=False):
         print(f"[{time.strftime('%H:%M:%S')}] test-{test} not run, {len(old)} data files kept from an earlier run",
               flush=True)
         return test, 0, 0.0, old
-    shutil.rmtree(data, ignore_errors=True)
-    os.makedirs(data)
-    target = f"test-{test}"
-    dry = subprocess.run(["make", "-n", target, f"BUILD={WORK}"], cwd=ROOT, stdout=subprocess.PIPE,
-                         stderr=subprocess.STDOUT, text=True).stdout
-    tops = sorted(set(re.findall(r"--top-module (\S+)", dry)))
-    bind = os.path.join(data, "bind.sv")
-    with open(bind, "w") as handle:
-        handle.write("".join(f"bind {top} gb_cov_dump u_cov_dump ();\n" for top in tops))
-    extra = " ".join(["--coverage-line", "--coverage-user", *HOOK, *PLAN_UNIT.get(test, []), bind])
-    log = os.path.join(WORK, test + ".log")
-    print(f"[{time.strftime('%H:%M:%S')}] {target} started", flush=True)
+    command, env, data, folders = prepare(test, folder)
+
+    # Tests that build into one folder run one after the other
+    with FOLDER_LOCKS_GUARD:
+        locks = [FOLDER_LOCKS.setdefault(d, threading.Lock()) for d in folders]
+    for lock in locks:
+        lock.acquire()
+    print(f"[{time.strftime('%H:%M:%S')}] test-{test} started", flush=True)
     start = time.time()
-    with open(log, "w") as handle:
-        rc = subprocess.call(["make", "--no-print-directory", target, f"BUILD={WORK}", f"VL_EXTRA={extra}"],
-                             cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                             env=dict(os.environ, GB_COV_DIR=data))
+    try:
+        with open(os.path.join(WORK, (folder or test) + ".log"), "w") as handle:
+            rc = subprocess.call(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=env)
+    finally:
+        for lock in locks:
+            lock.release()
     return test, rc, time.time() - start, sorted(glob.glob(os.path.join(data, "cov-*.dat")))
 
 
@@ -121,7 +203,7 @@ def plan_counts(path):
 
 
 def main(tests):
-    tests = [t for t in tests if t not in ("model", "top-mem")]
+    tests = [t for t in tests if t not in NOT_VERILATED]
     long_targets = os.environ.get("COV_LONG", "").split()
     reuse = os.environ.get("COV_REUSE", "0") not in ("", "0")
     try:
@@ -135,25 +217,37 @@ def main(tests):
     if bad:
         return fail(f"COV_LONG takes top-level targets without test- (top-uc45, top-corners): {' '.join(bad)}")
     os.makedirs(WORK, exist_ok=True)
-    workers = max(1, int(os.environ.get("TEST_WORKERS", "1")))
+    failed_runs = []
+    workers = max(1, int(os.environ.get("COV_WORKERS", "4")))
+    top_workers = min(workers, max(1, int(os.environ.get("COV_TOP_WORKERS", "2"))))
     missing = []
     files = []
     long_files = {}
     print(f"[{time.strftime('%H:%M:%S')}] {len(tests)} tests of make test, long targets: "
-          f"{' '.join(long_targets) or 'none'}", flush=True)
+          f"{' '.join(long_targets) or 'none'}, {workers} workers, {top_workers} of them for top-level tests",
+          flush=True)
     runs = [(t, None) for t in sorted(tests, key=lambda t: not t.startswith("top"))]
     runs += [(t, "long-" + t) for t in long_targets]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for (test, folder), (_, rc, took, data) in zip(runs, pool.map(lambda r: run_test(*r, reuse=reuse), runs)):
-            state = "passed" if rc == 0 else f"FAILED (exit code {rc}), its coverage still counts"
-            print(f"[{time.strftime('%H:%M:%S')}] test-{test} {state} in {took:.0f} s, {len(data)} data files",
-                  flush=True)
-            if not data:
-                missing.append(test)
-            if folder:
-                long_files[test] = data
-            else:
-                files += data
+    top_pool = concurrent.futures.ThreadPoolExecutor(max_workers=top_workers)
+    unit_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, workers - top_workers))
+    futures = {(top_pool if t.startswith("top") else unit_pool).submit(run_test, t, f, reuse): (t, f)
+               for t, f in runs}
+    for future in concurrent.futures.as_completed(futures):
+        test, folder = futures[future]
+        _, rc, took, data = future.result()
+        state = "passed" if rc == 0 else f"FAILED (exit code {rc}), its coverage still counts"
+        print(f"[{time.strftime('%H:%M:%S')}] test-{test} {state} in {took:.0f} s, {len(data)} data files",
+              flush=True)
+        if rc != 0:
+            failed_runs.append((test, folder or test))
+        if not data:
+            missing.append(test)
+        if folder:
+            long_files[test] = data
+        else:
+            files += data
+    top_pool.shutdown()
+    unit_pool.shutdown()
 
     # Merge make test's runs, then count each point once over all instances
     merged = os.path.join(WORK, "merged.dat")
@@ -211,6 +305,20 @@ def main(tests):
         passed += sum(verdicts)
         failed += len(verdicts) - sum(verdicts)
         print(" ".join(row))
+    # List what a unit below the target left uncovered, as file and line ranges
+    for unit in sorted(table):
+        if all(table[unit][k][1] and 100.0 * table[unit][k][0] / table[unit][k][1] >= TARGET
+               for k in ("line", "branch")):
+            continue
+        gaps = collections.defaultdict(set)
+        for (owner, path, number), hit in lines.items():
+            if owner == unit and not hit:
+                gaps[path].add(number)
+        for (owner, kind, path, line, _, _), count in points.items():
+            if owner == unit and kind == "branch" and count == 0:
+                gaps[path].add(int(line))
+        for path in sorted(gaps):
+            print(f"{unit} uncovered in {path}: {ranges(sorted(gaps[path]))}")
     for point in unhit:
         print(f"checker cover point never hit: {point}")
 
@@ -236,16 +344,25 @@ def main(tests):
         print(f"{label:34} {total:9} " + " ".join(f"{'-' if c is None else c:>16}" for c in counts))
         if total == 0:
             not_hit.append(label)
+    # With COV_POINTS=report, as in CI without the long targets, a point not hit is listed but not failed
+    report_only = os.environ.get("COV_POINTS", "check") == "report"
     for label in not_hit:
-        print(f"test plan cover point not hit: {label}")
+        print(f"test plan cover point not hit: {label}" + (" (not checked, COV_POINTS=report)" if report_only else ""))
     for label in no_data:
         print(f"test plan cover point missing from every data file: {label}")
     print(f"{len(plan) - len(not_hit) - len(no_data)} of {len(plan)} test plan cover points hit")
+    if report_only and not_hit:
+        print(f"{len(not_hit)} test plan cover points not hit and not checked in this run; "
+              f"make coverage with COV_LONG checks every point")
     passed += len(plan) - len(not_hit) - len(no_data)
-    failed += len(not_hit) + len(no_data)
+    failed += len(no_data) + (0 if report_only else len(not_hit))
     for test in missing:
-        print(f"test-{test} wrote no coverage data (its testbench does not call final())")
-    failed += len(missing)
+        print(f"test-{test} wrote no coverage data (it did not start, or its testbench does not call final())")
+    # A test that fails under coverage is no pass, although its data counts above
+    for test, name in failed_runs:
+        print(f"test-{test} failed in its coverage build, log in "
+              f"{os.path.relpath(os.path.join(WORK, name + '.log'), ROOT)}")
+    failed += len(missing) + len(failed_runs)
     print(f"merged data in {os.path.relpath(merged, ROOT)}, annotated sources in "
           f"{os.path.relpath(os.path.join(WORK, 'annotated'), ROOT)}")
     print(f"{passed} passed, {failed} failed")
@@ -253,4 +370,6 @@ def main(tests):
 
 
 if __name__ == "__main__":
+    if sys.argv[1:2] == ["build-lock"]:
+        sys.exit(build_locked(sys.argv[2:]))
     sys.exit(main(sys.argv[1:]))

@@ -6,6 +6,7 @@ import subprocess
 import sys
 import time
 
+import coverage
 from flow import BUILD, ROOT, fail, known_failures
 
 
@@ -21,6 +22,8 @@ def main(names):
     passed, failed, known_failed, surprises = [], [], [], []
     seconds = {}
     workers = max(1, int(os.environ.get("TEST_WORKERS", "1")))
+    # With COVERAGE=1 the tests run on coverage builds, whose data make coverage COV_REUSE=1 reports
+    with_coverage = os.environ.get("COVERAGE", "0") not in ("", "0")
     # Start the top-level runs first, the longest, so the pool drains evenly
     names = sorted(names, key=lambda name: not name.startswith("top"))
 
@@ -28,9 +31,11 @@ def main(names):
         log_path = os.path.join(log_dir, name + ".log")
         print(f"[{time.strftime('%H:%M:%S')}] test-{name} started\n", end="", flush=True)
         start = time.time()
+        command, env = ["make", "--no-print-directory", f"test-{name}"], None
+        if with_coverage and name not in coverage.NOT_VERILATED:
+            command, env, _, _ = coverage.prepare(name, build_lock=False)
         with open(log_path, "w") as log:
-            rc = subprocess.call(["make", "--no-print-directory", f"test-{name}"],
-                                 cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+            rc = subprocess.call(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, env=env)
         return name, rc, time.time() - start, log_path
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
