@@ -18,6 +18,7 @@ namespace {
 // Register map
 constexpr uint32_t kId = 0x000, kConfig = 0x004, kIrqStatus = 0x010, kIrqEnable = 0x014;
 constexpr uint32_t kCycleLo = 0x020, kCycleHi = 0x024, kJobs = 0x038;
+constexpr uint32_t kNttBusyLo = 0x028, kNttBusyHi = 0x02C, kIdleLo = 0x030, kIdleHi = 0x034;
 constexpr uint32_t kQBase = 0x100, kQStride = 0x20;
 constexpr uint32_t kQBaseLo = 0x00, kQBaseHi = 0x04, kQSize = 0x08, kQProd = 0x0C, kQCons = 0x10,
                    kQCtrl = 0x14, kQStatus = 0x18;
@@ -265,6 +266,10 @@ class Bench {
     m_->stat_req_ready = stat_ready_now;
     m_->ntt_busy = chance(50);
     m_->dp_idle = chance(30);
+    if (!reset_active) {
+      busy_driven += m_->ntt_busy;
+      idle_driven += m_->dp_idle;
+    }
 
     // Offer a completion, oldest job of a random queue whose head is done
     if (!cpl_offer && !reset_active) {
@@ -440,6 +445,9 @@ class Bench {
 
   // AXI4-Lite master, one access at a time
   uint32_t last_resp = 0;
+  // Cycles with ntt_busy and dp_idle high, in total and before the last accepted read address
+  uint64_t busy_driven = 0, idle_driven = 0;
+  uint64_t busy_at_read = 0, idle_at_read = 0;
   void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
     bool aw_done = false, w_done = false;
     int aw_delay = rand(3), w_delay = rand(3);
@@ -493,6 +501,10 @@ class Bench {
       drive_inputs();
       m_->eval();
       bool fire = m_->s_axil_arvalid && m_->s_axil_arready;
+      if (fire) {
+        busy_at_read = busy_driven - m_->ntt_busy;
+        idle_at_read = idle_driven - m_->dp_idle;
+      }
       sample_and_update();
       m_->clk = 1;
       m_->eval();
@@ -1660,6 +1672,35 @@ void test_reset_during_access(Bench& b) {
   b.check(answers == 1, "first read after reset answered once", uint64_t(answers), 1);
 }
 
+// NTT_BUSY and IDLE count the cycles the bench drives their inputs high
+void test_counters(Bench& b) {
+  std::printf("counters: NTT_BUSY and IDLE, their high words, slot generations and unmapped ring reads\n");
+  b.reset(20);
+  for (uint32_t lo : {kNttBusyLo, kIdleLo}) {
+    uint64_t& driven = lo == kNttBusyLo ? b.busy_at_read : b.idle_at_read;
+    uint32_t first = b.read(lo);
+    uint64_t first_driven = driven;
+    b.idle(100 + int(b.rand(200)));
+    uint32_t second = b.read(lo);
+    b.check(second - first == driven - first_driven, lo == kNttBusyLo ? "NTT_BUSY counts busy cycles"
+                                                                      : "IDLE counts idle cycles",
+            second - first, driven - first_driven);
+    b.check(b.read(lo + 4) == 0 && b.last_resp == 0, "counter high word", lo + 4);
+  }
+
+  // Generation word of every slot
+  for (int s = 0; s < 8; ++s) {
+    uint32_t gen = b.read(kPBase + 0x10 * s + 4);
+    b.check(gen == b.slot_gen[s] && b.last_resp == 0, "slot generation word", gen, b.slot_gen[s]);
+  }
+
+  // Unmapped offsets of the status ring block
+  for (uint32_t a : {kSCons + 4, kSBaseLo + 0x7C}) {
+    uint32_t value = b.read(a);
+    b.check(b.last_resp == 3 && value == 0, "unmapped ring offset DECERR with zero data", a);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1704,6 +1745,8 @@ int main(int argc, char** argv) {
   test_cons_ahead(bench);
   std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
   test_reset_during_access(bench);
+  std::printf("  %d passed, %d failed so far\n", bench.passed, bench.failed);
+  test_counters(bench);
   std::printf("records checked: %llu\n", (unsigned long long)bench.records_checked);
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
   bench.m_->final();
