@@ -112,6 +112,26 @@ line and user coverage, runs it, and merges the data. It reports line and
 branch coverage per unit against 90 %, and the hits of every cover point of
 the test plan below. A checker's own lines do not count towards its unit.
 Lines can be excluded in ``dv/coverage/exclusions.tsv``, each with a reason.
+Only lines that no legal input reaches are excluded: constant functions that
+run at elaboration only, and the default arms of state registers that hold
+only their named states. For a unit below 90 % the run lists its uncovered
+lines and branches by file.
+
+Four tests run at once (``COV_WORKERS``), two of them top-level
+(``COV_TOP_WORKERS``). A top-level build takes a lock, so only one compiles at
+a time while earlier tests simulate, and it starts only when 6 GB of memory
+are available (``COV_TOP_MIN_GB``). A build that waits longer than 60 minutes
+(``COV_MEMORY_WAIT``) fails its test. Tests that build into one folder, such
+as ``test-top-ksr`` and ``test-top-long-rules``, run one after the other.
+
+CI runs ``make test COVERAGE=1``, which runs every test on its coverage build
+and keeps its data, and then ``make coverage COV_REUSE=1 COV_POINTS=report``,
+which only merges and reports, so no model is built twice. With
+``COV_POINTS=report`` a test plan point that no test of the run hits is listed
+but does not fail the run, because about a quarter of the points are reached
+only by the long targets. The line and branch targets and the points of
+``make test`` are checked in every CI run, and every point only by a run with
+``COV_LONG``.
 
 The test plan's cover points are ``cover property`` statements in the
 checkers ``rtl/sva/gb_cov_*.sv``, which are listed in ``rtl/gb_sva.f`` and
@@ -125,7 +145,11 @@ level. To add the long targets' runs, name them in ``COV_LONG``:
 
 .. code-block:: sh
 
-   make coverage COV_LONG="top-cov-long top-rings top-long-rules top-commit-race top-corners"
+   make coverage COV_LONG="top-cov-long top-cov-rings top-long-rules top-commit-race top-corners"
+
+``test-top-cov-rings`` runs ``top_ring_15`` and ``top_ring_16`` of
+``test-top-rings`` on the full scratchpad build, without the largest KS job,
+for ``c_ring_15`` and ``c_ring_16``.
 
 ``test-top-cov-long`` holds the directed tests of the points that the
 tests of ``make test`` do not reach. Each test checks every record against
@@ -184,8 +208,8 @@ already in ``build/coverage/data`` is not run again. You can override
 ``UNIT_TESTS`` to collect the cover points of the top-level tests alone.
 
 The run fails when a line or branch figure is below 90 %, when a test plan
-point is not hit, or when a test or long target that was asked for wrote no
-data. It prints the hits of each point for ``make test`` and for each long
+point is not hit (unless ``COV_POINTS=report``), when a test or long target
+fails on its coverage build, or when one that was asked for wrote no data. It prints the hits of each point for ``make test`` and for each long
 target, then the points that were not hit.
 
 Job phases
@@ -394,7 +418,109 @@ in the earlier run.
 Results
 -------
 
-The run recorded here was made on commit d130408 with
+The line and branch figures of this revision were measured on commit
+9edf9a5, whose RTL is that of b75be71, over the twelve unit tests of
+``make test``. Each was built with coverage and run once, and the report was
+made with
+
+.. code-block:: sh
+
+   make coverage COV_REUSE=1 UNIT_TESTS="auto bconv cmd dma kexp kmac mdown modmul ntt param seq spad"
+
+All twelve tests passed on their coverage builds. The top-level tests of
+``make test`` (``test-top-ks``, ``test-top-ksr`` and ``test-top-rand``) are
+not part of these figures. Their coverage builds took 40 to 70 minutes each
+on the shared machine, where other builds held the memory and the compilers
+were stopped for about 40 minutes, and none of them completed a run with
+coverage in the time this revision had. The top-level tests can only add hits to a
+unit, but a KSR build also adds lines of gb_auto and of the rotation path of
+gb_seq, so the figures of a full ``make test`` run may differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+     - lines without exclusions
+   * - gb_auto
+     - 66 of 66, 100 %
+     - 64 of 64, 100 %
+     - 66 of 72, 91.7 %
+   * - gb_bconv
+     - 168 of 168, 100 %
+     - 142 of 142, 100 %
+     - 168 of 170, 98.8 %
+   * - gb_cmd
+     - 117 of 117, 100 %
+     - 136 of 138, 98.6 %
+     - 117 of 117, 100 %
+   * - gb_dma
+     - 161 of 161, 100 %
+     - 184 of 184, 100 %
+     - 161 of 161, 100 %
+   * - gb_kexp
+     - 167 of 167, 100 %
+     - 70 of 70, 100 %
+     - 167 of 167, 100 %
+   * - gb_kmac
+     - 80 of 80, 100 %
+     - 70 of 70, 100 %
+     - 80 of 80, 100 %
+   * - gb_mdown
+     - 108 of 108, 100 %
+     - 97 of 98, 99.0 %
+     - 108 of 109, 99.1 %
+   * - gb_modmul
+     - 4 of 4, 100 %
+     - 8 of 8, 100 %
+     - 4 of 4, 100 %
+   * - gb_ntt
+     - 282 of 282, 100 %
+     - 283 of 284, 99.6 %
+     - 282 of 283, 99.6 %
+   * - gb_param
+     - 294 of 294, 100 %
+     - 185 of 188, 98.4 %
+     - 294 of 311, 94.5 %
+   * - gb_seq
+     - 624 of 632, 98.7 %
+     - 563 of 566, 99.5 %
+     - 624 of 641, 97.3 %
+   * - gb_spad
+     - 66 of 66, 100 %
+     - 22 of 22, 100 %
+     - 66 of 66, 100 %
+   * - common blocks
+     - 6 of 6, 100 %
+     - 22 of 22, 100 %
+     - 6 of 6, 100 %
+
+Verilator counts a line where a procedural statement or a branch sits, so
+continuous assignments and declarations are not counted. The lines that the
+exclusions remove are the constant functions of gb_auto_lanes and gb_crc32
+and ten default arms of state registers. The gb_cmd test gained a case on
+this revision that checks NTT_BUSY, IDLE, the slot generation words and
+unmapped reads in the status ring block, which no unit test read before
+(six lines). What stays uncovered with the unit tests alone is reachable and
+left in the figures, for example in gb_seq the abort of a rotation job
+waiting for its next rotation, the fourth ring depth choice (``fit_o3``) and
+an earlier pass failing after a later one, and in gb_cmd an abort written
+while a queue aborts and a pause while it cannot launch.
+
+The first nine tests of the quick suite on the KS build (``top_reset_csr``
+to ``top_abort``) were also run once on the coverage build of
+``test-top-ks``, with ``+tests=``, and passed. They change no unit's line
+or branch figure. With the unit tests they hit 30 of the test plan's 100
+points, which is no figure for the plan: the rest of ``test-top-ks``,
+``test-top-ksr``, ``test-top-rand`` and the long targets were not run with
+coverage on this revision. The scratchpad testbench hits ``c_grant_aged``
+41,057 times and ``grant_at_bound`` once.
+
+Cover points, earlier run
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cover point run recorded here was made on commit d130408 with
 
 .. code-block:: sh
 
@@ -482,7 +608,9 @@ The points below were not hit by this run.
      - reason
    * - ``c_ring_15``, ``c_ring_16``
      - only ``test-top-rings`` runs these ring degrees, and it has not been
-       run with coverage. ``make coverage COV_LONG=top-rings`` counts them.
+       run with coverage. ``make coverage COV_LONG=top-cov-rings`` counts
+       them, with ``top_ring_15`` and ``top_ring_16`` alone, because
+       ``top_ring_16_max`` takes 2.4 million cycles.
    * - the other 31 points, from ``c_status_bad_rots`` to
        ``c_rot_recompute``
      - not reached by the three tests of this run. ``test-top-ksr``,

@@ -95,10 +95,11 @@ release and that have not passed here:
   gb_twid have no layout form.
 - Use case 6 misses its target: 55.8 % of eight separate key switches
   against 55 %.
-- Line and branch coverage was not measured again on this revision, two
-  test plan cover points (N = 2^15 and 2^16) have not been counted, and
-  several long targets have not completed on this revision (runs table
-  below).
+- Line and branch coverage on this revision was measured over the unit
+  tests of `make test` only, without its three top-level tests. The test
+  plan's cover points were not counted again on this revision, two of them
+  (N = 2^15 and 2^16) have never been counted, and several long targets have
+  not completed on this revision (runs table below).
 
 The netlist check of the release passes on the control units: the
 synthesized gb_cmd, gb_seq and gb_param netlists pass `top_ks`, `top_rot`,
@@ -118,12 +119,14 @@ results, and every miss, waiver and run not made is in Known issues.
 | `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
 | `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check, or through the elaboration check of its module where the table names `elab` |
 | `make mutants-eqy` | the eqy proof of M07, the surviving mutant that `make mutants` also proves equivalent (not in CI); `python3 dv/scripts/mutants.py prove M27` runs the sby miter of M27 |
-| `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets named in `COV_LONG`, for example `top-cov-long top-rings` (not in CI) |
+| `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets named in `COV_LONG`, for example `top-cov-long top-cov-rings`; `COV_WORKERS` tests at once (default 4), `COV_TOP_WORKERS` of them top-level (default 2), one top-level build at a time; `COV_REUSE=1` keeps the data of tests already run |
+| `make test COVERAGE=1` | `make test` on the coverage builds, whose data `make coverage COV_REUSE=1` then reports without building again (CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
 | `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
 | `make test-top-uc1-13` | use case 1 at N = 2^13 on the full scratchpad (`UC_SHARD`, `UC_SHARDS` split it) |
 | `make test-top-rings`, `make test-top-corners` | key switches at N = 2^14 to 2^16 with the largest KS job, and the requirements' corner cases |
 | `make test-top-cov-long` | directed tests of the test plan's cover points that `make test` misses: read errors in each job phase, K = 6, 7, 8 and 11, PARAM_READ, aborts during launch, R = 6 and 7, scratchpad contention |
+| `make test-top-cov-rings` | `top_ring_15` and `top_ring_16` of `test-top-rings` without its largest job, for the cover points of N = 2^15 and 2^16 |
 | `make test-top-uc45`, `make test-top-commit-race` | use cases 4 and 5 alone, and launches swept across a commit with the checker's cover point counted |
 | `make test-top-perf`, `make test-top-uc3`, `make test-top-uc6` | use cases 2, 3 and 6 with their figures |
 | `make test-top-rand-long`, `make test-top-long-rules` | the random soak over 24 seeds of 100 descriptors, and the launch-limit, rotation-range and status-ring rules |
@@ -160,8 +163,12 @@ described in the Implementation chapter of the user guide.
 tools it needs are on the path (Verilator 5.05x, slang, Yosys with
 `read_slang`, eqy for the equivalence proof that `make mutants` runs,
 Verible), installs the distribution packages it calls (make, g++, python3,
-coreutils and ccache), runs `make lint` and `make elab` beside `make test` and
-then `make mutants`, and compiles through ccache. The tests need only Python's
+coreutils and ccache), runs `make lint` and `make elab` beside `make test` on
+the coverage builds (`COVERAGE=1`), then the coverage report of that run
+(`make coverage COV_REUSE=1 COV_POINTS=report`) and `make mutants`, and
+compiles through ccache. The report checks the line and branch targets of
+every unit and lists the test plan points that `make test` does not hit
+without failing on them, because they need the long targets. The tests need only Python's
 standard library.
 
 The documentation is in `doc/`: the interface specification
@@ -203,13 +210,15 @@ state of the design than this revision, the row says so.
 | scratchpad grant bound | 27 cycles, reached in a directed case | the stated bound | `test-spad`, `formal-spad` |
 | automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
-| line and branch coverage per unit | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
-| test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, and on this revision `test-top-cov-long` | 77 of 100 hit in the earlier run; of its 23 missed points, 21 were hit on this revision, 20 by `test-top-cov-long` (the key port points after the checker fix of commit cd8001e) and `c_grant_aged` by `test-spad`; `c_ring_15` and `c_ring_16` were not, because `test-top-rings` has not been run with coverage | every point | `coverage`, `test-top-cov-long` |
+| line and branch coverage per unit, over the twelve unit tests of `make test` without its top-level tests | at least 98.7 % of lines (gb_seq) and 98.4 % of branches (gb_param) in every unit with the exclusions, and at least 91.7 % of lines (gb_auto) without them, on commit 9edf9a5 (the RTL of b75be71); per unit in the Verification chapter, Results | 90 % | `coverage` |
+| line and branch coverage per unit over all of `make test`, earlier revision | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
+| test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, and on this revision `test-top-cov-long` | 77 of 100 hit in the earlier run; of its 23 missed points, 21 were hit on this revision, 20 by `test-top-cov-long` (the key port points after the checker fix of commit cd8001e) and `c_grant_aged` by `test-spad`; `c_ring_15` and `c_ring_16` were not, because `test-top-rings` has not been run with coverage. On commit 9edf9a5 the points were not counted again: the unit tests and the first nine tests of `test-top-ks` hit 30 of 100, and the other top-level tests were not run with coverage | every point | `coverage`, `test-top-cov-long` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
 | KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of commit 6c4c9df's RTL (gb_cmd 28,606 cells, gb_seq 75,253 cells and 16 RAM macros, gb_param 126,102 cells and 492 RAM macros), `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly in Verilator (4 of 4, 48 minutes to build and run, 4.9 GB), and from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
 | CI (`bash .ci/run`) in a fresh clone with an empty HOME | 68 minutes on eight cores on commit 5237e54 (310 checks, 0 failed), while synthesis, layout and top-level simulations kept the machine at a load of 15 to 30; 22.7 minutes on eight cores and 57.6 minutes on two cores (`taskset -c 0,1`) on the previous revision, with less beside it | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
+| CI with coverage (`make test COVERAGE=1`, then `make coverage COV_REUSE=1 COV_POINTS=report`) | not timed in a CI run. Built and run with coverage, `test-kexp` took the same CPU time as without it (94.7 s) and `test-ntt` 4.2 % more (199.6 against 191.7 s), on commit b75be71 with an empty compiler cache, and the report takes 3 s over the unit tests' data. If the top-level tests behave the same, which was not measured, CI grows by about a minute on eight cores and two to three minutes on two | about 15 minutes on eight cores, well inside 120 on two | `test-kexp`, `test-ntt`, `coverage` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
 buffering. Every unit is synthesized at full size. Repeated blocks (lane
@@ -342,6 +351,8 @@ run is older.
 | `test-top-cov-long`, `test-top-rand-long`, `test-top-uc1-13`, `test-top-long` | f168d57 | not run (`test-top-uc3`, `test-auto-long` and `test-ntt-long` were run on later commits, see above): their builds were stopped to leave memory to the targets above and to CI |
 | `test-model-long` | 03f83ac | pass, 246 of 246 sweep checks |
 | `test-top-cov-long` (with coverage) | 683bd71 | 8 of 8 pass |
+| `make coverage COV_REUSE=1` over the twelve unit tests of `make test` | 9edf9a5 (the RTL of b75be71) | 12 of 12 pass on their coverage builds, every unit at least 98.7 % of lines and 98.4 % of branches with the exclusions |
+| `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-top-cov-long`, `test-top-cov-rings`, `test-top-long-rules`, `test-top-commit-race`, `test-top-corners` with coverage (`COV_LONG`) | b75be71 | not completed. The coverage model of `test-top-ks` took 67 minutes to build, with its compilers stopped for about 40 of them while other work held the memory, and the KS build of `test-top-rand` 39 minutes. The first nine tests of `test-top-ks` (`top_reset_csr` to `top_abort`) passed on it and were counted (Verification chapter, Results). The KSR builds and the long targets were stopped before they ran, for lack of time |
 | review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
 | `make formal` (gb_param, gb_cmd, gb_spad), `test-top-rand-ksr107` | 088ab17, this revision's RTL before the gb_seq region fixes | pass |
 | `test-seq-perf` | 140df8a | pass, figures above |
@@ -547,17 +558,29 @@ report these without failing CI.
   (`test-top-uc6`, this revision).
 - Legality checks do not test primality, so a composite q that passes the
   table and root checks is accepted.
-- `make coverage` is not in CI, and on this revision it was run only over
-  `test-top-ks`, `test-spad` and the new `test-top-cov-long`. The builds of
-  the other tests of `make test` ran out of memory on the shared machine, so
-  the line and branch figures were not measured again. Of the 23 points
-  that the earlier run missed, 21 are now hit (Verification chapter,
-  Results). `c_grant_aged` is reached only in the scratchpad testbench:
+- Coverage on this revision's last commit covers the twelve unit tests of
+  `make test` only. Their coverage builds passed and every unit meets 90 %
+  of lines and branches (Verification chapter, Results). The coverage
+  builds of `test-top-ks`, `test-top-ksr` and `test-top-rand` took 40 to 70
+  minutes each at two compile jobs on the shared machine, where other work
+  held the memory and the compilers were stopped for about 40 minutes, and
+  no top-level test completed a run with coverage in the time this revision
+  had, so the test plan's cover points were not counted again. Earlier on
+  this revision, 21 of the 23 points that the last full run missed were hit
+  by `test-top-cov-long` and `test-spad` (Verification chapter, Results).
+  `c_grant_aged` is reached only in the scratchpad testbench:
   `top_cov_spad_contention` keeps both contexts busy with a two-cycle
-  memory, and no top-level request waited 16 cycles.
-  `test-top-rings` (`c_ring_15`, `c_ring_16`) has not been run with
-  coverage, and the other long targets were not run with coverage on this
-  revision.
+  memory, and no top-level request waited 16 cycles. `c_ring_15` and
+  `c_ring_16` have never been counted. `make test-top-cov-rings` runs the
+  two rings alone for them, without `top_ring_16_max` (2.4 million cycles),
+  and its run time with coverage has not been measured.
+- CI now runs `make test` on the coverage builds and reports their coverage,
+  but no CI run has been made with that change, so its time is estimated
+  from two unit tests only (Measured results). In CI a test plan point that
+  `make test` does not hit is listed and does not fail the run
+  (`COV_POINTS=report`), because about a quarter of the points need the long
+  targets, which do not fit CI's time. Only `make coverage` with `COV_LONG`
+  checks every point.
 - The key port read-error points of `gb_cov_seq` took the port from bit 3 of
   the gb_dma tag instead of bit 6 until commit cd8001e, so their hits in runs
   before it, including the `make test` hit of `c_rderr_key1_slverr_kmac`,
