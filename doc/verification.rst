@@ -420,21 +420,23 @@ Results
 
 The line and branch figures of this revision were measured on commit
 9edf9a5, whose RTL is that of b75be71, over the twelve unit tests of
-``make test``. Each was built with coverage and run once, and the report was
+``make test`` and ``test-top-ks``. Each was built with coverage and run once, and the report was
 made with
 
 .. code-block:: sh
 
-   make coverage COV_REUSE=1 UNIT_TESTS="auto bconv cmd dma kexp kmac mdown modmul ntt param seq spad"
+   make coverage COV_REUSE=1 UNIT_TESTS="auto bconv cmd dma kexp kmac mdown modmul ntt param seq spad top-ks"
 
-All twelve tests passed on their coverage builds. The top-level tests of
-``make test`` (``test-top-ks``, ``test-top-ksr`` and ``test-top-rand``) are
-not part of these figures. Their coverage builds took 40 to 70 minutes each
-on the shared machine, where other builds held the memory and the compilers
-were stopped for about 40 minutes, and none of them completed a run with
-coverage in the time this revision had. The top-level tests can only add hits to a
-unit, but a KSR build also adds lines of gb_auto and of the rotation path of
-gb_seq, so the figures of a full ``make test`` run may differ.
+All twelve tests passed on their coverage builds, and so did
+``test-top-ks`` (19 tests, the 9 that need the KSR build skipped). The
+other top-level tests of ``make test``, ``test-top-ksr`` and
+``test-top-rand``, are not part of these figures. The coverage build of
+``test-top-ks`` took 67 minutes on the shared machine, where other builds
+held the memory and the compilers were stopped for about 40 minutes, and
+the KSR builds could not follow in the time this revision had.
+``test-top-ks`` added no line or branch to any unit's figure. A KSR build
+runs more of gb_auto and of the rotation path of gb_seq, so the figures of
+a full ``make test`` run may differ.
 
 .. list-table::
    :header-rows: 1
@@ -508,14 +510,11 @@ waiting for its next rotation, the fourth ring depth choice (``fit_o3``) and
 an earlier pass failing after a later one, and in gb_cmd an abort written
 while a queue aborts and a pause while it cannot launch.
 
-The first nine tests of the quick suite on the KS build (``top_reset_csr``
-to ``top_abort``) were also run once on the coverage build of
-``test-top-ks``, with ``+tests=``, and passed. They change no unit's line
-or branch figure. With the unit tests they hit 30 of the test plan's 100
-points, which is no figure for the plan: the rest of ``test-top-ks``,
-``test-top-ksr``, ``test-top-rand`` and the long targets were not run with
-coverage on this revision. The scratchpad testbench hits ``c_grant_aged``
-41,057 times and ``grant_at_bound`` once.
+The unit tests and ``test-top-ks`` hit 44 of the test plan's 100 points,
+which is no figure for the plan, because ``test-top-ksr``,
+``test-top-rand`` and the long targets were not run with coverage on this
+revision. The scratchpad testbench hits ``c_grant_aged`` 41,057 times and
+``grant_at_bound`` once.
 
 Cover points, earlier run
 ~~~~~~~~~~~~~~~~~~~~~~~~~

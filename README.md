@@ -96,7 +96,8 @@ release and that have not passed here:
 - Use case 6 misses its target: 55.8 % of eight separate key switches
   against 55 %.
 - Line and branch coverage on this revision was measured over the unit
-  tests of `make test` only, without its three top-level tests. The test
+  tests of `make test` and `test-top-ks`, without `test-top-ksr` and
+  `test-top-rand`. The test
   plan's cover points were not counted again on this revision, two of them
   (N = 2^15 and 2^16) have never been counted, and several long targets have
   not completed on this revision (runs table below).
@@ -210,9 +211,9 @@ state of the design than this revision, the row says so.
 | scratchpad grant bound | 27 cycles, reached in a directed case | the stated bound | `test-spad`, `formal-spad` |
 | automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
-| line and branch coverage per unit, over the twelve unit tests of `make test` without its top-level tests | at least 98.7 % of lines (gb_seq) and 98.4 % of branches (gb_param) in every unit with the exclusions, and at least 91.7 % of lines (gb_auto) without them, on commit 9edf9a5 (the RTL of b75be71); per unit in the Verification chapter, Results | 90 % | `coverage` |
+| line and branch coverage per unit, over the twelve unit tests of `make test` and `test-top-ks`, without `test-top-ksr` and `test-top-rand` | at least 98.7 % of lines (gb_seq) and 98.4 % of branches (gb_param) in every unit with the exclusions, and at least 91.7 % of lines (gb_auto) without them, on commit 9edf9a5 (the RTL of b75be71); per unit in the Verification chapter, Results | 90 % | `coverage` |
 | line and branch coverage per unit over all of `make test`, earlier revision | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
-| test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, and on this revision `test-top-cov-long` | 77 of 100 hit in the earlier run; of its 23 missed points, 21 were hit on this revision, 20 by `test-top-cov-long` (the key port points after the checker fix of commit cd8001e) and `c_grant_aged` by `test-spad`; `c_ring_15` and `c_ring_16` were not, because `test-top-rings` has not been run with coverage. On commit 9edf9a5 the points were not counted again: the unit tests and the first nine tests of `test-top-ks` hit 30 of 100, and the other top-level tests were not run with coverage | every point | `coverage`, `test-top-cov-long` |
+| test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, and on this revision `test-top-cov-long` | 77 of 100 hit in the earlier run; of its 23 missed points, 21 were hit on this revision, 20 by `test-top-cov-long` (the key port points after the checker fix of commit cd8001e) and `c_grant_aged` by `test-spad`; `c_ring_15` and `c_ring_16` were not, because `test-top-rings` has not been run with coverage. On commit 9edf9a5 the points were not counted again: the unit tests and `test-top-ks` hit 44 of 100, and the other top-level tests were not run with coverage | every point | `coverage`, `test-top-cov-long` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases, 5,187 checks); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
@@ -351,8 +352,8 @@ run is older.
 | `test-top-cov-long`, `test-top-rand-long`, `test-top-uc1-13`, `test-top-long` | f168d57 | not run (`test-top-uc3`, `test-auto-long` and `test-ntt-long` were run on later commits, see above): their builds were stopped to leave memory to the targets above and to CI |
 | `test-model-long` | 03f83ac | pass, 246 of 246 sweep checks |
 | `test-top-cov-long` (with coverage) | 683bd71 | 8 of 8 pass |
-| `make coverage COV_REUSE=1` over the twelve unit tests of `make test` | 9edf9a5 (the RTL of b75be71) | 12 of 12 pass on their coverage builds, every unit at least 98.7 % of lines and 98.4 % of branches with the exclusions |
-| `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-top-cov-long`, `test-top-cov-rings`, `test-top-long-rules`, `test-top-commit-race`, `test-top-corners` with coverage (`COV_LONG`) | b75be71 | not completed. The coverage model of `test-top-ks` took 67 minutes to build, with its compilers stopped for about 40 of them while other work held the memory, and the KS build of `test-top-rand` 39 minutes. The first nine tests of `test-top-ks` (`top_reset_csr` to `top_abort`) passed on it and were counted (Verification chapter, Results). The KSR builds and the long targets were stopped before they ran, for lack of time |
+| `make coverage COV_REUSE=1` over the twelve unit tests of `make test` and `test-top-ks` | 9edf9a5 (the RTL of b75be71) | 12 of 12 unit tests and the 19 tests of `test-top-ks` pass on their coverage builds, every unit at least 98.7 % of lines and 98.4 % of branches with the exclusions, 44 of 100 test plan points hit |
+| `test-top-ksr`, `test-top-rand`, `test-top-cov-long`, `test-top-cov-rings`, `test-top-long-rules`, `test-top-commit-race`, `test-top-corners` with coverage (`COV_LONG`) | b75be71 | not run: the coverage model of `test-top-ks` took 67 minutes to build, with its compilers stopped for about 40 of them while other work held the memory, and the KS build of `test-top-rand` 39 minutes. The KSR builds and the long targets were stopped before they ran, for lack of time |
 | review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
 | `make formal` (gb_param, gb_cmd, gb_spad), `test-top-rand-ksr107` | 088ab17, this revision's RTL before the gb_seq region fixes | pass |
 | `test-seq-perf` | 140df8a | pass, figures above |
@@ -559,13 +560,14 @@ report these without failing CI.
 - Legality checks do not test primality, so a composite q that passes the
   table and root checks is accepted.
 - Coverage on this revision's last commit covers the twelve unit tests of
-  `make test` only. Their coverage builds passed and every unit meets 90 %
-  of lines and branches (Verification chapter, Results). The coverage
-  builds of `test-top-ks`, `test-top-ksr` and `test-top-rand` took 40 to 70
-  minutes each at two compile jobs on the shared machine, where other work
-  held the memory and the compilers were stopped for about 40 minutes, and
-  no top-level test completed a run with coverage in the time this revision
-  had, so the test plan's cover points were not counted again. Earlier on
+  `make test` and `test-top-ks` only. Their coverage builds passed and every
+  unit meets 90 % of lines and branches (Verification chapter, Results).
+  The coverage builds of the top level took 40 to 70 minutes each at two
+  compile jobs on the shared machine, where other work held the memory and
+  the compilers were stopped for about 40 minutes, so `test-top-ksr`,
+  `test-top-rand` and the long targets were not run with coverage in the
+  time this revision had, and the test plan's cover points were not counted
+  again. Earlier on
   this revision, 21 of the 23 points that the last full run missed were hit
   by `test-top-cov-long` and `test-spad` (Verification chapter, Results).
   `c_grant_aged` is reached only in the scratchpad testbench:
