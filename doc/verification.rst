@@ -240,14 +240,14 @@ are available (``COV_TOP_MIN_GB``). A build that waits longer than 60 minutes
 (``COV_MEMORY_WAIT``) fails its test. Tests that build into one folder, such
 as ``test-top-ksr`` and ``test-top-long-rules``, run one after the other.
 
-CI runs ``make test COVERAGE=1``, which runs every test on its coverage build
-and keeps its data, and then ``make coverage COV_REUSE=1 COV_POINTS=report``,
-which only merges and reports, so no model is built twice. With
-``COV_POINTS=report`` a test plan point that no test of the run hits is listed
-but does not fail the run, because about a quarter of the points are reached
-only by the long targets. The line and branch targets and the points of
-``make test`` are checked in every CI run, and every point only by a run with
-``COV_LONG``.
+``make test COVERAGE=1`` runs every test on its coverage build and keeps its
+data, and ``make coverage COV_REUSE=1 COV_POINTS=report`` then only merges and
+reports, so no model is built twice. With ``COV_POINTS=report`` a test plan
+point that no test of the run hits is listed but does not fail the run,
+because about a quarter of the points are reached only by the long targets.
+CI does not run coverage yet. The two steps are meant to replace its plain
+``make test``, but their time has not been measured in a CI run, so
+``.ci/run`` still runs ``make test`` without coverage.
 
 The test plan's cover points are ``cover property`` statements in the
 checkers ``rtl/sva/gb_cov_*.sv``, which are listed in ``rtl/gb_sva.f`` and

@@ -124,7 +124,7 @@ results, and every miss, waiver and run not made is in Known issues.
 | `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check, or through the elaboration check of its module where the table names `elab` |
 | `make mutants-eqy` | the eqy proof of M07, the surviving mutant that `make mutants` also proves equivalent (not in CI); `python3 dv/scripts/mutants.py prove M27` runs the sby miter of M27 |
 | `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets named in `COV_LONG`, for example `top-cov-long top-cov-rings`; `COV_WORKERS` tests at once (default 4), `COV_TOP_WORKERS` of them top-level (default 2), one top-level build at a time; `COV_REUSE=1` keeps the data of tests already run |
-| `make test COVERAGE=1` | `make test` on the coverage builds, whose data `make coverage COV_REUSE=1` then reports without building again (CI) |
+| `make test COVERAGE=1` | `make test` on the coverage builds, whose data `make coverage COV_REUSE=1` then reports without building again (not yet in CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
 | `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
 | `make test-top-uc1-13` | use case 1 at N = 2^13 on the full scratchpad (`UC_SHARD`, `UC_SHARDS` split it) |
@@ -598,13 +598,13 @@ report these without failing CI.
   `c_ring_16` have never been counted. `make test-top-cov-rings` runs the
   two rings alone for them, without `top_ring_16_max` (2.4 million cycles),
   and its run time with coverage has not been measured.
-- CI now runs `make test` on the coverage builds and reports their coverage,
-  but no CI run has been made with that change, so its time is estimated
-  from two unit tests only (Measured results). In CI a test plan point that
-  `make test` does not hit is listed and does not fail the run
-  (`COV_POINTS=report`), because about a quarter of the points need the long
-  targets, which do not fit CI's time. Only `make coverage` with `COV_LONG`
-  checks every point.
+- CI does not measure coverage. `make test COVERAGE=1` followed by `make
+  coverage COV_REUSE=1 COV_POINTS=report` would run it without building twice,
+  but its time has not been measured in a CI run, so `.ci/run` still runs
+  the plain `make test` (Measured results). In that form a test plan point
+  that `make test` does not hit would be listed without failing the run,
+  because about a quarter of the points need the long targets. Only `make
+  coverage` with `COV_LONG` checks every point.
 - The key port read-error points of `gb_cov_seq` took the port from bit 3 of
   the gb_dma tag instead of bit 6 until commit cd8001e, so their hits in runs
   before it, including the `make test` hit of `c_rderr_key1_slverr_kmac`,
