@@ -51,9 +51,6 @@ $(TOP_QUICK): test-top-%:
 		+known=$(shell $(PYTHON) dv/scripts/flow.py top-known) +suite=quick \
 		$(if $(TOP_TESTS),+tests=$(TOP_TESTS))
 
-# Units whose share of the mutant table runs in CI
-MUTANT_UNITS := modmul dma cmd param auto bconv kmac mdown seq ntt spad kexp rot runahead pass board tail
-
 # Surviving mutants that eqy proves equivalent to the original RTL
 MUTANT_PROOFS := M07
 
@@ -71,8 +68,9 @@ test:
 elab:
 	@$(PYTHON) dv/scripts/elab.py $(BUILD_ARGS)
 
+# Every row of the mutant table
 mutants:
-	@$(PYTHON) dv/scripts/mutants.py run $(MUTANT_UNITS)
+	@$(PYTHON) dv/scripts/mutants.py run
 
 mutants-eqy:
 	@$(PYTHON) dv/scripts/mutants.py prove $(MUTANT_PROOFS)

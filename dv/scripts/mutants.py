@@ -361,11 +361,11 @@ def run(units, jobs):
 
     # Start the mutants of the slowest tests first; each run may take three times its clean run
     runnable = sorted((r for r in rows if r["test"] not in blocked), key=lambda r: -passed[r["test"]])
-    killed = other = known_survivors = 0
+    counts = dict.fromkeys(["killed", "proved", "waived", "known", "surviving", "not run"], 0)
     for row in rows:
         if row["test"] in blocked:
             print(f"{row['id']} {row['unit']} not run: {blocked[row['test']]}", flush=True)
-            other += 1
+            counts["not run"] += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(run_one, r, work, 3 * passed[r["test"]] + 300) for r in runnable]
         for future in concurrent.futures.as_completed(futures):
@@ -374,22 +374,52 @@ def run(units, jobs):
                   flush=True)
             if detail:
                 print("\n".join("    " + l for l in detail.strip().splitlines()[-10:]))
-            if verdict == "SURVIVED" and row["id"] in waived:
-                print(f"    waived: {waived[row['id']]}")
-                killed += 1
+            if verdict == "killed":
+                counts["killed"] += 1
             elif verdict == "SURVIVED" and row["id"] in PROVED and prove_one(row, PROOF_TIMEOUT):
                 print("    equivalent to the original, so no test can kill it")
-                killed += 1
-            elif verdict != "killed" and row["id"] in known:
+                counts["proved"] += 1
+            elif verdict == "SURVIVED" and row["id"] in waived:
+                print(f"    waived: {waived[row['id']]}")
+                counts["waived"] += 1
+            elif row["id"] in known:
                 print(f"    known survivor, listed in dv/known_failures.txt: {known[row['id']]}")
-                known_survivors += 1
-            elif verdict == "killed":
-                killed += 1
+                counts["known"] += 1
+            elif verdict == "SURVIVED":
+                counts["surviving"] += 1
             else:
-                other += 1
-    print(f"{known_survivors} known failures, listed in dv/known_failures.txt, do not fail the run")
-    print(f"{killed} passed, {other} failed")
-    return 1 if other else 0
+                counts["not run"] += 1
+
+    # Count every row of the table once
+    print(f"{len(rows)} mutants: {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['known']} known survivors, {counts['surviving']} surviving, "
+          f"{counts['not run']} not run or not decided")
+    print(f"{counts['known']} known failures, listed in dv/known_failures.txt, do not fail the run")
+    passed = counts["killed"] + counts["proved"] + counts["waived"]
+    failed = counts["surviving"] + counts["not run"]
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def kill_tree(pid):
+    """Kill a process and every process below it, because sby starts its engines in groups of their own."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                stat = open(f"/proc/{entry}/stat").read()
+            except OSError:
+                continue
+            parent = int(stat.rsplit(")", 1)[1].split()[1])
+            children.setdefault(parent, []).append(int(entry))
+    pending = [pid]
+    while pending:
+        current = pending.pop()
+        pending += children.get(current, [])
+        try:
+            os.kill(current, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
 
 
 def prove_one(row, timeout):
@@ -432,7 +462,7 @@ def prove_one(row, timeout):
         try:
             rc = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
+            kill_tree(proc.pid)
             proc.wait()
             rc = None
     lines = open(log, errors="replace").read().splitlines()
