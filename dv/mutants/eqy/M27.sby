@@ -13,24 +13,21 @@
 # or yosys stops before the engine starts. The check after expose fails the
 # run if a write-data register was cut under another name.
 #
-# The requester selects index 13 requesters with four bits, and an index past
-# the last one reads x. Map those selects and set their x bits to zero in both
-# copies, because the AIGER backend of abc pdr takes no x.
-#
-# k-induction with smtbmc and yices at depth 3 was undecided after 20 minutes
-# on an earlier miter, so this one is given to abc pdr, which needs no depth
-# bound.
+# The requester selects stay word-level $shiftx cells, because mapping them to
+# gates for abc pdr made a 200 MB model that took 13 minutes to build. The
+# three registers are set again in the cycle after any write, so k-induction
+# closes at depth 2.
 
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_verilog -sv -nosynthesis -I @ROOT@/rtl/include @GATE@/rtl/units/gb_spad.v @ROOT@/rtl/units/gb_spad_arb.v @ROOT@/rtl/units/gb_spad_bank_group.v @ROOT@/rtl/units/gb_spad_group.v @ROOT@/rtl/units/gb_spad_row.v @ROOT@/rtl/units/gb_spad_slice.v @ROOT@/rtl/common/gb_ram_sp.v
-chparam -set ROWS 2 -set BANK_COEFS 1 gb_spad
-hierarchy -top gb_spad
+read_verilog -defer -sv -nosynthesis -I @ROOT@/rtl/include @GATE@/rtl/units/gb_spad.v @ROOT@/rtl/units/gb_spad_arb.v @ROOT@/rtl/units/gb_spad_bank_group.v @ROOT@/rtl/units/gb_spad_group.v @ROOT@/rtl/units/gb_spad_row.v @ROOT@/rtl/units/gb_spad_slice.v @ROOT@/rtl/common/gb_ram_sp.v
+hierarchy -top gb_spad -chparam ROWS 2 -chparam BANK_COEFS 1
 proc
 flatten
 memory
@@ -42,9 +39,8 @@ rename access_valid_reg gate_access_valid_reg
 rename access_write_reg gate_access_write_reg
 cd
 design -stash gate
-read_verilog -sv -nosynthesis -I @ROOT@/rtl/include @ROOT@/rtl/units/gb_spad.v @ROOT@/rtl/units/gb_spad_arb.v @ROOT@/rtl/units/gb_spad_bank_group.v @ROOT@/rtl/units/gb_spad_group.v @ROOT@/rtl/units/gb_spad_row.v @ROOT@/rtl/units/gb_spad_slice.v @ROOT@/rtl/common/gb_ram_sp.v
-chparam -set ROWS 2 -set BANK_COEFS 1 gb_spad
-hierarchy -top gb_spad
+read_verilog -defer -sv -nosynthesis -I @ROOT@/rtl/include @ROOT@/rtl/units/gb_spad.v @ROOT@/rtl/units/gb_spad_arb.v @ROOT@/rtl/units/gb_spad_bank_group.v @ROOT@/rtl/units/gb_spad_group.v @ROOT@/rtl/units/gb_spad_row.v @ROOT@/rtl/units/gb_spad_slice.v @ROOT@/rtl/common/gb_ram_sp.v
+hierarchy -top gb_spad -chparam ROWS 2 -chparam BANK_COEFS 1
 proc
 flatten
 memory
@@ -60,7 +56,5 @@ expose -dff -cut -shared gold gate
 select -assert-none gold/w:*wdata*.i gate/w:*wdata*.i
 miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
-opt -full
-techmap t:$shiftx
 opt -fast
 setundef -zero -init
