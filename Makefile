@@ -51,8 +51,8 @@ $(TOP_QUICK): test-top-%:
 		+known=$(shell $(PYTHON) dv/scripts/flow.py top-known) +suite=quick \
 		$(if $(TOP_TESTS),+tests=$(TOP_TESTS))
 
-# Surviving mutants that eqy proves equivalent to the original RTL
-MUTANT_PROOFS := M07
+# Surviving mutants proved equivalent to the original RTL, by eqy or an sby miter
+MUTANT_PROOFS := M07 M27
 
 .PHONY: all ci lint test elab mutants mutants-eqy coverage formal clean
 all: lint test elab

@@ -15,15 +15,18 @@
 #
 # The requester selects stay word-level $shiftx cells, because mapping them to
 # gates for abc pdr made a 200 MB model that took 13 minutes to build. The
-# three registers are set again in the cycle after any write, so k-induction
-# closes at depth 2.
+# three registers are loaded from the grant of the cycle before, so
+# k-induction closes at depth 2. yices was still in the induction step after
+# 25 minutes, so the engine is bitwuzla. As a check that the miter sees the
+# write data, an observable fault on the same line (grant_valid & ~grant_write)
+# was run through it, and it fails in the third cycle.
 
 [options]
 mode prove
-depth 3
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_verilog -defer -sv -nosynthesis -I @ROOT@/rtl/include @GATE@/rtl/units/gb_spad.v @ROOT@/rtl/units/gb_spad_arb.v @ROOT@/rtl/units/gb_spad_bank_group.v @ROOT@/rtl/units/gb_spad_group.v @ROOT@/rtl/units/gb_spad_row.v @ROOT@/rtl/units/gb_spad_slice.v @ROOT@/rtl/common/gb_ram_sp.v
