@@ -220,10 +220,12 @@ Mutants
 
 The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each
 row is a one-line fault with its file, line, old and new text, and the check
-that must catch it. ``make mutants`` applies each fault to a copy of the tree
-in ``build/mutants``, builds the copy, and runs the row's unit test until its
-first failing check. A failed check or the testbench's cycle watchdog kills
-the mutant. A build error, a crash or a time-out does not.
+that must catch it. ``make mutants`` runs every row of the table. It applies
+each fault to a copy of the tree in ``build/mutants``, builds the copy, and
+runs the row's unit test until its first failing check. A failed check or the
+testbench's cycle watchdog kills the mutant. A build error, a crash or a
+time-out does not. The run ends by printing how many rows were killed, proved
+equivalent, waived, listed as known survivors, left surviving and not run.
 
 A fault that leaves a combinational loop stops Verilator before any check
 runs, so its row names ``elab`` in place of a test. Its module is then
@@ -233,12 +235,13 @@ and the mutant is killed when the mutated one fails ``check -assert`` or the
 latch check. This is cheaper than ``make elab`` on both builds, which needs
 more memory than the shared machine had free for a copy.
 
-A surviving mutant fails the run unless it is waived or listed in
-``dv/known_failures.txt``. At most two survivors are waived, each with its
-reason in ``dv/mutants/waivers.tsv``. A survivor that has an equivalence
-proof in ``dv/mutants/eqy`` and is named in ``PROVED`` of ``mutants.py``
-counts as equivalent only when the proof passes again in the same run. An
-undecided or failed proof fails the run.
+A surviving mutant fails the run unless it is proved, waived or listed in
+``dv/known_failures.txt``. A survivor named in ``PROVED`` of ``mutants.py``
+counts as equivalent only when its proof in ``dv/mutants/eqy`` passes again
+in the same run, and an undecided or failed proof fails the run. A proof that
+takes more than a few minutes runs in ``make mutants-eqy`` instead, and its
+row is waived in CI. At most two survivors are waived, each with its reason
+in ``dv/mutants/waivers.tsv``.
 
 .. list-table::
    :header-rows: 1
@@ -248,33 +251,69 @@ undecided or failed proof fails the run.
      - outcome
    * - M07
      - gb_cmd_stat
-     - survives ``test-cmd``, proved equivalent by eqy in every run
+     - survives ``test-cmd``, proved equivalent by eqy (k-induction) in every
+       ``make mutants`` run
    * - M16
      - gb_kmac
-     - survives ``test-kmac``, waived as equivalent by argument
+     - survives ``test-kmac``, waived as equivalent by argument. Its sby
+       miter was undecided after 25 minutes (abc pdr at frame 52).
+   * - M18
+     - gb_fifo
+     - killed by ``test-mdown`` (``a_inputs_reduced`` of a gb_mdown lane
+       multiplier)
    * - M27
      - gb_spad
-     - survives ``test-spad``, waived as equivalent by argument. Its sby
-       miter was undecided after 40 minutes (abc pdr at frame 2).
+     - survives ``test-spad``, proved equivalent by its sby miter in
+       ``make mutants-eqy`` (k-induction at depth 2, 5 to 17 minutes), and
+       waived in CI
+   * - M28
+     - gb_spad_arb
+     - killed by ``test-spad`` (``waiting_behind_aged`` of gb_spad_chk)
    * - M30
      - gb_keccak_round
      - killed by the elaboration check: 64 logic loops through the iota
        ``$xor`` on ``state_out[63:0]``
+   * - M31
+     - gb_seq_overlap
+     - killed by ``test-seq``, and outside CI by ``top_long_rot_ranges`` of
+       ``test-top-long-rules`` after 142,070 cycles (commit e2e805c)
    * - M32
      - gb_seq_overlap
-     - killed by ``top_long_rot_ranges`` of ``test-top-long-rules`` after
-       106,755 cycles (93,945 cycles unmutated, pass), outside CI
+     - killed by ``test-seq``, and outside CI by ``top_long_rot_ranges``
+       after 106,755 cycles (93,945 cycles unmutated, pass, commit 03f83ac)
 
-You can run one mutant against another target outside CI, for example M32
+Every other row is killed by its unit test.
+
+Some rows no longer sit on the line they were drawn on. M14 followed its
+line into gb_bconv_reduce_group when the lane groups of gb_bconv became
+modules of their own. M27 was drawn on ``if (grant_valid[g] &&
+grant_write[g]) begin`` and moved, with the same and-to-or fault, to
+``assign write_en = grant_valid & grant_write;`` when gb_spad's write
+steering moved into its line slices. M36 followed the renaming of
+gb_seq_pass's ``abort`` input to ``job_abort``. M30 first ran against
+``test-kexp`` and now names the elaboration check.
+
+M18 and M28 were dropped when their lines left the design and have come back
+on the lines that now do their jobs. M18 was ``if (out_line_in) begin`` in
+gb_mdown, the write enable of the hand-written output queue's storage. That
+queue is now a gb_fifo instance, so M18 inverts the storage write enable of
+gb_fifo (``if (push_fire) begin``). Because gb_fifo is shared, the fault also
+reaches gb_mdown's other two queues. M28 was the lowest-set-bit pick of the
+per-group arbiter (``pick = candidate & (~candidate + 1'b1);``, plus-to-minus).
+The pairwise arbiter gives the same lowest-number rule with ``q < r`` in its
+``beats`` term. That line has no addition, so M28 applies lt-to-ge to the
+comparison instead.
+
+You can run one mutant against another target outside CI, for example M31
 against one test of ``test-top-long-rules``:
 
 .. code-block:: sh
 
-   python3 dv/scripts/mutants.py run-one M32 --test top-long-rules \
+   python3 dv/scripts/mutants.py run-one M31 --test top-long-rules \
        --make-arg LONG_RULE_TESTS=top_long_rot_ranges
 
-``python3 dv/scripts/mutants.py prove M27`` runs the sby miter of M27, at
-two rows and one coefficient per bank.
+``python3 dv/scripts/mutants.py prove M16`` runs the sby miter of M16 on its
+own.
 
 Test plan
 ---------

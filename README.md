@@ -116,8 +116,8 @@ results, and every miss, waiver and run not made is in Known issues.
 | `make lint` | Verilator `-Wall` and slang on every unit and on every build in `BUILDS` (default `ks ksr`), and `verible-verilog-format --verify` on every RTL, checker and include file |
 | `make test` | every unit test, the model's self-checks, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) and a short random soak on both builds (`test-top-rand`) |
 | `make elab` | Yosys elaboration of every build with `SPAD_ROWS` = 304, in parallel, and of any module no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
-| `make mutants` | the drawn one-line faults of every unit whose tests pass, each against its unit test and stopped at its first failing check, or through the elaboration check of its module where the table names `elab` |
-| `make mutants-eqy` | the eqy proof of M07, the surviving mutant that `make mutants` also proves equivalent (not in CI); `python3 dv/scripts/mutants.py prove M27` runs the sby miter of M27 |
+| `make mutants` | every row of the mutant table, each against its unit test and stopped at its first failing check, or through the elaboration check of its module where the table names `elab`, with the eqy proof of M07; it prints the counts of killed, proved, waived, known and surviving rows |
+| `make mutants-eqy` | the equivalence proofs of M07 (eqy) and M27 (sby miter), not in CI. M27's proof takes 5 to 17 minutes, depending on the machine's load, so `make mutants` waives M27 rather than proving it. `python3 dv/scripts/mutants.py prove M16` runs the M16 miter, which was undecided |
 | `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets named in `COV_LONG`, for example `top-cov-long top-rings` (not in CI) |
 | `make formal` | the SymbiYosys proofs (gb_param, gb_cmd, gb_spad) |
 | `make test-top-long` | the use-case-1 sweep at N = 2^12, 500-cycle memory latency and one-limb rings |
@@ -326,6 +326,10 @@ run is older.
 | `test-kmac`, `test-mdown`, `test-top-perf TOP_SEED=1` | 12fd60e | 22 and 37 passed; 71,072 cycles per job, 93.88 % |
 | mutants M38 to M40 (`mutants.py run-one`) | b59f8e0 | all three killed by `test-seq` |
 | M32 against `top_long_rot_ranges` (`mutants.py run-one`) | 03f83ac | killed: the test fails after 106,755 cycles, and passes unmutated in 93,945 |
+| M18 and M28 (`mutants.py run-one`) | e2e805c | killed by `test-mdown` and `test-spad` |
+| M31 against `top_long_rot_ranges` (`mutants.py run-one`) | e2e805c | killed: the test fails after 142,070 cycles |
+| M16 miter (`mutants.py prove M16`) | e1b0218 | undecided after 25 minutes (abc pdr at frame 52) |
+| M27 miter (`mutants.py prove M27`, one of the two proofs of `make mutants-eqy`) | 1171baf | pass, k-induction at depth 2 in 4.8 minutes (17.4 minutes in an earlier run of the same miter on the loaded machine) |
 | `make formal` (gb_param, gb_cmd, gb_spad) | 03f83ac, whose gb_param_ctrl, gb_cmd and gb_spad RTL is that of this revision | pass |
 | `test-ntt`, `test-ntt-long` | 9eb84b9 (gb_ntt_ctx split) | 209 and 317 passed, 0 failed |
 | `test-top-uc45` | 683bd71 | 9 of 9 pass |
@@ -467,40 +471,33 @@ report these without failing CI.
   synthesis, when hold repair hit its buffer limit before the ports were timed
   against a register clock pin, and in detailed routing, killed by the
   out-of-memory handler.
-- Mutants: M16 (gb_kmac) and M27 (gb_spad) survive their unit tests and are
-  the two waivers, both equivalent by argument only. M07 (gb_cmd) also
-  survives, but `make mutants` proves it equivalent with eqy again in every
-  run. eqy does not finish partitioning gb_spad, so M27 has an sby miter
-  (`dv/mutants/eqy/M27.sby`, `python3 dv/scripts/mutants.py prove M27`),
-  now built around the line slices' write-data register that `write_en`
-  enables, at two rows and one coefficient per bank. Its one run on this
-  revision was undecided: yosys took 14 minutes to build the model on the
-  loaded machine, and abc pdr had reached frame 2 without a verdict when the
-  40-minute limit stopped it. M30 (gb_keccak_round) leaves a combinational
-  loop that stops Verilator, so its row names the elaboration check instead
-  of `test-kexp`. The check elaborates gb_keccak_round with the script of
-  `make elab` and kills M30 with 64 logic loops through the iota XOR on
-  `state_out[63:0]`. `make elab` on both builds of a mutated copy was tried
-  and did not finish, because the out-of-memory handler killed both yosys
-  runs. `make mutants` of gb_kexp, gb_cmd and gb_spad passed 8 of 8 on this
-  revision. M18's line left gb_mdown with its hand-written output queue,
-  and M28's line left gb_spad's arbiter, so their rows were dropped; M33 was
-  written for the new arbiter. M31 and M32, drawn for the rotation path of
-  gb_seq, and M34 to M37, drawn for its key streams and pass control, run in
-  `make mutants` against gb_seq's unit test (`test-seq` kills M34 to M37 on
-  this revision, where M36 survived before the per-port read limits),
-  because a top-level build for each mutant does not fit CI's time. Outside
-  CI, on this revision, `mutants.py run-one` ran M31 and M34 to M37 once
-  each against the nine rotation tests of `test-top-ksr` (`TOP_TESTS`). M34
-  to M37 were all killed in `top_rot`, the first of them: M34 by the
-  watchdog (the job hangs, 1,200,001 cycles), M35 by a failed check after
-  154,003 cycles, M36 by `a_dma_in_job` and M37 by `a_pass_order`. M31
-  survived all nine, as it had the seven run on an earlier revision. M32 is
-  killed by `top_long_rot_ranges` of `test-top-long-rules` on this revision:
-  the test fails after 106,755 cycles, and it passes unmutated in 93,945
-  cycles. M31 was not run against it on this revision, and on an earlier
-  revision it was killed there (an overlapping output range accepted with
-  status OK).
+- Mutants: M16 (gb_kmac) survives `test-kmac` and is waived as equivalent by
+  argument only. Its sby miter (`dv/mutants/eqy/M16.sby`), which compares two
+  copies of gb_kmac with the lane groups and RAMs as stubs and the
+  scratchpad's four-cycle read return as the only input rule, was undecided
+  after 25 minutes, when abc pdr had reached frame 52. The invariant it needs
+  counts the last lines in flight against the completion queue, which pdr did
+  not find. M27 (gb_spad) survives `test-spad` and is proved equivalent by its
+  sby miter in `make mutants-eqy`, but that proof takes 5 to 17 minutes, so
+  `make mutants` waives M27 and CI does not prove it. M07 (gb_cmd) survives
+  too, and `make mutants` proves it equivalent with eqy in every run. M30
+  (gb_keccak_round) leaves a combinational loop that stops Verilator, so its
+  row names the elaboration check instead of `test-kexp`. The check elaborates
+  gb_keccak_round with the script of `make elab` and kills M30 with 64 logic
+  loops through the iota XOR on `state_out[63:0]`. M18 and M28, dropped when
+  their lines left the design, are back on the lines that now do their jobs
+  (the storage write enable of gb_fifo and the lowest-number rule of the
+  pairwise arbiter), and `test-mdown` and `test-spad` kill them. M28's line
+  has no addition, so its operator is lt-to-ge instead of the original
+  plus-to-minus. M31, M32 and M34 to M40 run in `make mutants` against
+  gb_seq's unit test, because a top-level build for each mutant does not fit
+  CI's time. Outside CI, on an earlier revision, `mutants.py run-one` ran M31
+  and M34 to M37 against the nine rotation tests of `test-top-ksr`. M34 to M37
+  were killed in `top_rot` and M31 survived all nine. `top_long_rot_ranges` of
+  `test-top-long-rules` kills both M31 (after 142,070 cycles, on commit
+  e2e805c) and M32 (after 106,755 cycles, on commit 03f83ac). The unmutated
+  test was not run again on this revision, and it passed on commit f168d57,
+  whose gb_seq_overlap is the same.
 - The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) has a
   directed test, `top_review_abort_pair_sweep`
   (`make test-top-ksr TOP_TESTS=top_review_abort_pair_sweep`, 16 offsets,
