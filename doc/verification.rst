@@ -282,7 +282,9 @@ in ``dv/mutants/waivers.tsv``.
      - killed by ``test-seq``, and outside CI by ``top_long_rot_ranges``
        after 106,755 cycles (93,945 cycles unmutated, pass, commit 03f83ac)
 
-Every other row is killed by its unit test.
+Every other row is killed by its unit test. On commit 1171baf, ``make mutants``
+printed 40 mutants: 37 killed, 1 proved equivalent, 2 waived, and none known,
+surviving or not run.
 
 Some rows no longer sit on the line they were drawn on. M14 followed its
 line into gb_bconv_reduce_group when the lane groups of gb_bconv became

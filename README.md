@@ -326,6 +326,7 @@ run is older.
 | `test-kmac`, `test-mdown`, `test-top-perf TOP_SEED=1` | 12fd60e | 22 and 37 passed; 71,072 cycles per job, 93.88 % |
 | mutants M38 to M40 (`mutants.py run-one`) | b59f8e0 | all three killed by `test-seq` |
 | M32 against `top_long_rot_ranges` (`mutants.py run-one`) | 03f83ac | killed: the test fails after 106,755 cycles, and passes unmutated in 93,945 |
+| `make mutants` (`TEST_WORKERS=5`, 38 minutes) | 1171baf | 40 mutants: 37 killed, 1 proved equivalent (M07), 2 waived (M16, M27), 0 known survivors, 0 surviving, 0 not run; M31 and M32 killed by `test-seq` |
 | M18 and M28 (`mutants.py run-one`) | e2e805c | killed by `test-mdown` and `test-spad` |
 | M31 against `top_long_rot_ranges` (`mutants.py run-one`) | e2e805c | killed: the test fails after 142,070 cycles |
 | M16 miter (`mutants.py prove M16`) | e1b0218 | undecided after 25 minutes (abc pdr at frame 52) |
