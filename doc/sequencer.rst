@@ -139,7 +139,7 @@ follow each other, in limbs of N/256 lines.
      - D_a
      - key a limbs from gb_kexp
    * - c ring
-     - D
+     - D, or l+1 for a resident c0
      - c0 and c1 limbs for gb_mdown (for a ROT job, c0 limbs for gb_auto)
 
 A ROT job adds two rings after the c ring, and possibly the kept digits.
@@ -169,7 +169,10 @@ two more for a ROT job. The ring depths are chosen when the region is placed,
 from the first of these choices of (D, D_a) that fits, with D_b = D. A KS
 job has three rings of depth D and a ROT job five. A ROT job first tries
 (D, D_b, D_a) = (8, 32, 32), 96 limbs above the footprint, as described
-under Rotation jobs.
+under Rotation jobs. A ROT job that takes the second accumulator pair tries
+before that the same rings with c0 resident, 88 + (l+1) limbs above the
+footprint: the c ring then holds all l+1 c0 limbs, each at its index in
+fetch order.
 
 .. list-table::
    :header-rows: 1
@@ -340,8 +343,8 @@ tag tells the scoreboard which count or ring limb the completion updates.
    * - gb_dma
      - 10:7 kind (0 input, 1 key b, 2 c, 3 write-back). An input read
        carries its limb in 5:0, a key b read the key port 1 flag in 6 and
-       its ring limb in 4:0, a c read its ring limb in 2:0, and a write-back
-       its output limb in 6:0.
+       its ring limb in 4:0, a c read its ring limb in 2:0 (its limb index
+       in 5:0 when c0 is resident), and a write-back its output limb in 6:0.
    * - gb_auto
      - 10 c limb, 9 reads the target ring, 2:0 ring limb
 
@@ -395,8 +398,8 @@ against its port's count.
    * - input fetch
      - fewer than two input and c reads of the job are open
    * - c fetch
-     - the c ring has a free limb and fewer than two input and c reads of the
-       job are open
+     - the c ring has a free limb (always, when c0 is resident) and fewer
+       than two input and c reads of the job are open
    * - write-back
      - every input and c read of the job (of the rotation, for a ROT job)
        has completed OKAY, the COMBINE of that output limb has completed,
@@ -408,8 +411,9 @@ against its port's count.
      - its source is complete (input limb, transformed target, or a kept
        target) and the kmac that read the x ring limb before has completed
    * - automorphism of a c limb
-     - the c ring limb is full and the COMBINE or PRE that read the
-       automorphism c ring limb before has completed
+     - the c ring limb is full (when c0 is resident, the limb has been read
+       once in the job) and the COMBINE or PRE that read the automorphism c
+       ring limb before has completed
 
 The limit of two open reads per port and job matters because gb_dma takes
 one command at a time into a single register, and each of its read engines
@@ -457,6 +461,15 @@ each digit limb, own or target, goes through sigma_k into the x ring, and
 gb_kmac reads x from there. Each c0 limb is fetched into the c ring and goes
 through sigma_k into the automorphism c ring, which gb_mdown reads in place
 of the c ring. No full copy of a permuted polynomial is ever made.
+
+A job with two accumulator pairs keeps c0 resident when it fits (see Buffer
+plan). Pass 0 then fetches c0 right after the input, with no ring limit, and
+later passes fetch no c0 at all. Every pass reads the resident limbs in
+place through gb_auto. The write-back of a later pass has no read of its
+own to wait for, and that of pass 0 waits for c0, which arrives long before
+the first COMBINE. Without a resident c0 the write-back of pass r waits for
+its c reads, which complete only once the ModDown of pass r has consumed
+all but a ring's depth of c limbs.
 
 The input is fetched once, in pass 0, and stays in the region. When the job
 keeps its digits, pass 0 writes each transformed target to its own limb of
@@ -620,7 +633,8 @@ k and never has its source equal to its destination, and, in the builds with
 deep rings, that a region with kept digits has rings at least two limbs deep
 and a key a ring of at least 16 limbs (``a_kept_rings``). The end of a
 running job's buffers, recounted from its shape, its ring depths and its
-kept digits and pairs, must lie inside its region (``a_region_size``) and
+kept digits and pairs and a resident c0, must lie inside its region
+(``a_region_size``) and
 at most 512 limbs from its start, so that every offset fits nine bits
 (``a_region_offsets``). For the parts of a
 rotation job it checks that no key b, key a or x limb is started more than a
@@ -628,7 +642,9 @@ ring's depth ahead of the key inner products completed in the job
 (``a_kb_ring``, ``a_ka_ring``, ``a_x_ring``), that the pass numbers keep the
 order tail <= back <= front <= tail + 1 with neither key part behind the
 front (``a_pass_order``), and that after a read error no write-back is
-issued for the failed pass or a later one (``a_write_before_failed_pass``).
+issued for the failed pass or a later one (``a_write_before_failed_pass``). A job with a resident c0 fetches c0 only
+in pass 0 (``a_resident_once``) and issues no write-back while one of its c
+reads is open (``a_resident_write``).
 A context issues DMA commands only while it runs or drains its job
 (``a_dma_in_job``). A testbench run
 with ``+case=NAME`` runs that case alone.

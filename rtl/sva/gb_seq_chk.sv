@@ -67,6 +67,7 @@ module gb_seq_chk #(
     input logic [               1:0] region_live,
     input logic [               1:0] rot_job,
     input logic [               1:0] two_job,
+    input logic [               1:0] resident,
     input logic [              17:0] off_tr,
     input logic [              19:0] kmac_total,
     input logic [              11:0] limbs,
@@ -327,6 +328,36 @@ module gb_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dma_fire && dma_write) || !bad_read_reg[dma_issue_tag[TagCtx]]);
 
+  // Fetch a resident c0 once, in the job's first pass, and write back only after it is read
+  logic [9:0] c_reads_reg[2];
+  wire dma_issue_c = dma_issue_tag[10:7] == 4'd2;
+  wire dma_done_c = dma_done_valid && (dma_done_tag[10:7] == 4'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c_reads_reg[0] <= 10'd0;
+      c_reads_reg[1] <= 10'd0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        c_reads_reg[c] <= c_reads_reg[c] +
+            10'((dma_fire && !dma_write && dma_issue_c && (dma_issue_tag[TagCtx] == 1'(c))) ? 1 : 0) -
+            10'((dma_done_c && (dma_done_tag[TagCtx] == 1'(c))) ? 1 : 0);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_resident
+    a_resident_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(dma_fire && dma_write && (dma_issue_tag[TagCtx] == 1'(c)) && resident[c]) ||
+        (c_reads_reg[c] == 10'd0));
+
+    a_resident_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(dma_fire && !dma_write && dma_issue_c && (dma_issue_tag[TagCtx] == 1'(c)) &&
+          resident[c]) || (passes[c*15+3+:3] == 3'd0));
+  end
+
   // Keep the open reads of each port within gb_dma's read engine queue
   // Each context may hold GB_SEQ_RD_OPEN reads open per port, so the two contexts together
   // must fit the GB_DMA_RD_LIMBS commands that a read engine queues. The counts of the
@@ -409,7 +440,8 @@ module gb_seq_chk #(
   // within nine bits. The end is recounted from the job's shape, not from the plan's sums.
   for (genvar c = 0; c < 2; c++) begin : g_layout
     wire [11:0] depth = {8'd0, ring_depth[c*4+:4]};
-    wire [11:0] rings = (rot_job[c] ? {depth[9:0], 2'b00} : {depth[10:0], 1'b0}) +
+    wire [11:0] c_limbs = resident[c] ? {6'd0, limbs[c*6+:6]} : depth;
+    wire [11:0] rings = (rot_job[c] ? {depth[10:0], 1'b0} + depth : depth) + c_limbs +
                         {6'd0, kb_depth[c*6+:6]} + {6'd0, ka_depth[c*6+:6]};
     wire [11:0] kept_limbs = {2'd0, kmac_total[c*10+:10]} - {6'd0, limbs[c*6+:6]};
     wire [6:0] acc_limbs = {1'b0, limbs[c*6+:6]} + {3'd0, specials[c*4+:4]};
@@ -577,6 +609,7 @@ bind gb_seq gb_seq_chk #(
     }),
     .rot_job        ({g_ctx[1].u_ctx.rot_reg, g_ctx[0].u_ctx.rot_reg}),
     .two_job        ({g_ctx[1].u_ctx.two_job_reg, g_ctx[0].u_ctx.two_job_reg}),
+    .resident       ({g_ctx[1].u_ctx.c_resident_reg, g_ctx[0].u_ctx.c_resident_reg}),
     .off_tr         ({g_ctx[1].u_ctx.off_tr, g_ctx[0].u_ctx.off_tr}),
     .kmac_total     ({g_ctx[1].u_ctx.kmac_total, g_ctx[0].u_ctx.kmac_total}),
     .limbs          ({g_ctx[1].u_ctx.limbs, g_ctx[0].u_ctx.limbs}),

@@ -36,6 +36,8 @@ module gb_seq_auto_gen #(
     input  wire [             9:0] tr_ntt_done,
     input  wire [             9:0] kmac_all,
     input  wire [             7:0] c_full,
+    input  wire                    resident,
+    input  wire [   `GB_Q_MAX-1:0] c0_ok,
     input  wire [             9:0] ac_use_done,
     output wire                    cmd_valid,
     output wire [   `GB_AUC_W-1:0] cmd_data,
@@ -69,6 +71,7 @@ module gb_seq_auto_gen #(
   reg [9:0] tr_th_reg;
   reg [9:0] free_th_reg;
   reg [2:0] c_slot_reg;
+  reg [`GB_BASIS_W-1:0] c_index_reg;
 
   wire [`GB_BASIS_W-1:0] walk_pos;
   // Walker outputs this generator does not need
@@ -81,6 +84,9 @@ module gb_seq_auto_gen #(
 
   wire [2:0] x_slot = x_reg[2:0] & ring_mask;
   wire [2:0] c_slot = c_reg[2:0] & ring_mask;
+  // A resident c0 is read at its index in fetch order, in every pass
+  wire [`GB_BASIS_W-1:0] c_index = c_reg[`GB_BASIS_W-1:0];
+  wire [8:0] c_src = resident ? {3'd0, c_index} : {6'd0, c_slot};
   wire [8:0] tr_off = keep ? (off_keep + tr_reg[8:0]) : (off_tr + {6'd0, tr_reg[2:0] & ring_mask});
   wire [8:0] x_src = walk_own ? {3'd0, walk_pos} : tr_off;
   // The c limbs of a pass follow its own digit limbs. When the front runs a pass ahead they
@@ -158,6 +164,7 @@ module gb_seq_auto_gen #(
         in_index_reg          <= walk_pos;
         tr_th_reg             <= tr_reg + 10'd1;
         c_slot_reg            <= c_slot;
+        c_index_reg           <= c_index;
         if (!pick_c) begin
           cmd_reg[`GB_AUC_GALOIS]   <= galois_x;
           cmd_reg[`GB_AUC_TAG]      <= {CTX, 1'b0, !walk_own && !skip_up, 6'd0, x_slot};
@@ -167,7 +174,7 @@ module gb_seq_auto_gen #(
         end else begin
           cmd_reg[`GB_AUC_GALOIS]   <= galois_c;
           cmd_reg[`GB_AUC_TAG]      <= {CTX, 1'b1, 1'b0, 6'd0, c_slot};
-          cmd_reg[`GB_AUC_SRC_SLOT] <= slot_of(off_c + {6'd0, c_slot}, shift, base);
+          cmd_reg[`GB_AUC_SRC_SLOT] <= slot_of(off_c + c_src, shift, base);
           cmd_reg[`GB_AUC_DST_SLOT] <= slot_of(off_ac + {6'd0, c_slot}, shift, base);
           free_th_reg               <= c_reg;
         end
@@ -181,7 +188,9 @@ module gb_seq_auto_gen #(
   wire x_free = (x_ahead_count < {6'd0, ring_depth});
   wire c_free = (ac_use_done + {6'd0, ring_depth}) > free_th_reg;
 
-  assign ready = is_c_reg ? (c_full[c_slot_reg] && c_free) : (x_src_ok && x_free);
+  wire c_src_ok = resident ? c0_ok[c_index_reg] : c_full[c_slot_reg];
+
+  assign ready = is_c_reg ? (c_src_ok && c_free) : (x_src_ok && x_free);
 
   assign cmd_valid = have_reg && (held_reg || (ready && !(is_c_reg ? stop_back : stop_front)));
   assign cmd_data = cmd_reg;

@@ -8,6 +8,7 @@ module gb_seq_board (
     input  wire                 front_start,
     input  wire                 back_start,
     input  wire                 rot,
+    input  wire                 resident,
     input  wire [          6:0] wr_total,
     input  wire [          2:0] kb_pass,
     input  wire [          2:0] back_pass,
@@ -65,6 +66,7 @@ module gb_seq_board (
     output reg  [         31:0] kb_full,
     output reg  [         31:0] ka_full,
     output reg  [          7:0] c_full,
+    output reg  [`GB_Q_MAX-1:0] c0_ok,
     output reg  [          7:0] x_full,
     output reg  [          7:0] ac_full,
     output reg  [          9:0] rd_issued,
@@ -142,6 +144,15 @@ module gb_seq_board (
       in_ok <= {`GB_Q_MAX{1'b0}};
     end else if (dma_done && (dma_kind == DMA_IN)) begin
       in_ok[dma_tag[5:0]] <= 1'b1;
+    end
+  end
+
+  // A resident c0 stays complete for every pass
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      c0_ok <= {`GB_Q_MAX{1'b0}};
+    end else if (dma_done && (dma_kind == DMA_C) && resident) begin
+      c0_ok[dma_tag[5:0]] <= 1'b1;
     end
   end
 
@@ -300,7 +311,7 @@ module gb_seq_board (
       if (auto_c) begin
         ac_full[auto_tag[2:0]] <= 1'b1;
       end
-      if (dma_done && (dma_kind == DMA_C)) begin
+      if (dma_done && (dma_kind == DMA_C) && !resident) begin
         c_full[dma_tag[2:0]] <= 1'b1;
       end
     end

@@ -184,6 +184,7 @@ module gb_seq_ctx #(
   reg keep_job_reg;
   reg two_reg;
   reg two_job_reg;
+  reg c_resident_reg;
   reg plan_wait_reg;
   reg start_pulse_reg;
 
@@ -223,6 +224,7 @@ module gb_seq_ctx #(
   wire [31:0] kb_full;
   wire [31:0] ka_full;
   wire [7:0] c_full;
+  wire [`GB_Q_MAX-1:0] c0_ok;
   wire [7:0] x_full;
   wire [7:0] ac_full;
   wire [9:0] ac_use_done;
@@ -359,12 +361,17 @@ module gb_seq_ctx #(
   wire [`GB_TAG_W-1:0] dma_cmd_tag = dma_cmd_data[`GB_DMC_TAG];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Later passes of a rotation job do not fetch the input again
+  // Later passes of a rotation job fetch neither the input again nor a resident c0
   reg [9:0] rd_total_pass_reg;
 
   always @(posedge clk) begin
-    rd_total_pass_reg <= (back_pass != 3'd0) ? (rd_total - kmac_total - {4'd0, limbs}) :
-                                                   (rd_total - kmac_total);
+    if (back_pass == 3'd0) begin
+      rd_total_pass_reg <= rd_total - kmac_total;
+    end else if (c_resident_reg) begin
+      rd_total_pass_reg <= 10'd0;
+    end else begin
+      rd_total_pass_reg <= rd_total - kmac_total - {4'd0, limbs};
+    end
   end
 
   // Key b reads of the pass are complete once its key inner product is, which every COMBINE
@@ -437,6 +444,12 @@ module gb_seq_ctx #(
   wire [18:0] lines_od = {9'd0, foot_deep} << shift;
   wire fit_od = deep_ok && rot_reg && !foot_deep[9] && (lines_od <= free_lines) &&
                 ((lines_od <= half_lines) || big_job);
+  // A job with two pairs first tries to hold all of c0 in place of its c ring, so that c0 is
+  // read once and no write-back of a later pass waits for c reads behind its own ModDown
+  wire [9:0] foot_resident = foot_deep - 10'd8 + {4'd0, limbs};
+  wire [18:0] lines_or = {9'd0, foot_resident} << shift;
+  wire fit_or = two_reg && fit_od && !foot_resident[9] && (lines_or <= free_lines) &&
+                ((lines_or <= half_lines) || big_job);
   wire fit_o0 = deep_ok && !foot_o0[9] && (lines_o0 <= free_lines) &&
                 ((lines_o0 <= half_lines) || big_job);
   wire fit_o1 = deep_ok && !foot_o1[9] && (lines_o1 <= free_lines) &&
@@ -459,7 +472,11 @@ module gb_seq_ctx #(
 
   // Ring depths (target, c and x; key b; key a) in order of preference
   always @(*) begin
-    if (fit_od) begin
+    if (fit_or) begin
+      depth = 4'd8;
+      ka_depth = 6'd32;
+      lines_pick = lines_or;
+    end else if (fit_od) begin
       depth = 4'd8;
       ka_depth = 6'd32;
       lines_pick = lines_od;
@@ -495,6 +512,8 @@ module gb_seq_ctx #(
   end
 
   wire [ 5:0] kb_depth = fit_od ? 6'd32 : {2'd0, depth};
+  wire [ 8:0] c_limbs = fit_or ? {3'd0, limbs} : {5'd0, depth};
+  wire [ 8:0] off_rings = off_tr + {5'd0, depth} + {3'd0, kb_depth} + {3'd0, ka_depth};
 
   // A region that fits holds at most 228 grains
   /* verilator lint_off UNUSEDSIGNAL */
@@ -533,6 +552,7 @@ module gb_seq_ctx #(
       keep_job_reg    <= 1'b0;
       two_reg         <= 1'b0;
       two_job_reg     <= 1'b0;
+      c_resident_reg  <= 1'b0;
       plan_wait_reg   <= 1'b1;
     end else begin
       start_pulse_reg <= 1'b0;
@@ -644,15 +664,14 @@ module gb_seq_ctx #(
             ka_mask_reg <= ka_depth[4:0] - 5'd1;
             off_kb_reg <= off_tr + {5'd0, depth};
             off_ka_reg <= off_tr + {5'd0, depth} + {3'd0, kb_depth};
-            off_c_reg <= off_tr + {5'd0, depth} + {3'd0, kb_depth} + {3'd0, ka_depth};
-            off_x_reg <= off_tr + {4'd0, depth, 1'b0} + {3'd0, kb_depth} + {3'd0, ka_depth};
-            off_ac_reg      <= off_tr + {4'd0, depth, 1'b0} + {5'd0, depth} + {3'd0, kb_depth} +
-                               {3'd0, ka_depth};
-            off_keep_reg <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth};
-            off_pair_reg    <= off_tr + {3'd0, depth, 2'b00} + {3'd0, kb_depth} + {3'd0, ka_depth} +
-                               foot_keep[8:0] - foot;
+            off_c_reg <= off_rings;
+            off_x_reg <= off_rings + c_limbs;
+            off_ac_reg <= off_rings + c_limbs + {5'd0, depth};
+            off_keep_reg <= off_rings + c_limbs + {4'd0, depth, 1'b0};
+            off_pair_reg <= off_rings + c_limbs + {4'd0, depth, 1'b0} + foot_keep[8:0] - foot;
             keep_job_reg <= keep_reg;
             two_job_reg <= two_reg;
+            c_resident_reg <= fit_or;
             start_pulse_reg <= 1'b1;
             state_reg <= ST_RUN;
           end
@@ -854,6 +873,7 @@ module gb_seq_ctx #(
       .front_start    (front_start),
       .back_start     (back_start),
       .rot            (rot_reg),
+      .resident       (c_resident_reg),
       .wr_total       ({out_limbs, 1'b0}),
       .kb_pass        (kb_pass),
       .back_pass      (back_pass),
@@ -908,6 +928,7 @@ module gb_seq_ctx #(
       .kb_full        (kb_full),
       .ka_full        (ka_full),
       .c_full         (c_full),
+      .c0_ok          (c0_ok),
       .x_full         (x_full),
       .ac_full        (ac_full),
       .rd_issued      (rd_issued),
@@ -1167,6 +1188,7 @@ module gb_seq_ctx #(
       .open_key0 (open_key0),
       .open_key1 (open_key1),
       .c_use_done(c_use_done),
+      .resident  (c_resident_reg),
       .comb_done (comb_done_tail),
       .wr_open   (wr_open),
       .write_ok  (write_ok),
@@ -1212,6 +1234,8 @@ module gb_seq_ctx #(
       .tr_ntt_done(tr_ntt_done),
       .kmac_all   (kmac_all),
       .c_full     (c_full),
+      .resident   (c_resident_reg),
+      .c0_ok      (c0_ok),
       .ac_use_done(ac_use_done),
       .cmd_valid  (auto_cmd_valid),
       .cmd_data   (auto_cmd_data),

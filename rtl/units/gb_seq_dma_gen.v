@@ -44,6 +44,7 @@ module gb_seq_dma_gen #(
     input  wire [               3:0] open_key0,
     input  wire [               3:0] open_key1,
     input  wire [               9:0] c_use_done,
+    input  wire                      resident,
     input  wire [               9:0] comb_done,
     input  wire [               2:0] wr_open,
     input  wire                      write_ok,
@@ -119,7 +120,8 @@ module gb_seq_dma_gen #(
 
   wire [4:0] kb_slot = kb_reg[4:0] & kb_mask;
   wire [9:0] kb_ahead = kb_reg - kmac_all;
-  wire [2:0] c_slot = c_reg[2:0] & ring_mask;
+  // A resident c0 holds every limb at its index in fetch order
+  wire [`GB_BASIS_W-1:0] c_slot = resident ? c_index_reg : {3'd0, c_reg[2:0] & ring_mask};
   wire [`GB_BASIS_W-1:0] kb_basis = (walk_pos < limbs) ? walk_pos : (nq + (walk_pos - limbs));
   wire [  `GB_BASIS_W-1:0] c_limb = !fused ? c_index_reg :
                                     (c_index_reg == 6'd0) ? level : (c_index_reg - 6'd1);
@@ -133,7 +135,8 @@ module gb_seq_dma_gen #(
   // The key b ring runs in key order across passes, so its count is the job's
   wire kb_port_room = kb_reg[0] ? (open_key1 < OPEN_MAX) : (open_key0 < OPEN_MAX);
   wire want_kb = !walk_done && kb_prep_reg[1] && (kb_ahead < {4'd0, kb_depth}) && kb_port_room;
-  wire want_c = !c_done_reg && ((c_use_done + {6'd0, ring_depth}) > c_reg) && ct_room;
+  wire c_room = resident || ((c_use_done + {6'd0, ring_depth}) > c_reg);
+  wire want_c = !c_done_reg && c_room && ct_room;
   // Write each output limb once its own COMBINE has completed
   // Keep at most two writes outstanding, which is enough to fill the write channel, so that
   // the write-back never takes the DMA command queue from the key b fetch of a pass ahead.
@@ -154,7 +157,6 @@ module gb_seq_dma_gen #(
   wire kb_step = build && !go_in && !go_wr && go_key;
   wire c_step = build && !go_in && !go_wr && !go_key;
   wire next = start || key_start;
-  wire back_next = start || back_start;
   wire tail_next = start || tail_start;
 
   gb_seq_walk u_walk (
@@ -218,11 +220,17 @@ module gb_seq_dma_gen #(
     end
   end
 
+  // Fetch a resident c0 in the job's first pass only
   always @(posedge clk) begin
-    if (!rst_n || back_next) begin
+    if (!rst_n || start) begin
       c_index_reg <= {`GB_BASIS_W{1'b0}};
       c_pass_reg  <= 1'b0;
       c_done_reg  <= 1'b0;
+      c_reg       <= 10'd0;
+    end else if (back_start) begin
+      c_index_reg <= {`GB_BASIS_W{1'b0}};
+      c_pass_reg  <= 1'b0;
+      c_done_reg  <= resident;
       c_reg       <= 10'd0;
     end else if (c_step) begin
       c_reg <= c_reg + 10'd1;
@@ -279,8 +287,8 @@ module gb_seq_dma_gen #(
           cmd_reg[`GB_DMC_SLOT] <= slot_of(off_kb + {4'd0, kb_slot}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= addr_bbase + kb_bytes_reg;
         end else begin
-          cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_C, 4'd0, c_slot};
-          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_c + {6'd0, c_slot}, shift, base);
+          cmd_reg[`GB_DMC_TAG] <= {CTX, KIND_C, 1'b0, c_slot};
+          cmd_reg[`GB_DMC_SLOT] <= slot_of(off_c + {3'd0, c_slot}, shift, base);
           cmd_reg[`GB_DMC_ADDR] <= (c_pass_reg ? addr_c1 : addr_c0) + limb_bytes(
               {4'd0, c_limb}, logn
           );
