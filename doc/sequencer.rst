@@ -469,7 +469,9 @@ place through gb_auto. The write-back of a later pass has no read of its
 own to wait for, and that of pass 0 waits for c0, which arrives long before
 the first COMBINE. Without a resident c0 the write-back of pass r waits for
 its c reads, which complete only once the ModDown of pass r has consumed
-all but a ring's depth of c limbs.
+all but a ring's depth of c limbs. In use case 6 (N = 2^13, l+1 = 24, K = 8,
+dnum = 3) the region with a resident c0 takes 367 limbs, 12.9 MiB of the
+64 MiB scratchpad, against 351 limbs with an eight-limb c ring.
 
 The input is fetched once, in pass 0, and stays in the region. When the job
 keeps its digits, pass 0 writes each transformed target to its own limb of
@@ -763,9 +765,10 @@ Measured figures
      - ``make test-seq-perf``
    * - use case 6 job alone (use case 2 parameters, R = 8, fused, digits
        kept, two accumulator pairs)
-     - 284,565 cycles, 52.3 % of eight back-to-back key switches
-       (8 x 68,024), against a target of 55 % (315,377 cycles and 58.0 %
-       before the key parts ran ahead)
+     - 267,550 cycles, 49.2 % of eight back-to-back key switches
+       (8 x 68,024), against a target of 55 % (284,565 cycles and 52.3 %
+       before c0 was resident, 315,377 cycles and 58.0 % before the key
+       parts ran ahead)
      - ``make test-seq-perf``
    * - largest ROT job (N = 2^16, l+1 = 48, K = 12, dnum = 4, fused), R = 1
      - 2,652,007 cycles, bit-exact
@@ -1097,6 +1100,73 @@ In rotations 2 to 6 the butterflies idle 4,711 to 4,944 cycles each, most of
 them while the key inner product waits for key b (1,709 to 1,975) or key a
 (1,126 to 1,206), without delaying the write-back.
 
+With c0 resident (``TOP_SEED`` = 1, commit 093d7b3), the job takes 316,357
+cycles from launch to record, 7,725 fewer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rotation
+     - cycles
+     - first to last write beat
+     - lost write slots
+     - lost key read slots
+     - of these, key b ring full
+     - of these, memory idle
+   * - 0
+     - 84,538
+     - 33,043
+     - 0
+     - 24,006
+     - 11,613
+     - 6,805
+   * - 1
+     - 33,132
+     - 33,132
+     - 0
+     - 3,314
+     - 0
+     - 3,314
+   * - 2
+     - 33,089
+     - 33,089
+     - 0
+     - 3,735
+     - 448
+     - 3,285
+   * - 3 to 5
+     - 33,018 to 33,169
+     - 33,018 to 33,169
+     - 0
+     - 5,413 to 5,561
+     - 2,050 to 2,147
+     - 3,043 to 3,121
+   * - 6
+     - 33,053
+     - 33,053
+     - 0
+     - 14,658
+     - 578
+     - 2,038
+   * - 7
+     - 32,959
+     - 32,959
+     - 27
+     - 32,991
+     - 0
+     - 0
+
+The first write beat comes 51,528 cycles after the doorbell instead of
+56,830, because the write-back of pass 0 no longer waits until the ModDown
+has consumed all but eight c limbs. From there to the end of rotation 6 the
+write channel loses no slot, and each rotation's write-back starts as soon
+as the previous one ends. The job's length is now that first beat
+plus eight rotations at the rate of the memory model's WREADY. The first beat
+waits for gb_ntt: the 96 transforms of the ModUp, then the nine INTTs and the
+first NTT of the ModDown of pass 0. Because pass 0 frees its pair earlier,
+the key ports lose no slot to a full key b ring in rotation 1 and 448 in
+rotation 2.
+
 Synthesis
 ---------
 
@@ -1139,26 +1209,24 @@ Limitations
 -----------
 
 Use case 6 (eight hoisted rotations in at most 55 % of the cycles of eight
-separate key switches) is met with the functional unit models of
-``make test-seq-perf`` but not on the RTL. The first version of the
-run-ahead took 87.4 % in ``make test-top-uc6`` (``TOP_SEED`` = 1), because a
-prefetched key b read could wait in gb_dma's command register and hold back
-the write-back behind it. With the key b reads capped at eight per key port
-and the write-back built first it took 63.6 %, and with two line reads in
-flight in the DMA write engine 62.8 % (372,791 and 368,369 cycles). The
-limit of two open reads per port and context, taken from use case 2 (see
-Scoreboard), keeps every read that gb_seq offers within the four limbs an
-engine queues, so no read waits in the command register at all. With it the
-hoisted job took 326,247 cycles against 581,446 for eight separate key
-switches, 56.1 %. The lost-slot counts (Use case 6 by cause) then showed that
-the write channel uses every offered slot within a rotation and lost only a
-memory latency at each pass boundary, which the tail now overlaps, for 324,295
-cycles from launch to record. The key ports are not what remains: they never
-lose a slot to RREADY or to the open-read limit. What remains is the start of
-rotation 1's write-back at cycle 92,431, which waits for the ModUp, the
-ModDown of pass 0 and the head of the ModDown of pass 1 on gb_ntt. A ROT
-job that cannot keep its digits still runs its rotations one after another
-with one pair. The bound checker checks the write-back against input reads
-only, so the per-rotation read rule is checked end to end by the error cases
-of ``make test-seq`` and the top-level rotation tests. ``make synth-seq`` was
-not run again after the key parts were made to run ahead.
+separate key switches) is met on the RTL since c0 is resident, with little
+margin: 54.5 % in ``make test-top-uc6`` on ``TOP_SEED`` = 1 and 2. From its
+first write beat the job is bound by the write channel, so any further gain
+must come before that beat, from the ModUp and the head of the first ModDown
+on gb_ntt. Earlier designs took 87.4 %, 63.6 %, 62.8 %, 56.1 % and 55.8 %.
+The last of these lost about 2,450 cycles before rotation 1's write-back,
+which waited for the c reads of pass 1, and started rotation 0's write-back
+about 5,300 cycles late, behind the c reads of pass 0.
+
+A resident c0 needs two accumulator pairs and the deepest rings, which no
+rotation job can take on the 4 MiB scratchpad (Design review chapter), so
+``make test-seq`` and the quick top-level suite never run a resident c0. It
+runs in ``make test-seq-perf`` and ``make test-top-uc6``, and in none of the
+read error or abort cases.
+
+A ROT job that cannot keep its digits still runs its rotations one after
+another with one pair. Without a resident c0, the bound checker checks the
+write-back against input reads only, so the per-rotation read rule is
+checked end to end by the error cases of ``make test-seq`` and the
+top-level rotation tests. ``make synth-seq`` was not run again after the key
+parts were made to run ahead or after c0 was made resident.

@@ -93,8 +93,6 @@ release and that have not passed here:
   recorded. The other rows of the layout table have not been
   run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose and the lanes of
   gb_twid have no layout form.
-- Use case 6 misses its target: 55.8 % of eight separate key switches
-  against 55 %.
 - Line and branch coverage was not measured again on this revision, two
   test plan cover points (N = 2^15 and 2^16) have not been counted, and
   several long targets have not completed on this revision (runs table
@@ -194,8 +192,8 @@ state of the design than this revision, the row says so.
 | use cases 4 and 5: abort beside three queues, during drain, while waiting for a region, of a parked and of a loading parameter load; SLVERR and DECERR on every read port, a write error, a descriptor fetch error | records, queue state, slot references and freed regions as specified, other queues and next jobs bit-exact, 9 of 9 tests of `test-top-uc45` on this revision (569,983 cycles) | | `test-top-ks`, `test-top-uc45` |
 | rotation jobs: R = 1, 2, 8 at N = 2^12, R = 2 at N = 2^13, 17 launch checks, a key error in the fifth of eight rotations, a key error in a pass fetched ahead of the write-back, abort mid-rotation and while the key traffic runs ahead, read and write errors | bit-exact, ROTS_DONE and records as specified | | `test-top-ksr` |
 | largest rotation job (N = 2^16, l+1 = 48, K = 12), R = 1 | bit-exact, 2,903,999 cycles (commit f168d57) | runs | `test-top-rot-long` |
-| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 324,398 against 581,452 cycles, 55.8 % on `TOP_SEED=1`, and 324,542 against 581,559 cycles, 55.8 % on `TOP_SEED=2` (commit f168d57), target missed, bit-exact; the input read once and 608 transforms; no write slot lost within rotations 2 to 7, 1,905 lost before rotation 1's first write waiting for the c reads of pass 1; 56.1 % before the tail moved on at the issue of its writes, 62.8 % without the per-port read limit, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
-| use case 6 with functional unit models (not the RTL datapath) | 284,565 cycles, 52.3 % of eight back-to-back key switches (58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
+| use case 6, eight hoisted rotations against eight separate KS jobs on the rotated inputs, 300-cycle memory with random backpressure, each timed from doorbell to record | 316,673 against 581,580 cycles, 54.5 % on `TOP_SEED=1`, and 316,972 against 581,655 cycles, 54.5 % on `TOP_SEED=2` (commit 093d7b3), bit-exact; the input and c0 read once and 608 transforms; no write slot lost from the first write beat to the end of rotation 6; 55.8 % before c0 was resident, 56.1 % before the tail moved on at the issue of its writes, 62.8 % without the per-port read limit, 67.2 % before the run-ahead | at most 55 % | `test-top-uc6` |
+| use case 6 with functional unit models (not the RTL datapath) | 267,550 cycles, 49.2 % of eight back-to-back key switches (52.3 % before c0 was resident, 58.0 % before the key traffic ran ahead) | at most 55 % | `test-seq-perf` |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 % / 96.3 % (432 cycles per limb at 2^13) | | `test-ntt` |
 | DMA read rate per port at 500 cycles of latency, random backpressure | 0.979 to 0.980 beats per cycle | at least 0.95 | `test-dma` |
 | DMA write rate at 500 cycles of latency | 0.978 beats per cycle | | `test-dma` |
@@ -313,6 +311,8 @@ run is older.
 
 | target | revision | result |
 | --- | --- | --- |
+| `test-top-uc6`, `TOP_SEED=1,2` | 093d7b3 | pass: 54.5 % / 54.5 % (316,673 and 316,972 against 581,580 and 581,655 cycles), bit-exact |
+| `test-seq`, `test-seq-perf` | 093d7b3 | pass (144 checks; 5 cases, use case 6 with unit models at 267,550 cycles) |
 | `test-top-uc6`, `TOP_SEED=1,2` | f168d57 | 55.8 % / 55.8 % (324,398 and 324,542 against 581,452 and 581,559 cycles), bit-exact, target missed |
 | `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
 | `test-top-perf`, `TOP_SEED=1,2,3` | f168d57 | pass: 71,072 / 71,183 / 71,146 cycles per job, 93.88 % / 93.75 % / 93.69 % by NTT_BUSY, 24 of 24 bit-exact on each |
@@ -366,21 +366,11 @@ check. Failing tests and unkilled mutants are also listed in
 `dv/known_failures.txt`, which the test and mutant runners read so that they
 report these without failing CI.
 
-- Use case 6 misses its target after its attempts: eight hoisted rotations
-  take 324,398 against 581,452 cycles from doorbell to record, 55.8 %
-  (`test-top-uc6`, `TOP_SEED=1`, commit f168d57, and 55.8 % on
-  `TOP_SEED=2`), after 56.1 % (326,247 against 581,446 cycles),
-  110.1 %, 67.2 % and 62.8 % on earlier designs. The lost-slot counts that
-  `test-top-uc6` prints show that the write channel uses every slot the
-  memory model offers within a rotation, and since the tail moves on at the
-  issue of its writes, also at every pass boundary after the first. The key
-  ports never lose a slot to RREADY or to the open-read limit. What remains
-  is the start of rotation 1's write-back at cycle 92,431: it waits for the
-  c reads of pass 1, which complete only once the ModDown of pass 1 is under
-  way, and that ModDown follows the ModUp and the ModDown of pass 0 on gb_ntt.
-  From there seven rotations at the write channel's 0.8 beats per cycle end
-  the job near 324,000 cycles, above the 319,795 that 55 % allows.
-  A rotation job that cannot keep its digits runs its rotations one after
+- The resident c0 of a rotation job is taken only with two accumulator pairs
+  and the deepest rings, which no rotation job gets on the 4 MiB scratchpad
+  of `make test-seq` and the quick top-level suite (Design review chapter).
+  No read error or abort case runs with a resident c0.
+- A rotation job that cannot keep its digits runs its rotations one after
   another on one pair.
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
   cycles) has not completed. It runs alone in `make test-top-rot-n16-r8`,
