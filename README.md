@@ -369,7 +369,12 @@ report these without failing CI.
 - The resident c0 of a rotation job is taken only with two accumulator pairs
   and the deepest rings, which no rotation job gets on the 4 MiB scratchpad
   of `make test-seq` and the quick top-level suite (Design review chapter).
-  No read error or abort case runs with a resident c0.
+  No make target runs a read error or abort case with a resident c0. Run
+  once on the full-scratchpad build of `test-top-uc6` (commit 093d7b3),
+  `top_rot_key_error`, `top_rot_mixed`, `top_rot_errors` and
+  `top_rot_key_error_ahead` pass, and `top_rot_abort` and
+  `top_rot_abort_ahead` fail only their check that the scratchpad is too
+  small for a second large job.
 - A rotation job that cannot keep its digits runs its rotations one after
   another on one pair.
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
