@@ -313,6 +313,8 @@ run is older.
 | --- | --- | --- |
 | `test-top-uc6`, `TOP_SEED=1,2` | 093d7b3 | pass: 54.5 % / 54.5 % (316,673 and 316,972 against 581,580 and 581,655 cycles), bit-exact |
 | `test-seq`, `test-seq-perf` | 093d7b3 | pass (144 checks; 5 cases, use case 6 with unit models at 267,550 cycles) |
+| `test-top-ksr` | 093d7b3 | 27 passed, 0 failed |
+| `test-top-perf`, `test-top-rot-long` | 093d7b3 | not completed: `test-top-perf` was stopped after 4 of 24 records and `top_rot_recompute` after 920,000 cycles without a record, and the one-limb-ring build was not made |
 | `test-top-uc6`, `TOP_SEED=1,2` | f168d57 | 55.8 % / 55.8 % (324,398 and 324,542 against 581,452 and 581,559 cycles), bit-exact, target missed |
 | `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
 | `test-top-perf`, `TOP_SEED=1,2,3` | f168d57 | pass: 71,072 / 71,183 / 71,146 cycles per job, 93.88 % / 93.75 % / 93.69 % by NTT_BUSY, 24 of 24 bit-exact on each |
