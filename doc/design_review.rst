@@ -226,7 +226,8 @@ are named with the make target that runs them.
        job runs.
      - top_rot_n16_r1 in ``make test-top-rot-long`` (bit-exact, 3,082,768
        cycles) and the model's footprint self-test at R = 1 and R = 8.
-       top_rot_n16_r8 (about 30 million cycles) has not been run
+       top_rot_n16_r8 in ``make test-top-rot-n16-r8`` (bit-exact,
+       23,081,542 cycles, on the RTL before c0 became resident)
 
 Changes made after the review
 -----------------------------

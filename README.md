@@ -358,6 +358,7 @@ run is older.
 | `test-top-uc1-13` (`UC_SHARDS=2`) | 140df8a | shard 0 passes whole; shard 1 stopped at 50 of 104 legal jobs, all bit-exact |
 | `test-top-long` | 140df8a | stopped in the use-case-1 sweep at 65 of 120 jobs |
 | `top_rot_n16_r8` of `test-top-rot-long` | 140df8a | killed at about cycle 300,000 of 30 million |
+| `test-top-rot-n16-r8 ROT_THREADS=3` (`top_rot_n16_r8`) | b75be71 | pass: status OK, ROTS_DONE 8, every output bit-exact, 23,073,744 cycles from launch to record (23,081,542 in the test), 2.6 hours with three threads on three otherwise unused cores |
 | `test-top-rot-n16-r8` (`top_rot_n16_r8`) | c32de1d (the RTL of 03f83ac) | not finished: first of eight outputs written by cycle 3,636,000; the process was paused and then ended without a result at about cycle 5,020,000, and `RESUME=1` continues it from its checkpoint at cycle 4,716,000 |
 | `test-top-commit-race` | f168d57 | pass, 49 launches swept across commits (33 got the old image, 16 the new one), each exact under its record's generation, 377,649 cycles; cover point hit once |
 | `test-top-uc45` | f168d57 | 9 of 9 pass (569,371 cycles) |
@@ -413,31 +414,15 @@ report these without failing CI.
   small for a second large job.
 - A rotation job that cannot keep its digits runs its rotations one after
   another on one pair.
-- `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8, about 30 million
-  cycles) has not completed. It runs alone in `make test-top-rot-n16-r8`,
-  which checkpoints the run so that it continues in a later session
-  (`RESUME=1`), because it does not fit one. On one thread it simulates
-  1,000 to 1,430 cycles per second while it has a core to itself and 180 to
-  470 while the shared machine runs about 30 processes at once, so the job
-  needs 6 to 8 hours of one core. A build with `--threads 2` ran at 450 to
-  1,230 cycles per second on about one core, no faster than one thread, and
-  one with `--threads 4` at 71 and 130 to 144 cycles per second on 1.2
-  cores, because its threads wait for each other whenever one of them is not
-  scheduled. The target therefore uses one thread. The run needs 2.0 GB
-  while the model computes the expected outputs and 1.1 GB while it
-  simulates, and each checkpoint takes 1.06 GB and 4 to 18 seconds to write. A run started on
-  commit c32de1d, whose RTL is that of commit 03f83ac, had written the first
-  of its eight outputs by cycle 3,636,000. It ended without a result at about
-  cycle 5,020,000 while it was paused on the shared machine, so whether the
-  job is bit-exact is not known, and `RESUME=1` continues it from its
-  checkpoint at cycle 4,716,000. The
-  starts on commit 140df8a were stopped after 3.7 million cycles and killed,
-  most likely by the out-of-memory handler, at about cycle 300,000.
-  `top_rot_n16_r1` passed, and so did the rotations on the one-limb-ring
-  build in `test-top-rot-long` (`top_rot`, `top_rot_key_error`,
-  `top_rot_mixed`, `top_rot_key_error_ahead`). With one-limb rings the passes
-  of a rotation job run one after another, and `top_rot` uses 1,004,598 of
-  its 1,200,000-cycle budget there.
+- `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8) passed once, on
+  commit b75be71, before c0 became resident. On the current RTL a job of
+  this size on the full scratchpad may hold c0 resident, and that run has not
+  been repeated. It ran in `make test-top-rot-n16-r8 ROT_THREADS=3` in 2.6
+  hours, at 2,800 to 3,600 cycles per second while its three threads had
+  three cores to themselves; while other work shared those cores it fell to
+  190 to 310 cycles per second, so give the run its own cores (for example
+  with `taskset`). With one thread it simulates 1,000 to 1,430 cycles per
+  second on a quiet core.
 - Timing: every unit and block that was synthesized on this revision meets
   2,778 ps at full size, timed hierarchically with its repeated blocks as
   models (synthesis table). The lane groups of gb_kmac and gb_mdown register
