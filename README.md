@@ -80,29 +80,30 @@ its fix. The release is held back by checks that the requirements set for a
 release and that have not passed here:
 
 - `make synth` of the full-size gb_top, with the 64 MiB scratchpad, has not
-  finished: its unit models were still being built when this revision was
-  recorded, so gb_spad has no timing yet. Every unit that was timed meets
-  2,778 ps on its own (synthesis table).
+  finished. Its unit models are built in one chain, and on this revision the
+  chain was stopped after the gb_cmd model so that a layout could use the
+  machine, because both together did not fit beside the simulations. gb_spad
+  therefore has no timing yet. Every unit that was timed meets 2,778 ps on
+  its own (synthesis table).
 - `make pnr` has routed and signed off gb_modmul and the three NTT blocks, and
-  gb_cmd with KSR = 0 on an earlier commit (layout table). Its KSR = 1 run on
-  commit 03f83ac, whose gb_cmd RTL is that of this revision, met setup and
-  hold at the slow corner after global routing, and its detailed routing was
-  killed by the out-of-memory handler after 35 minutes at 8.1 GB, while other
-  work filled the machine. That run is no result. A second run resumed
-  from global routing was still in detailed routing when this revision was
-  recorded. The other rows of the layout table have not been
-  run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose and the lanes of
-  gb_twid have no layout form.
+  gb_cmd with KSR = 0 on an earlier commit (layout table). gb_cmd with
+  KSR = 1 met setup and hold after global routing on commit 03f83ac, and its
+  detailed routing was twice lost to memory and time while other work filled
+  the machine. A third run, on commit b75be71, was in detailed routing when
+  this revision was recorded. The other rows of the layout table have not
+  been run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose and the
+  lanes of gb_twid have no layout form.
 - Line and branch coverage on this revision was measured over the unit
   tests of `make test` and `test-top-ks`, without `test-top-ksr` and
-  `test-top-rand`. The test
-  plan's cover points were not counted again on this revision, two of them
-  (N = 2^15 and 2^16) have never been counted, and several long targets have
-  not completed on this revision (runs table below).
+  `test-top-rand`, and every unit reached 90 %. Over the same runs 44 of the
+  test plan's 100 cover points were hit; the others need `test-top-ksr`, the
+  random soak or the long targets, which were not run with coverage. Two of
+  them (N = 2^15 and 2^16) have never been counted, and several long targets
+  have not completed on this revision (runs table below).
 
 The netlist check of the release is made on the control units. With the
-synthesized gb_cmd, gb_seq and gb_param netlists of this revision in place of
-their RTL, the top level leaves reset from unknown state with every control
+synthesized gb_cmd, gb_seq and gb_param netlists of commit ad8cf1c in place
+of their RTL (gb_seq before c0 became resident), the top level leaves reset from unknown state with every control
 output known (`gate-top-reset`). The top-level tests on these netlists
 (`gate-top-sim`) have not completed on this revision. On the netlists of
 commit 6c4c9df, whose gb_param predates its `SLOTS` parameter, `top_ks`,
