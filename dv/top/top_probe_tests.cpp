@@ -255,6 +255,20 @@ void test_probe_csr_map(Env& env) {
     expect_eq(env, env.csr_read(a), 16, "16 written to size " + hex(a));
   }
 
+  // Size writes take bits 4:0 only, and a value outside 1 to 16 changes nothing
+  struct SizeWrite {
+    uint32_t data, size;
+  };
+  const SizeWrite size_writes[] = {{0x25, 5},       {0x20, 5},       {0x11, 5},
+                                   {0x1F, 5},       {0xFFFFFFE1, 1}, {0xFFFFFFE0, 1},
+                                   {0x80000030, 16}, {0x37, 16},     {0x5A5A5A47, 7}};
+  for (uint32_t a : {GB_REG_Q(3, GB_Q_SIZE), GB_REG_S_SIZE}) {
+    for (const SizeWrite& w : size_writes) {
+      env.csr_write(a, w.data);
+      expect_eq(env, env.csr_read(a), w.size, hex(w.data) + " written to size " + hex(a));
+    }
+  }
+
   // Misaligned and partial-strobe accesses, in the order of the response table
   uint32_t resp = 0;
   for (uint32_t a : {0x001u, 0x016u, 0x10Fu, 0x009u, 0x3FDu, 0xFFEu, 0x11Du}) {
@@ -284,6 +298,31 @@ void test_probe_csr_map(Env& env) {
   env.queue_ctrl(2, GB_QCTRL_RUN);
   expect_eq(env, env.csr_read(GB_REG_Q(2, GB_Q_STATUS)), GB_QST_RUNNING, "Q_STATUS after RUN");
   expect_eq(env, env.csr_read(GB_REG_Q(2, GB_Q_CTRL)), 0, "Q_CTRL reads zero");
+
+  // Rings sized through reserved bits: a two-entry status ring and a four-entry queue, each
+  // written first with a larger size, then with the size in bits 4:0, then with ignored sizes
+  env.queue_ctrl(2, GB_QCTRL_PAUSE);
+  env.setup_status_ring(1);
+  env.setup_queue(2, 2);
+  for (uint32_t v : {0x5u, 0xFFFFFFE1u, 0x20u, 0x31u})
+    env.csr_write(GB_REG_S_SIZE, v);
+  for (uint32_t v : {0x6u, 0x80000022u, 0xE0u, 0x3Fu})
+    env.csr_write(GB_REG_Q(2, GB_Q_SIZE), v);
+  expect_eq(env, env.csr_read(GB_REG_S_SIZE), 1, "S_SIZE after 0xffffffe1, 0x20 and 0x31");
+  expect_eq(env, env.csr_read(GB_REG_Q(2, GB_Q_SIZE)), 2, "Q_SIZE after 0x80000022, 0xe0, 0x3f");
+  env.queue_ctrl(2, GB_QCTRL_RUN);
+  expect_eq(env, queue_state(env, 2), GB_QST_RUNNING, "RUN after ignored size writes");
+  size_t n = env.records.size();
+  for (uint32_t i = 0; i < 7; i++) {
+    // Keep at most four descriptors outstanding, the size of the queue
+    if (i >= 4)
+      expect(env, step_until(env, [&] { return env.records.size() >= n + i - 3; }, 5000, 10),
+             "record " + std::to_string(i - 4) + " missing over rings sized through reserved bits");
+    env.submit(2, rejected(0x7100 + i));
+  }
+  expect(env, step_until(env, [&] { return env.records.size() == n + 7; }, 20000, 10),
+         "records missing over rings sized through reserved bits");
+  progress("%llu records over a 4-entry queue and a 2-entry status ring", env.records.size() - n);
 }
 
 // Reset in mid-traffic with control accesses held open, every register after it, a write and
@@ -509,8 +548,26 @@ void test_probe_queue_ctrl(Env& env) {
   expect(env, wait_record(env, q, j5), "no record of the job paused in a drain");
   env.step(3000);
   expect(env, !find_record(env, q, r2), "fenced descriptor launched after PAUSE from DRAINING");
+  expect(env, !stopped(), "STOPPED set by PAUSE from DRAINING");
   env.queue_ctrl(q, GB_QCTRL_RUN);
   expect(env, wait_record(env, q, r2), "fenced descriptor did not run after RUN");
+
+  // PAUSE from DRAINING after Q_CONS has reached the target, before the last record
+  clear_irq(env);
+  uint32_t j6 = env.submit(q, ks_desc(env, img, 0, 0, 3, true, true, 0xC008, rng));
+  expect(env, wait_key_traffic(env, 200), "no key traffic of the last drained job");
+  env.queue_ctrl(q, GB_QCTRL_DRAIN);
+  uint32_t cons = env.csr_read(GB_REG_Q(q, GB_Q_CONS));
+  env.queue_ctrl(q, GB_QCTRL_PAUSE);
+  bool pending = !find_record(env, q, j6);
+  expect_eq(env, cons, j6 + 1, "Q_CONS at the drain target");
+  expect_eq(env, queue_state(env, q), GB_QST_PAUSED, "PAUSE from DRAINING at the target");
+  expect(env, pending, "record of the last drained job written before PAUSE, case not reached");
+  expect(env, wait_record(env, q, j6), "no record of the job paused at the drain target");
+  env.step(3000);
+  expect_eq(env, queue_state(env, q), GB_QST_PAUSED, "state after the last record of the drain");
+  expect(env, !stopped(), "STOPPED set by the last record of a drain that PAUSE ended");
+  env.queue_ctrl(q, GB_QCTRL_RUN);
 }
 
 // A fetch whose response is outstanding at an abort is dropped with its error; a fetch error
@@ -583,6 +640,40 @@ void test_probe_fetch_abort(Env& env) {
   expect(env, wait_record(env, q, i2, 5000), "drain did not run the descriptors again");
   expect(env, wait_state(env, q, GB_QST_PAUSED, 5000), "drain did not end");
   expect(env, irq_status(env) & GB_IRQ_STOPPED, "STOPPED not set by the drain");
+
+  // DESC_ERROR of descriptors with IRQ set, each right after a record that sets RECORD; the
+  // error beats carry random data, so a RECORD taken from them shows on some of the rounds
+  env.queue_ctrl(q, GB_QCTRL_RUN);
+  for (uint32_t k = 0; k < 6; k++) {
+    std::string round = " in round " + std::to_string(k);
+    uint32_t good = env.submit(q, rejected(0xD010 + k, true));
+    expect(env, wait_record(env, q, good, 5000), "no record of the rejection" + round);
+    expect(env, wait_s_prod(env, env.records.size()), "S_PROD behind" + round);
+    expect(env, irq_status(env) & GB_IRQ_RECORD, "RECORD not set by a rejection with IRQ" + round);
+    clear_irq(env);
+
+    uint32_t bad = env.enqueue_unchecked(q, rejected(0xD020 + k, true));
+    uint64_t a = env.desc_addr(q, bad);
+    env.ct.add_error({a, a + 64, k % 2 ? GB_RESP_SLVERR : GB_RESP_DECERR, true, false, 1});
+    env.doorbell(q);
+    expect(env, wait_record(env, q, bad, 5000), "no DESC_ERROR record" + round);
+    const SeenRecord* e = find_record(env, q, bad);
+    if (e) expect_eq(env, e->rec.status, gbm::ST_DESC_ERROR, "status of the failed fetch" + round);
+    expect(env, wait_s_prod(env, env.records.size()), "S_PROD behind the DESC_ERROR" + round);
+    expect(env, wait_state(env, q, GB_QST_PAUSED, 5000), "fetch error did not pause" + round);
+    expect_eq(env, irq_status(env), GB_IRQ_STOPPED | GB_IRQ_ERROR,
+              "IRQ_STATUS after a DESC_ERROR record" + round);
+
+    // Fetch the same index again, now without the error
+    clear_irq(env);
+    env.ct.clear_errors();
+    size_t n = env.records.size();
+    env.expect_again(q, bad);
+    env.queue_ctrl(q, GB_QCTRL_RUN);
+    expect(env, step_until(env, [&] { return env.records.size() > n; }, 5000),
+           "descriptor not fetched again after RUN" + round);
+    if (!env.ok()) break;
+  }
 }
 
 // S_CONS ahead of S_PROD counts as room, far behind as full; the ring wraps with PHASE; the
@@ -1386,6 +1477,122 @@ void test_probe_reset_sweep(Env& env) {
   }
 }
 
+// BREADY high in every cycle outside reset and low in reset, over loads, jobs with random B
+// gaps and two resets in mid-traffic; RREADY high on each port until its first read beat
+void test_probe_bready(Env& env) {
+  CheckerGuard guard(env);
+  env.set_deadline(300000);
+  std::mt19937_64 rng(env.seed + 914);
+  MemoryTiming timing(env);
+  timing.fixed_latency(150);
+  AxiSlave* ports[3] = {&env.ct, &env.key0, &env.key1};
+  const char* names[3] = {"ct", "key0", "key1"};
+  auto rready = [&](int p) {
+    return p == 0 ? env.top->m_ct_rready : p == 1 ? env.top->m_key0_rready : env.top->m_key1_rready;
+  };
+
+  // Count the cycles against the rules; a port's first beat since reset ends its RREADY check
+  uint64_t outside = 0, bready_low = 0, inside = 0, bready_high = 0, rready_low = 0;
+  uint64_t first_bad = 0;
+  uint64_t beats_at_reset[3] = {};
+  auto note = [&](uint64_t& count) {
+    if (!count++ && !first_bad) first_bad = env.cycle;
+  };
+  auto check = [&] {
+    if (env.in_reset) {
+      inside++;
+      if (env.top->m_ct_bready) note(bready_high);
+      return;
+    }
+    outside++;
+    if (!env.top->m_ct_bready) note(bready_low);
+    for (int p = 0; p < 3; p++)
+      if (ports[p]->read_beats == beats_at_reset[p] && !rready(p)) note(rready_low);
+  };
+  auto tick = [&](uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) {
+      env.step();
+      check();
+    }
+  };
+  auto tick_until = [&](const std::function<bool()>& pred, uint64_t limit) {
+    uint64_t start = env.cycle;
+    while (!pred()) {
+      if (env.cycle - start > limit) return false;
+      tick(1);
+    }
+    return true;
+  };
+
+  // Reset one cycle at a time, so that every cycle of it is checked
+  auto reset_checked = [&](const char* when) {
+    env.reset_assert(1);
+    for (int i = 1; i < 16; i++) {
+      check();
+      env.reset_assert(1);
+    }
+    check();
+    env.reset_release();
+    for (int p = 0; p < 3; p++) beats_at_reset[p] = ports[p]->read_beats;
+    check();
+    progress(when);
+  };
+  auto setup = [&] {
+    env.setup_status_ring(6);
+    for (int q = 0; q < GB_NUM_QUEUES; q++) {
+      env.setup_queue(q, 4);
+      env.queue_ctrl(q, GB_QCTRL_RUN);
+    }
+  };
+  auto load_image = [&](const gbm::Image& img, uint32_t tag) {
+    size_t n = env.records.size();
+    env.submit(0, env.load_desc(0, env.place_image(img.encode()), tag));
+    return tick_until([&] { return env.records.size() > n; }, 100000);
+  };
+
+  reset_checked("reset at the start");
+  setup();
+  gbm::Image img = make_image(env, 12, 4, 2, kProbeKeys, 914);
+  expect(env, load_image(img, 0x8000), "no record of the first load");
+
+  // Two jobs with write-backs under long B gaps, then a reset in the middle of the second
+  env.ct.cfg.bgap_p = 0.9;
+  size_t n = env.records.size();
+  env.submit(1, ks_desc(env, img, 0, 0, 3, true, true, 0x8001, rng));
+  gbm::Desc b = ks_desc(env, img, 0, 0, 3, false, true, 0x8002, rng);
+  size_t b_out = env.ct.add_watch(b.dest, b.dest + 6 * gbm::limb_bytes(img.logn));
+  env.submit(2, b);
+  expect(env, tick_until([&] { return env.records.size() > n; }, 150000),
+         "no record of the first job");
+  expect(env, tick_until([&] { return env.ct.watch(b_out).beats >= 8; }, 150000),
+         "second job did not start its write-back");
+  reset_checked("reset during a write-back");
+  env.forget_jobs();
+  env.engine.reset();
+  env.ct.cfg.bgap_p = 0.1;
+
+  // A reset with nothing programmed, then an exact run
+  tick(200);
+  reset_checked("reset of an idle block");
+  setup();
+  expect(env, load_image(img, 0x8010), "no record of the load after reset");
+  n = env.records.size();
+  env.submit(3, ks_desc(env, img, 0, 0, 3, true, true, 0x8011, rng));
+  expect(env, tick_until([&] { return env.records.size() > n; }, 150000),
+         "no record of the job after reset");
+
+  progress("%llu cycles outside reset: BREADY low in %llu, RREADY low before a read in %llu",
+           outside, bready_low, rready_low);
+  progress("%llu cycles in reset: BREADY high in %llu", inside, bready_high);
+  if (first_bad) progress("first cycle against a rule: %llu", first_bad);
+  expect_eq(env, bready_low, 0, "cycles with BREADY low outside reset");
+  expect_eq(env, bready_high, 0, "cycles with BREADY high in reset");
+  expect_eq(env, rready_low, 0, "cycles with RREADY low before the port's first read beat");
+  for (int p = 0; p < 3; p++)
+    expect(env, ports[p]->read_beats > beats_at_reset[p],
+           std::string("no read beat on port ") + names[p] + " after the last reset");
+}
+
 const std::vector<TestDef>& probe_tests() {
   static const std::vector<TestDef> tests = {
       {"top_probe_csr_map", test_probe_csr_map, true},
@@ -1401,6 +1608,7 @@ const std::vector<TestDef>& probe_tests() {
       {"top_probe_abort_held", test_probe_abort_held, true},
       {"top_probe_fetch_abort_sweep", test_probe_fetch_abort_sweep, true},
       {"top_probe_reset_sweep", test_probe_reset_sweep, true},
+      {"top_probe_bready", test_probe_bready, true},
   };
   return tests;
 }
