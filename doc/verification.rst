@@ -104,7 +104,10 @@ latency and backpressure unless a test fixes the latency to time an event.
      - Register map and Control port: the response and data of every
        address from 0x000 to 0xFFC, every reset value, no write to an
        unmapped address or a read-only register that changes any register,
-       reserved bits, the size limits, misaligned and partial-strobe writes
+       reserved bits, the size limits, size writes with bits 31:5 set and
+       with bits 4:0 outside 1 to 16 (0x25 reads back 5, 0x20 and 0x31 change
+       nothing), descriptors and records over a four-entry queue and a
+       two-entry status ring sized that way, misaligned and partial-strobe writes
        in the order of the response table, a partial-strobe RUN, accesses
        with address and data up to 40 cycles apart and responses held back,
        and IDLE against CYCLE on an idle block
@@ -119,11 +122,15 @@ latency and backpressure unless a test fixes the latency to time an event.
      - Queue control: every command from every state, writes with several
        bits, DRAIN with S_SIZE or Q_SIZE zero, PAUSE with a job in flight and
        a fenced one waiting, RUN, DRAIN and PAUSE during an abort with a
-       doorbell that must wait for RUN, and DRAIN cancelled by RUN or PAUSE
+       doorbell that must wait for RUN, DRAIN cancelled by RUN or PAUSE, and
+       no STOPPED cause from PAUSE, also when it ends a drain whose target
+       Q_CONS has reached while the last record is still to come
    * - ``top_probe_fetch_abort``
      - Queue control: an abort that overtakes a failing descriptor fetch,
-       then DESC_ERROR, FETCH_ERROR and the pause after a fetch error, and
-       DRAIN fetching the same index again
+       then DESC_ERROR, FETCH_ERROR and the pause after a fetch error, DRAIN
+       fetching the same index again, and six DESC_ERROR records of
+       descriptors with IRQ set, each right after a record that sets RECORD,
+       which must leave exactly STOPPED and ERROR in IRQ_STATUS
    * - ``top_probe_status_ring``
      - Status ring and Interrupt: a full ring, S_CONS ahead of S_PROD and
        far behind it, the 2^31 boundary, PHASE over five passes of a
@@ -167,29 +174,51 @@ latency and backpressure unless a test fixes the latency to time an event.
      - Clock and reset: a reset during a load, at the first key beat, the
        first and last output beat of a job and its record, each followed by
        every register at its reset value, no AXI traffic, and an exact run
+   * - ``top_probe_bready``
+     - AXI masters and Clock and reset: BREADY in every cycle of a test with
+       two loads, three jobs under long B gaps and two resets, one in a
+       write-back. It must be high outside reset and low in reset. RREADY of
+       each port must be high from reset until the port's first read beat,
+       because the line buffer is empty then.
 
-Every probe passed on commit ed582f6 on the KSR build with ``TOP_SEED`` 1
-and 2, in 431,203 and 429,464 simulated cycles, and on the KS build with
-``TOP_SEED`` 1, in 431,203 cycles. No test took over 92,000 cycles. No probe
-has found a fault in the design. The earlier runs failed only on faults of
-the tests themselves and of the harness, which polled a moved status ring
-with the old ring's size. One run took about 20 minutes on the loaded shared
-machine, so the target is not part of ``make test``.
+Every probe passed on commit 55a50f8 on the KSR build with ``TOP_SEED`` 1
+and 2, in 474,389 and 477,475 simulated cycles. No test took over 93,000
+cycles. The KS build last ran the probes on commit ed582f6 with ``TOP_SEED``
+1, before ``top_probe_bready`` and the checks of the rules below were added,
+and all 13 passed in 431,203 cycles. No probe has found a fault in the
+design. The earlier runs failed only on faults of the tests themselves and of
+the harness, which polled a moved status ring with the old ring's size. One
+run took about 20 minutes on the loaded shared machine, so the target is not
+part of ``make test``.
 
-The probes were written while the Interface chapter left five points open.
-The chapter now states each of them, taken from the design, but the probes
-still check only the weaker reading that held before:
+The first probes were written while the Interface chapter left five points
+open. The chapter now states each of them, and the probes check them as
+follows:
 
-- A write to Q_SIZE or S_SIZE ignores bits 31:5, so 0x25 sets the size to 5.
-  The probes do not write reserved bits with a legal size.
-- PAUSE never sets the STOPPED cause, also when it ends a drain. The probe
-  checks only the state and the records.
+- A size write ignores bits 31:5, and bits 4:0 outside 1 to 16 change
+  nothing. ``top_probe_csr_map`` reads back every such write to Q_SIZE and
+  S_SIZE and runs records over rings sized that way.
+- PAUSE never sets the STOPPED cause. ``top_probe_queue_ctrl`` checks it from
+  PAUSED, from RUNNING and from DRAINING, the last once with descriptors left
+  below the drain target and once with Q_CONS at the target and the last
+  record still to come.
+- A DESC_ERROR record never sets RECORD. ``top_probe_fetch_abort`` checks it
+  in six rounds. The error beats carry random data, so a design that took the
+  IRQ flag from them would pass all six rounds of one seed with a
+  probability of 1/64.
 - A job is in flight for the PARAM_LOAD rule until its record is ready (its
-  END). The probe checks the image read against END, which is this rule.
-- A DESC_ERROR record never sets RECORD. No probe checks it.
-- RREADY is low only while a read line buffer is full, and no cycle bound is
-  stated. The probe fails when an offered R beat waits 1,000 cycles while AW
-  and W are held.
+  END). ``top_probe_launch_order`` checks the image read against END.
+- BREADY is high outside reset. ``top_probe_bready`` checks it in every cycle
+  of its run and ``top_probe_axi_channels`` in every cycle of its traffic.
+  No other test checks it. The cycle in which ``rst_n`` first reads high
+  counts as reset, because the block samples ``rst_n`` only at the edge that
+  ends it.
+- RREADY is low only while the port's read line buffer is full. The buffer
+  cannot be seen at the ports, so this rule is probed only in part.
+  ``top_probe_bready`` checks that RREADY is high from reset until the port's
+  first read beat. ``top_probe_axi_channels`` fails when an offered R beat
+  waits 1,000 cycles while AW and W are held, which is a bound that the
+  chapter does not give.
 
 Two stated rules are not probed. A cause that is set in the same cycle as a
 W1C write of it is not, because the harness cannot place the write in that

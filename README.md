@@ -188,7 +188,7 @@ state of the design than this revision, the row says so.
 | random soak: four queues of KS, relinearization and ROT jobs, loads, pauses, drains, aborts, overlapping outputs and injected AXI errors, under random latency and backpressure | seeds 1 and 2 on both builds, 112 descriptors, every record and output as the model gives; while it was written, about 30 seeds and 1,068 descriptors, whose failures led to the fixes F-1, F-2 and F-4 of the review table | | `test-top-rand` |
 | random soak, long run at the 4 MiB scratchpad | on this revision seeds 101 to 108 on the KS build and seeds 101 to 104 on the KSR build pass (1,248 descriptors), and KSR seed 107 hangs on a KS job with a read error (see Known issues). On commit a03b269 seeds 101 to 114 on the KS build (1,456 descriptors) and 101 to 110 except 107 on the KSR build passed | | `test-top-rand-long`, `test-top-rand-ksr107` |
 | launch limits, rotation output ranges, record write errors, a full ring during an abort | 5 of 5 as specified; jobs that fill the scratchpad exactly bit-exact | | `test-top-long-rules` |
-| port and register rules of the Interface chapter: register map, reset, queue control, fetch errors and aborts, status ring, launch order, reserved fields, image rules, AXI channels | 13 of 13 probes pass on the KSR build with `TOP_SEED` 1 and 2 and on the KS build with `TOP_SEED` 1 (commit ed582f6), no fault found | as specified | `test-top-probe` |
+| port and register rules of the Interface chapter: register map and size writes, reset, queue control and the STOPPED cause, fetch errors, aborts and the RECORD cause, status ring, launch order, reserved fields, image rules, AXI channels, BREADY around resets | 14 of 14 probes pass on the KSR build with `TOP_SEED` 1 and 2 (commit 55a50f8); 13 of 13 passed on the KS build with `TOP_SEED` 1 (commit ed582f6), before `top_probe_bready` and the checks of the newly stated rules; no fault found | as specified | `test-top-probe` |
 | commit racing a launch on the same slot | 49 launches swept across commits, each exact under its record's generation; cover point hit twice | | `test-top-commit-race` |
 | use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory with random backpressure, records 4 to 22 of 24 | 71,072 / 71,183 / 71,146 cycles per job, NTT utilization 93.88 % / 93.75 % / 93.69 % by NTT_BUSY (93.65 % / 93.51 % / 93.55 % by 66,560 busy cycles per job) with `TOP_SEED` 1 / 2 / 3 on commit f168d57, 24 of 24 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` |
 | use case 2 with functional unit models (not the RTL datapath) | 68,024 cycles per job, NTT busy 99.7 % | | `test-seq-perf` |
@@ -315,8 +315,8 @@ run is older.
 
 | target | revision | result |
 | --- | --- | --- |
-| `test-top-probe PROBE_BUILDS=ksr`, `TOP_SEED=1,2` | ed582f6 | 13 of 13 pass on each seed (431,203 and 429,464 cycles) |
-| `test-top-probe PROBE_BUILDS=ks` | ed582f6 | 13 of 13 pass (431,203 cycles) |
+| `test-top-probe PROBE_BUILDS=ksr`, `TOP_SEED=1,2` | 55a50f8 | 14 of 14 pass on each seed (474,389 and 477,475 cycles) |
+| `test-top-probe PROBE_BUILDS=ks` | ed582f6 | 13 of 13 pass (431,203 cycles), before `top_probe_bready` and the checks of the newly stated rules |
 | `test-top-uc6`, `TOP_SEED=1,2` | f168d57 | 55.8 % / 55.8 % (324,398 and 324,542 against 581,452 and 581,559 cycles), bit-exact, target missed |
 | `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
 | `test-top-perf`, `TOP_SEED=1,2,3` | f168d57 | pass: 71,072 / 71,183 / 71,146 cycles per job, 93.88 % / 93.75 % / 93.69 % by NTT_BUSY, 24 of 24 bit-exact on each |
@@ -370,13 +370,17 @@ check. Failing tests and unkilled mutants are also listed in
 `dv/known_failures.txt`, which the test and mutant runners read so that they
 report these without failing CI.
 
-- Four rules that the Interface chapter now states are not yet probed: a
-  size write ignores bits 31:5, PAUSE never sets STOPPED, a DESC_ERROR record
-  never sets RECORD, and RREADY is low only while a read line buffer is full
-  (Verification chapter, Port and register probes). Two stated rules are not
-  probed: a cause set in the same cycle as its W1C write, and that `awprot`
-  and `arprot` are ignored, which the harness drives as zero. The KS build
-  ran the probes with `TOP_SEED` 1 only.
+- RREADY is probed only in part, because the read line buffer cannot be seen
+  at the ports: it must be high from reset to a port's first read beat, and
+  an R beat must not wait 1,000 cycles while AW and W are held, a bound that
+  the Interface chapter does not give. The DESC_ERROR check would miss a
+  RECORD cause taken from the error beat's random data with a probability of
+  1/64 per seed. Two stated rules are not probed: a cause set in the same
+  cycle as its W1C write, and that `awprot` and `arprot` are ignored, which
+  the harness drives as zero. The KS build has not run the probes since
+  commit ed582f6, so `top_probe_bready` and the checks of the size write,
+  PAUSE and DESC_ERROR rules ran on the KSR build only (Verification chapter,
+  Port and register probes).
 
 - Use case 6 misses its target after its attempts: eight hoisted rotations
   take 324,398 against 581,452 cycles from doorbell to record, 55.8 %
