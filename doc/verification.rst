@@ -210,7 +210,7 @@ follows:
   END). ``top_probe_launch_order`` checks the image read against END.
 - BREADY is high outside reset. ``top_probe_bready`` checks it in every cycle
   of its run and ``top_probe_axi_channels`` in every cycle of its traffic.
-  No other test checks it. The cycle in which ``rst_n`` first reads high
+  The other probes do not sample it. The cycle in which ``rst_n`` first reads high
   counts as reset, because the block samples ``rst_n`` only at the edge that
   ends it.
 - RREADY is low only while the port's read line buffer is full. The buffer
