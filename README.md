@@ -222,7 +222,7 @@ state of the design than this revision, the row says so.
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases; 10,682 of 10,682 checks on the default KSR = 1 gb_cmd netlist, with the CONFIG value of its parameters); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
 | KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of this revision on commit ad8cf1c (gb_cmd 28,606 cells, slack +380.4 ps; gb_seq 75,253 cells and 16 RAM macros, +524.2 ps; gb_param 126,102 cells and 492 RAM macros, +517.1 ps), from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it; the Verilator tests were not completed on these netlists. With the netlists of commit 6c4c9df's RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` passed bit-exactly (4 of 4, 48 minutes to build and run, 4.9 GB) | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
-| CI (`bash .ci/run`) in a fresh clone with an empty HOME | 68 minutes on eight cores on commit 5237e54 (310 checks, 0 failed), while synthesis, layout and top-level simulations kept the machine at a load of 15 to 30; 22.7 minutes on eight cores and 57.6 minutes on two cores (`taskset -c 0,1`) on the previous revision, with less beside it | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
+| CI (`bash .ci/run`) in a fresh clone with an empty HOME | 50 minutes on eight cores on commit 2176b24 (315 checks, 0 failed: lint 256, elab 2, test 17 targets, mutants 40), while a layout in detailed routing (about 9.5 GB, three threads) ran beside it; 68 minutes on commit 5237e54 under a load of 15 to 30, and 22.7 minutes on eight cores and 57.6 minutes on two cores (`taskset -c 0,1`) on an earlier revision with less beside it | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 | CI with coverage (`make test COVERAGE=1`, then `make coverage COV_REUSE=1 COV_POINTS=report`) | not timed in a CI run. Built and run with coverage, `test-kexp` took the same CPU time as without it (94.7 s) and `test-ntt` 4.2 % more (199.6 against 191.7 s), on commit b75be71 with an empty compiler cache, and the report takes 3 s over the unit tests' data. If the top-level tests behave the same, which was not measured, CI grows by about a minute on eight cores and two to three minutes on two | about 15 minutes on eight cores, well inside 120 on two | `test-kexp`, `test-ntt`, `coverage` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
@@ -315,15 +315,15 @@ The proofs that were run:
 | gb_cmd: per-queue record order, nothing lost or duplicated, one DESC_ERROR record per fetch error, a waiting record source always served, an abort ends only after its load's record | unbounded pass (k-induction at depth 4), four queues | `formal-cmd` |
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
-Besides CI, these longer targets were run. Commit 03f83ac is the design at
-the start of this revision's work. Commit f168d57 adds the use case 6 tail
-change and the per-port read counters of gb_seq, the registered lane group
-results of gb_kmac and gb_mdown, and the Verible formatting, and it is the
-RTL of this revision except for two later changes that keep behaviour:
-gb_ntt's command contexts moved into gb_ntt_ctx and gb_xpose split into bit
-slices (commit 9eb84b9 and 9040634, merged in 5237e54), and the `SLOTS`
-parameter of gb_param_store (default 8). Earlier commits are named where a
-run is older.
+Besides CI, these longer targets were run. The RTL of this revision is that
+of commit 093d7b3, which makes c0 resident in rotation jobs with two
+accumulator pairs (gb_seq only). Commit b75be71 is the RTL before that
+change, and f168d57 differs from b75be71 only by changes that keep behaviour:
+gb_ntt's command contexts moved into gb_ntt_ctx, gb_xpose split into bit
+slices, and the `SLOTS` parameter of gb_param_store (default 8). Rows on
+those commits hold for this revision wherever gb_seq does not choose a
+resident c0, which needs a rotation job on the full scratchpad. Earlier
+commits are named where a run is older.
 
 | target | revision | result |
 | --- | --- | --- |
@@ -332,7 +332,8 @@ run is older.
 | `test-top-uc6`, `TOP_SEED=1,2` | 093d7b3 | pass: 54.5 % / 54.5 % (316,673 and 316,972 against 581,580 and 581,655 cycles), bit-exact |
 | `test-seq`, `test-seq-perf` | 093d7b3 | pass (144 checks; 5 cases, use case 6 with unit models at 267,550 cycles) |
 | `test-top-ksr` | 093d7b3 | 27 passed, 0 failed |
-| `test-top-perf`, `test-top-rot-long` | 093d7b3 | not completed: `test-top-perf` was stopped after 4 of 24 records and `top_rot_recompute` after 920,000 cycles without a record, and the one-limb-ring build was not made |
+| `test-top-perf`, `TOP_SEED=1` | 093d7b3 | pass: 71,072 cycles per job, 93.88 % by NTT_BUSY, 24 of 24 bit-exact, the same as on f168d57 |
+| `test-top-rot-long` without `top_rot_n16_r1`, `top_rot_n16_r8` and `top_review_kept_offsets` | 093d7b3 | `top_rot_recompute` (987,864 cycles) passes, and on the one-limb-ring build `top_rot`, `top_rot_key_error`, `top_rot_mixed` and `top_rot_key_error_ahead` pass |
 | `test-top-uc6`, `TOP_SEED=1,2` | f168d57 | 55.8 % / 55.8 % (324,398 and 324,542 against 581,452 and 581,559 cycles), bit-exact, target missed |
 | `test-top-uc6`, `TOP_SEED=1,2` | eade38f | 55.8 % / 55.8 % (324,611 and 324,768 against 581,380 and 581,585 cycles), bit-exact |
 | `test-top-perf`, `TOP_SEED=1,2,3` | f168d57 | pass: 71,072 / 71,183 / 71,146 cycles per job, 93.88 % / 93.75 % / 93.69 % by NTT_BUSY, 24 of 24 bit-exact on each |
@@ -594,10 +595,10 @@ report these without failing CI.
   the gb_dma tag instead of bit 6 until commit cd8001e, so their hits in runs
   before it, including the `make test` hit of `c_rderr_key1_slverr_kmac`,
   are not valid.
-- CI took 68 minutes on eight cores on commit 5237e54, against an aim of
-  about 15, while synthesis, layout and top-level simulations kept the
-  machine at a load of 15 to 30, and 22.7 minutes on the previous revision
-  with less beside it. The quick top-level suites and the short soak are the
+- CI took 50 minutes on eight cores on commit 2176b24, against an aim of
+  about 15, while a layout in detailed routing ran beside it, 68 minutes on
+  commit 5237e54 under a load of 15 to 30, and 22.7 minutes on an earlier
+  revision with less beside it. Two-core CI was not timed on this revision. The quick top-level suites and the short soak are the
   longest part (12 to 18 minutes each on a quiet machine, side by side),
   followed by the mutants. On two cores (`taskset`) the previous revision
   took 57.6 minutes; this revision was not timed on two cores.
