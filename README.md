@@ -251,8 +251,8 @@ revisions.
 
 | unit | size | cells | area (µm²) | flops | RAM macros | worst slack | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +446 ps | `model-modmul` on 03f83ac |
-| gb_cmd, KSR = 1 | full, 4,864 rows | 28,569 | 3,897 | 4,666 | 0 | +317 ps | `model-cmd` on c3abc87 |
+| gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +419 ps | `synth-modmul` on b75be71 (+446 ps on 03f83ac) |
+| gb_cmd, KSR = 1 | full, 4,864 rows | 28,569 | 3,897 | 4,666 | 0 | +264 ps | `model-cmd` and `synth-cmd` on b75be71 (+317 ps on c3abc87) |
 | gb_param | full | 126,102 | 130,370 | 3,877 | 492 | +517 ps | `model-param` on 9eb84b9 |
 | gb_seq, KSR = 1 | full, 304 rows | 74,965 | 13,876 | 10,384 | 16 | +635 ps | `synth-seq` |
 | gb_dma | full | 242,342 | 51,942 | 55,050 | 64 | +723 ps | `synth-dma` |
