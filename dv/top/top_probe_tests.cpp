@@ -16,31 +16,6 @@ namespace {
 const std::vector<KeyDef> kProbeKeys = {{2, 3}, {1, 1}, {0, 0}, {2, 1}};
 constexpr int kEmptySlot = 7;
 
-// Let a bound checker's failure end only this test: the run goes on and the test fails
-class CheckerGuard {
- public:
-  explicit CheckerGuard(Env& env)
-      : env_(env), count_(env.ctx.errorCount()), limit_(env.ctx.errorLimit()) {
-    env.ctx.errorLimit(count_ + 1000000);
-  }
-  ~CheckerGuard() {
-    if (env_.ctx.errorCount() != count_)
-      env_.fail(std::to_string(env_.ctx.errorCount() - count_) +
-                " bound checker assertion failures, printed above");
-    env_.ctx.errorLimit(limit_);
-  }
-
- private:
-  Env& env_;
-  int count_, limit_;
-};
-
-std::string hex(uint64_t v) {
-  char buf[24];
-  std::snprintf(buf, sizeof buf, "%#llx", (unsigned long long)v);
-  return buf;
-}
-
 uint32_t irq_status(Env& env) { return env.csr_read(GB_REG_IRQ_STATUS); }
 void clear_irq(Env& env) { env.csr_write(GB_REG_IRQ_STATUS, GB_IRQ_ALL); }
 
@@ -328,7 +303,7 @@ void test_probe_csr_map(Env& env) {
 // Reset in mid-traffic with control accesses held open, every register after it, a write and
 // a read in the first cycle, writes cut by reset at swept points, then an exact run
 void test_probe_reset(Env& env) {
-  CheckerGuard guard(env);
+  CheckerErrors guard(env);
   env.set_deadline(400000);
   std::mt19937_64 rng(env.seed + 902);
   standard_setup(env);
@@ -1414,7 +1389,7 @@ void test_probe_fetch_abort_sweep(Env& env) {
 // Resets at swept points of a load and two jobs, each followed by every register at its reset
 // value and an exact run
 void test_probe_reset_sweep(Env& env) {
-  CheckerGuard guard(env);
+  CheckerErrors guard(env);
   env.set_deadline(1500000);
   std::mt19937_64 rng(env.seed + 913);
   gbm::Image img = make_image(env, 12, 4, 2, kProbeKeys, 913);
@@ -1480,7 +1455,7 @@ void test_probe_reset_sweep(Env& env) {
 // BREADY high in every cycle outside reset and low in reset, over loads, jobs with random B
 // gaps and two resets in mid-traffic; RREADY high on each port until its first read beat
 void test_probe_bready(Env& env) {
-  CheckerGuard guard(env);
+  CheckerErrors guard(env);
   env.set_deadline(300000);
   std::mt19937_64 rng(env.seed + 914);
   MemoryTiming timing(env);

@@ -176,12 +176,6 @@ class Soak {
   uint64_t start_cycle_ = 0;
 };
 
-std::string hex(uint64_t v) {
-  char b[24];
-  std::snprintf(b, sizeof b, "%#llx", (unsigned long long)v);
-  return b;
-}
-
 void Soak::fail(const std::string& m) {
   std::string line = "seed " + std::to_string(seed_) + ", cycle " + std::to_string(env_.cycle) +
                      ": " + m;

@@ -19,25 +19,6 @@ const std::vector<KeyDef> kSmall = {{2, 3}};
 const std::vector<KeyDef> kWide = {{2, 23}};
 constexpr int kWideLevel = 23;
 
-// Let a bound checker's failure end only this test: the run goes on and the test fails
-class CheckerErrors {
- public:
-  explicit CheckerErrors(Env& env)
-      : env_(env), count_(env.ctx.errorCount()), limit_(env.ctx.errorLimit()) {
-    env.ctx.errorLimit(count_ + 1000000);
-  }
-  ~CheckerErrors() {
-    if (env_.ctx.errorCount() != count_)
-      env_.fail(std::to_string(env_.ctx.errorCount() - count_) +
-                " bound checker assertion failures, printed above");
-    env_.ctx.errorLimit(limit_);
-  }
-
- private:
-  Env& env_;
-  int count_, limit_;
-};
-
 uint64_t limb_bytes_of(const gbm::Image& img) { return gbm::limb_bytes(img.logn); }
 
 // Output bytes of a KS job

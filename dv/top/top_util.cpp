@@ -7,6 +7,12 @@
 
 namespace gbtb {
 
+std::string hex(uint64_t v) {
+  char buf[24];
+  std::snprintf(buf, sizeof buf, "%#llx", (unsigned long long)v);
+  return buf;
+}
+
 uint32_t queue_state(Env& env, int q) {
   return env.csr_read(GB_REG_Q(q, GB_Q_STATUS)) & GB_QST_STATE_MASK;
 }

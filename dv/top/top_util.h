@@ -86,6 +86,28 @@ void expect(Env& env, bool cond, const std::string& what);
 void expect_eq(Env& env, uint64_t got, uint64_t want, const std::string& what);
 void progress(const char* fmt, uint64_t a = 0, uint64_t b = 0, uint64_t c = 0);
 
+// Hexadecimal text of a value, for failure messages
+std::string hex(uint64_t v);
+
+// Let a bound checker's failure end only this test: the run goes on and the test fails
+class CheckerErrors {
+ public:
+  explicit CheckerErrors(Env& env)
+      : env_(env), count_(env.ctx.errorCount()), limit_(env.ctx.errorLimit()) {
+    env.ctx.errorLimit(count_ + 1000000);
+  }
+  ~CheckerErrors() {
+    if (env_.ctx.errorCount() != count_)
+      env_.fail(std::to_string(env_.ctx.errorCount() - count_) +
+                " bound checker assertion failures, printed above");
+    env_.ctx.errorLimit(limit_);
+  }
+
+ private:
+  Env& env_;
+  int count_, limit_;
+};
+
 // Primes just under 2^36, shared by every image of a run
 const std::vector<uint64_t>& primes(int logn);
 
