@@ -2,6 +2,9 @@
 `include "gb_defs.vh"
 
 module gb_dma_wr #(
+    // Narrow the datapath only to lay the engine out at a reduced size. A line stays 18 beats
+    // long, so the control is that of the full width.
+    parameter integer BEAT_W       = `GB_AXI_DATA_W,
     parameter integer WORDS        = 64,
     parameter integer WORD_ADDR_W  = 6,
     parameter integer QUEUE_DEPTH  = 4,
@@ -9,37 +12,38 @@ module gb_dma_wr #(
     parameter integer DONE_DEPTH   = 8,
     parameter integer DONE_ADDR_W  = 3
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      cmd_valid,
-    output wire                      cmd_ready,
-    input  wire [     `GB_TAG_W-1:0] cmd_tag,
-    input  wire [    `GB_LOGN_W-1:0] cmd_logn,
-    input  wire [    `GB_SLOT_W-1:0] cmd_slot,
-    input  wire [`GB_AXI_ADDR_W-1:0] cmd_addr,
-    output wire                      aw_valid,
-    input  wire                      aw_ready,
-    output wire [`GB_AXI_ADDR_W-1:0] aw_addr,
-    output wire                      spad_rd_req_valid,
-    input  wire                      spad_rd_req_ready,
-    output wire [    `GB_SLOT_W-1:0] spad_rd_req_slot,
-    input  wire                      spad_rd_rsp_valid,
-    input  wire [    `GB_LINE_W-1:0] spad_rd_rsp_data,
-    output wire                      beat_valid,
-    input  wire                      beat_ready,
-    output wire [`GB_AXI_DATA_W-1:0] beat_data,
-    output wire                      beat_last,
-    input  wire                      b_valid,
-    input  wire [               1:0] b_resp,
-    output wire                      done_valid,
-    input  wire                      done_ready,
-    output wire [     `GB_TAG_W-1:0] done_tag,
-    output wire [               1:0] done_resp
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire                                        cmd_valid,
+    output wire                                        cmd_ready,
+    input  wire [                       `GB_TAG_W-1:0] cmd_tag,
+    input  wire [                      `GB_LOGN_W-1:0] cmd_logn,
+    input  wire [                      `GB_SLOT_W-1:0] cmd_slot,
+    input  wire [                  `GB_AXI_ADDR_W-1:0] cmd_addr,
+    output wire                                        aw_valid,
+    input  wire                                        aw_ready,
+    output wire [                  `GB_AXI_ADDR_W-1:0] aw_addr,
+    output wire                                        spad_rd_req_valid,
+    input  wire                                        spad_rd_req_ready,
+    output wire [                      `GB_SLOT_W-1:0] spad_rd_req_slot,
+    input  wire                                        spad_rd_rsp_valid,
+    input  wire [`GB_LINE_W/`GB_AXI_DATA_W*BEAT_W-1:0] spad_rd_rsp_data,
+    output wire                                        beat_valid,
+    input  wire                                        beat_ready,
+    output wire [                          BEAT_W-1:0] beat_data,
+    output wire                                        beat_last,
+    input  wire                                        b_valid,
+    input  wire [                                 1:0] b_resp,
+    output wire                                        done_valid,
+    input  wire                                        done_ready,
+    output wire [                       `GB_TAG_W-1:0] done_tag,
+    output wire [                                 1:0] done_resp
 );
 
   localparam integer SLICES = `GB_LINE_W / `GB_AXI_DATA_W;
+  localparam integer LINE_W = SLICES * BEAT_W;
   localparam integer LINE_WORDS = SLICES / 2;
-  localparam integer WORD_W = 2 * `GB_AXI_DATA_W;
+  localparam integer WORD_W = 2 * BEAT_W;
   localparam integer INDEX_W = 4;
   localparam integer LINE_INDEX_W = 8;
   localparam integer BURST_COUNT_W = 9;
@@ -85,8 +89,8 @@ module gb_dma_wr #(
   wire                        req_launch;
   wire    [              2:0] lines_held;
 
-  reg     [   `GB_LINE_W-1:0] capture_even_reg;
-  reg     [   `GB_LINE_W-1:0] capture_odd_reg;
+  reg     [       LINE_W-1:0] capture_even_reg;
+  reg     [       LINE_W-1:0] capture_odd_reg;
   reg     [              1:0] capture_full_reg;
   reg                         capture_wr_reg;
   reg                         capture_rd_reg;
@@ -300,7 +304,7 @@ module gb_dma_wr #(
     end
   end
 
-  wire [`GB_LINE_W-1:0] drain_line = capture_rd_reg ? capture_odd_reg : capture_even_reg;
+  wire [LINE_W-1:0] drain_line = capture_rd_reg ? capture_odd_reg : capture_even_reg;
 
   always @(*) begin
     drain_word = drain_line[0+:WORD_W];
@@ -316,17 +320,17 @@ module gb_dma_wr #(
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       gb_ram_1r1w #(
-          .WIDTH (`GB_AXI_DATA_W),
+          .WIDTH (BEAT_W),
           .DEPTH (WORDS),
           .ADDR_W(WORD_ADDR_W)
       ) u_ram (
           .clk    (clk),
           .rd_en  (read_issue && (read_bank_reg == bank[0])),
           .rd_addr(read_word_reg[WORD_ADDR_W-1:0]),
-          .rd_data(word_data[bank*`GB_AXI_DATA_W+:`GB_AXI_DATA_W]),
+          .rd_data(word_data[bank*BEAT_W+:BEAT_W]),
           .wr_en  (drain),
           .wr_addr(fill_word_reg[WORD_ADDR_W-1:0]),
-          .wr_data(drain_word[bank*`GB_AXI_DATA_W+:`GB_AXI_DATA_W])
+          .wr_data(drain_word[bank*BEAT_W+:BEAT_W])
       );
     end
   endgenerate
@@ -362,7 +366,7 @@ module gb_dma_wr #(
 
   // Queue beats for the W channel
   gb_fifo #(
-      .WIDTH (`GB_AXI_DATA_W + 1),
+      .WIDTH (BEAT_W + 1),
       .DEPTH (BEAT_DEPTH),
       .ADDR_W(BEAT_ADDR_W)
   ) u_beat_q (
@@ -374,8 +378,7 @@ module gb_dma_wr #(
       .push_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       .push_data({
-        stage_last_reg,
-        stage_bank_reg ? word_data[`GB_AXI_DATA_W+:`GB_AXI_DATA_W] : word_data[0+:`GB_AXI_DATA_W]
+        stage_last_reg, stage_bank_reg ? word_data[BEAT_W+:BEAT_W] : word_data[0+:BEAT_W]
       }),
       .pop_valid(beat_valid),
       .pop_ready(beat_ready),
