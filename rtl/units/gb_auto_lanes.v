@@ -2,26 +2,28 @@
 `include "gb_defs.vh"
 
 module gb_auto_lanes #(
+    // Narrow the coefficients only to lay the network out at a reduced size. Every lane and
+    // every stage stays, because the network moves whole coefficients.
+    parameter integer COEF_W = `GB_COEF_W,
     parameter integer META_W = 17
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  in_valid,
-    output wire                  in_ready,
-    input  wire [`GB_LINE_W-1:0] in_data,
-    input  wire [           7:0] in_shift,
-    input  wire [           6:0] in_factor,
-    input  wire [    META_W-1:0] in_meta,
-    output wire                  out_valid,
-    input  wire                  out_ready,
-    output wire [`GB_LINE_W-1:0] out_data,
-    output wire [    META_W-1:0] out_meta
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             in_valid,
+    output wire                             in_ready,
+    input  wire [`GB_LINE_COEFS*COEF_W-1:0] in_data,
+    input  wire [                      7:0] in_shift,
+    input  wire [                      6:0] in_factor,
+    input  wire [               META_W-1:0] in_meta,
+    output wire                             out_valid,
+    input  wire                             out_ready,
+    output wire [`GB_LINE_COEFS*COEF_W-1:0] out_data,
+    output wire [               META_W-1:0] out_meta
 );
 
   localparam integer LANES = `GB_LINE_COEFS;
   localparam integer LANE_BITS = 8;
-  localparam integer COEF_W = `GB_COEF_W;
-  localparam integer LINE_W = `GB_LINE_W;
+  localparam integer LINE_W = LANES * COEF_W;
   localparam integer PRODUCTS = LANES / 2;
 
   // Swap controls of butterfly stage i (1 to 7) sit at 2^i - 2 + pair low bits
