@@ -532,7 +532,7 @@ the SDC in place of its neighbours inside the unit. ``make pnr-cells-UNIT``
 synthesizes a unit flat at its layout size and prints its cell count, so
 that you can check a reduced form before you lay it out. The layout forms
 are listed below. The cell counts are those of ``make pnr-cells-UNIT`` on
-commit 75e43e9, except where a ``synth-UNIT`` target is named.
+commit 75e43e9, except where another target or commit is named.
 
 .. list-table::
    :header-rows: 1
@@ -567,6 +567,11 @@ commit 75e43e9, except where a ``synth-UNIT`` target is named.
      - ``gb_dma_rd``, ``gb_dma_key``, ``gb_dma_ct``, ``gb_dma_spw``
      - whole, full buffer depth
      - 34,212 / 1,948 / 9,402 / 14,427
+   * - ``gb_dma``
+     - ``gb_dma_wr``
+     - 128-bit beats (``BEAT_W`` = 128), a quarter of the capture
+       registers, drain multiplexer and buffer, 4 RAM macros
+     - 30,728 (``pnr-cells-dma_wr`` on 4a16010)
    * - ``gb_spad``
      - ``gb_spad_bank_group``
      - 64 rows (``ROWS`` = 64), 40 RAM macros
@@ -579,6 +584,19 @@ commit 75e43e9, except where a ``synth-UNIT`` target is named.
      - ``gb_auto_remap``
      - whole
      - 1,501
+   * - ``gb_auto``
+     - ``gb_auto_obuf``
+     - whole, 201 RAM macros
+     - 3,051 (``pnr-cells-auto_obuf`` on bca6abf)
+   * - ``gb_auto``
+     - ``gb_auto_lanes``
+     - every lane and stage, with 4-bit coefficients (``COEF_W`` = 4)
+     - 32,391 (``pnr-cells-auto_lanes`` on 4a16010)
+   * - ``gb_xpose``
+     - ``gb_xpose_slice``
+     - one bit of every coefficient (``SLICE_W`` = 1), banks of 64 rows
+       (``ROW_W`` = 6), 8 RAM macros
+     - 18,874 (``pnr-cells-xpose_slice`` on bca6abf)
    * - ``gb_twid``
      - ``gb_twid_pow``
      - two leaves (``LEAVES`` = 2, ``LEVELS`` = 1), one ``gb_modmul``
@@ -600,9 +618,31 @@ commit 75e43e9, except where a ``synth-UNIT`` target is named.
      - one lane with its two ``gb_modmul`` (``LANES`` = 1)
      - 43,279 / 43,468
 
-The ``SLOTS`` parameter of ``gb_param_store`` was added for this layout. It
-defaults to ``GB_NUM_SLOTS`` (8), which ``gb_param`` uses, so the RTL of
-the block behaves as before. The other parameters of the table already existed.
+Three parameters were added for this layout, each defaulting to the value
+that the parent uses, so that the block behaves as before:
+
+- ``SLOTS`` of ``gb_param_store`` defaults to ``GB_NUM_SLOTS`` (8).
+- ``BEAT_W`` of ``gb_dma_wr`` defaults to the AXI data width (512). A line
+  stays 18 beats and a buffer word two beats, so the counters, queues and
+  credit of the engine are those of the full width.
+- ``COEF_W`` of ``gb_auto_lanes`` defaults to ``GB_COEF_W`` (36). The
+  network moves whole coefficients, so every lane, stage and swap control
+  stays at the narrower width.
+
+``gb_dma_wr`` and ``gb_auto_lanes`` at their default parameters on commit
+4a16010 were proven equivalent to those of commit bca6abf with Yosys (``equiv_make``,
+``equiv_struct``, ``equiv_simple``, ``equiv_induct`` and
+``equiv_status -assert`` on the flattened unit, with ``gb_ram_1r1w`` as a
+black box and the FIFO memories mapped to flops). The other parameters of the table already
+existed.
+
+``gb_xpose_slice`` keeps its banks in flops when a bank holds at most
+4,096 bits, which at one bit of every coefficient and 16 rows would add
+about 16,000 flops that the full-size slice does not have. Banks of 64
+rows are placed on the same ``fakeram7_64x256`` macro as at full size,
+whose 16 rows use only part of it. ``BEAT_W`` = 64 would put the buffer of
+``gb_dma_wr`` in flops for the same reason, so its form keeps 128-bit
+beats.
 
 Four forms are above 35,000 cells, because nothing smaller keeps them whole.
 No parameter splits a job context of ``gb_seq``, one output lane per quarter
@@ -710,12 +750,10 @@ routing when this revision was recorded.
 Too large to route here
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The units and blocks below are not laid out whole. The first four have no
-layout form at all, because no parameter brings them under about 35,000
-cells and a new lane or width parameter would change their RTL throughout.
-The others are covered by the blocks in the table of layout forms. The cell
-counts are those of synthesis at full size (Results), with the blocks inside
-linked models counted in.
+The units and blocks below are not laid out whole. They are covered by the
+forms in the table of layout forms, except for the lanes of ``gb_twid``,
+which have no form. The cell counts are those of synthesis at full size
+(Results), with the blocks inside linked models counted in.
 
 .. list-table::
    :header-rows: 1
@@ -724,21 +762,22 @@ linked models counted in.
      - cells in synthesis
      - layout
    * - ``gb_dma_wr``
-     - 112,259 flat (``pnr-cells-dma_wr``)
-     - none, because its two 9,216-bit capture registers and the drain
-       multiplexer do not depend on the buffer depth
+     - 112,259 flat (``pnr-cells-dma_wr`` before ``BEAT_W`` was added)
+     - 128-bit beats (``BEAT_W`` = 128), because its two 9,216-bit capture
+       registers and the drain multiplexer scale with the beat width and
+       not with the buffer depth
    * - ``gb_auto``
      - 357,041
-     - ``gb_auto_remap`` only. ``gb_auto_lanes`` holds the 256-lane
-       network, and ``gb_auto_obuf`` is 3,051 cells around 201 RAM macros
+     - its blocks, ``gb_auto_lanes`` with 4-bit coefficients
    * - ``gb_xpose``
      - 486,755
-     - none, because its 128 lanes and buffers are fixed
+     - one ``gb_xpose_slice`` one bit wide, without the bank control of
+       ``gb_xpose``
    * - ``gb_twid``
      - 157,360 with each of its 174 ``gb_modmul`` counted as one cell,
        about 4.3 million flattened
      - ``gb_twid_pow`` with two leaves (``LEAVES`` = 2, ``LEVELS`` = 1,
-       21,599 cells) and ``gb_modmul``. The 128 lanes are fixed
+       21,599 cells) and ``gb_modmul``. The lanes have no form
    * - ``gb_param`` (eight slots)
      - 126,102
      - its blocks
@@ -747,7 +786,7 @@ linked models counted in.
      - one job context
    * - ``gb_dma``
      - 242,342
-     - its blocks, without ``gb_dma_wr``
+     - its blocks, ``gb_dma_wr`` with 128-bit beats
    * - ``gb_kexp`` (24 lanes)
      - 860,812
      - ``gb_kexp_lane``
@@ -767,6 +806,20 @@ linked models counted in.
    * - ``gb_top``
      - the sum of the above
      - its units as above
+
+The lanes of ``gb_twid`` are its 128 ``gb_modmul``, which are laid out as
+``gb_modmul``, and the logic that feeds them: the seed table of four
+contexts (18,432 flops), the pick of each lane's seed by context and shift,
+and the pick register (4,608 flops). A form for that logic would need it
+moved into a block of its own with a parameter for the bits of every
+coefficient that it holds, as ``gb_xpose_slice`` does for the transpose
+buffer. The seed write select and the context and shift selects are the
+same for every bit, so the split would keep the behaviour exactly. Counting
+its flops and 2:1 multiplexers gives about 2,400 cells per coefficient bit,
+so a slice of 12 bits would be near 29,000 cells. That count is an
+estimate, and the block has not been written or synthesized. The bank
+control of ``gb_xpose`` and the logic of ``gb_auto`` outside its three
+blocks are not laid out either.
 
 Gate-level simulation
 ---------------------

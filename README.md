@@ -91,8 +91,7 @@ release and that have not passed here:
   detailed routing was twice lost to memory and time while other work filled
   the machine. A third run, on commit b75be71, was in detailed routing when
   this revision was recorded. The other rows of the layout table have not
-  been run, and gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose and the
-  lanes of gb_twid have no layout form.
+  been run, and the lanes of gb_twid have no layout form.
 - Line and branch coverage on this revision was measured over the unit
   tests of `make test` and `test-top-ks`, without `test-top-ksr` and
   `test-top-rand`, and every unit reached 90 %. Over the same runs 44 of the
@@ -152,16 +151,19 @@ its blocks gb_param_ctrl, gb_param_load, gb_param_check and gb_param_store,
 the last with one slot (`SLOTS` = 1). gb_seq is laid out as one job context,
 gb_seq_ctx (KSR = 1, 37,759 cells), and gb_dma as its limb read engine, key
 port, ciphertext port and scratchpad write arbiter (gb_dma_rd, gb_dma_key,
-gb_dma_ct, gb_dma_spw) at their full buffer depth. gb_spad is laid out as a
+gb_dma_ct, gb_dma_spw) at their full buffer depth and its limb write engine
+gb_dma_wr with 128-bit beats (`BEAT_W` = 128). gb_spad is laid out as a
 bank group of 64 rows (`ROWS` = 64) and a slice one bank wide (`SLICE_W` =
 36). gb_bconv_mac_group has one output lane per quarter (`OUT_LANES` = 1, 4
 of its 8 MAC lanes), and gb_kmac_group and gb_mdown_group have one lane
-(`LANES` = 1, 2 of their 8 multipliers). gb_auto and gb_twid are covered
-only by their blocks gb_auto_remap and gb_twid_pow (two leaves, `LEAVES` =
-2). gb_dma_wr, gb_auto_lanes, gb_auto_obuf and gb_xpose have no layout form
-under 35,000 cells and are only synthesized (Known issues). `make
-pnr-cells-UNIT` prints the cell count of a unit's layout form. The flow is
-described in the Implementation chapter of the user guide.
+(`LANES` = 1, 2 of their 8 multipliers). gb_auto is laid out as its blocks
+gb_auto_remap, gb_auto_obuf (201 RAM macros) and gb_auto_lanes with 4-bit
+coefficients (`COEF_W` = 4), and gb_xpose as one gb_xpose_slice one bit wide
+with banks of 64 rows (`SLICE_W` = 1, `ROW_W` = 6). gb_twid is covered only
+by gb_twid_pow (two leaves, `LEAVES` = 2) and gb_modmul, and its lanes have
+no layout form (Known issues). `make pnr-cells-UNIT` prints the cell count
+of a unit's layout form. The flow is described in the Implementation chapter
+of the user guide.
 
 `bash .ci/run` is the CI entry point and the test command. It checks that the
 tools it needs are on the path (Verilator 5.05x, slang, Yosys with
@@ -305,7 +307,11 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_seq_ctx | full, KSR = 1 | not run |  | | | | | | | `pnr-seq_ctx` |
 | gb_dma_key, gb_dma_ct, gb_dma_spw, gb_dma_rd | full | not run |  | | | | | | | `pnr-dma_key`, `pnr-dma_ct`, `pnr-dma_spw`, `pnr-dma_rd` |
 | gb_kmac_group, gb_mdown_group | LANES = 1 | not run |  | | | | | | | `pnr-kmac_group`, `pnr-mdown_group` |
-| gb_dma_wr, gb_auto_lanes, gb_auto_obuf, gb_xpose | none |  | no layout form under 35,000 cells (Implementation chapter, Layout) | | | | | | |  |
+| gb_auto_obuf | full | not run |  | | | | | | | `pnr-auto_obuf` |
+| gb_xpose_slice | SLICE_W = 1, ROW_W = 6 | not run |  | | | | | | | `pnr-xpose_slice` |
+| gb_auto_lanes | COEF_W = 4 | not run |  | | | | | | | `pnr-auto_lanes` |
+| gb_dma_wr | BEAT_W = 128 | not run |  | | | | | | | `pnr-dma_wr` |
+| the lanes of gb_twid | none |  | no layout form (Implementation chapter, Too large to route here) | | | | | | |  |
 
 The proofs that were run:
 
@@ -487,13 +493,16 @@ report these without failing CI.
   paths has now landed. gb_seq_ctx (37,759 cells),
   gb_bconv_mac_group (36,718) and the one-lane gb_kmac_group and
   gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each run
-  is kept under, because nothing smaller keeps them whole. gb_dma_wr (112,259
-  cells), gb_auto_lanes, gb_auto_obuf (201 RAM macros), gb_xpose and the 128
-  lanes of gb_twid have no parameter that brings them under 35,000 cells and
-  are only synthesized. Earlier gb_cmd attempts stopped in clock tree
-  synthesis, when hold repair hit its buffer limit before the ports were timed
-  against a register clock pin, and in detailed routing, killed by the
-  out-of-memory handler.
+  is kept under, because nothing smaller keeps them whole. The forms of
+  gb_dma_wr (`BEAT_W` = 128), gb_auto_lanes (`COEF_W` = 4), gb_auto_obuf
+  and gb_xpose_slice (`SLICE_W` = 1, `ROW_W` = 6) have not been laid out.
+  The seed table and lane pick of gb_twid, in front of its 128 lane
+  multipliers, have no layout form, because no parameter narrows them. They
+  would need a block of their own with a coefficient bit-slice parameter,
+  as gb_xpose_slice has, and are only synthesized. Earlier gb_cmd attempts
+  stopped in clock tree synthesis, when hold repair hit its buffer limit
+  before the ports were timed against a register clock pin, and in detailed
+  routing, killed by the out-of-memory handler.
 - Mutants: M16 (gb_kmac) survives `test-kmac` and is waived as equivalent by
   argument only. Its sby miter (`dv/mutants/eqy/M16.sby`), which compares two
   copies of gb_kmac with the lane groups and RAMs as stubs and the
