@@ -604,6 +604,38 @@ in the earlier run.
 Results
 -------
 
+A run over the whole of ``make test`` with the two long targets was started
+on commit ba24486, whose RTL and tests are those of de1c067, with
+
+.. code-block:: sh
+
+   make coverage COV_WORKERS=2 COV_TOP_WORKERS=1 COV_LONG="top-cov-long top-cov-rings"
+
+and continued with ``COV_REUSE=1``. It did not finish, so it gives no figure
+for ``make test`` and no count of the test plan's points. No top-level
+coverage build completed. The machine ran a synthesis at raised priority
+beside a layout, a three-thread simulation and other builds (load 26 to 31
+on eight cores), so the compilers of this run, at nice 15, got 2 to 20 % of
+a core each. The KS model of ``test-top-rand`` was stopped after 25 minutes,
+and the KSR model of ``test-top-ksr`` was still in Verilator 12 minutes
+after its memory wait ended. ``test-top-ks``, ``test-top-cov-long`` and
+``test-top-cov-rings`` were not started. Of the unit tests, nine passed on
+their coverage builds, and ``test-ntt``, ``test-seq`` and ``test-spad`` had
+not finished building when the run was stopped. Over the nine, made with
+
+.. code-block:: sh
+
+   make coverage COV_REUSE=1 COV_POINTS=report UNIT_TESTS="auto bconv cmd dma kexp kmac mdown modmul param"
+
+each of their nine units has exactly the figures of the table below, and the
+common blocks reach 5 of 5 lines and 18 of 18 branches, so every unit that
+was measured meets 90 %.
+
+The exclusion of gb_seq_ctx's state default pointed at two lines of the
+release state, which the RTL had moved, and it now names the default arm.
+The gb_seq figure below was made with the old row, so it counts two reachable
+release lines as excluded and the unreachable default as uncovered.
+
 The line and branch figures of this revision were measured on commit
 9edf9a5, whose RTL is that of b75be71, over the twelve unit tests of
 ``make test`` and ``test-top-ks``. Each was built with coverage and run once, and the report was
