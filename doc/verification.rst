@@ -619,24 +619,27 @@ on eight cores), so the compilers of this run, at nice 15, got 2 to 20 % of
 a core each. The KS model of ``test-top-rand`` was stopped after 25 minutes,
 and the KSR model of ``test-top-ksr`` was still in Verilator 12 minutes
 after its memory wait ended. ``test-top-ks``, ``test-top-cov-long`` and
-``test-top-cov-rings`` were not started. Of the unit tests, nine passed on
-their coverage builds, and ``test-ntt``, ``test-seq`` and ``test-spad`` had
-not finished building when the run was stopped. Over the nine, made with
+``test-top-cov-rings`` were not started. The twelve unit tests passed on
+their coverage builds, and over them, reported with
 
 .. code-block:: sh
 
-   make coverage COV_REUSE=1 COV_POINTS=report UNIT_TESTS="auto bconv cmd dma kexp kmac mdown modmul param"
+   make coverage COV_REUSE=1 COV_WORKERS=3 COV_TOP_WORKERS=1 UNIT_TESTS="auto bconv cmd dma kexp kmac mdown modmul ntt param seq spad"
 
-each of their nine units has exactly the figures of the table below, and the
-common blocks reach 5 of 5 lines and 18 of 18 branches, so every unit that
-was measured meets 90 %.
+gb_seq reaches 635 of 649 lines (97.8 %) and 566 of 574 branches (98.6 %)
+from its unit test alone, with the corrected exclusion. The other eleven
+units and the common blocks have exactly the figures of the table below, so
+every unit meets 90 % over the unit tests. The scratchpad testbench hits
+``c_grant_aged`` 41,057 times and ``grant_at_bound`` once, and no other test
+plan point has data from this run.
 
 The exclusion of gb_seq_ctx's state default pointed at two lines of the
 release state, which the RTL had moved, and it now names the default arm.
-The gb_seq figure below was made with the old row, so it counts two reachable
-release lines as excluded and the unreachable default as uncovered.
+The gb_seq figure in the table below was made with the old row, so it
+counts two reachable release lines as excluded and the unreachable default
+as uncovered.
 
-The line and branch figures of this revision were measured on commit
+The figures below were measured on commit
 9edf9a5, whose RTL is that of b75be71, over the twelve unit tests of
 ``make test`` and ``test-top-ks``. Each was built with coverage and run once, and the report was
 made with

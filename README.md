@@ -222,7 +222,7 @@ state of the design than this revision, the row says so.
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` |
 | line and branch coverage per unit, over the twelve unit tests of `make test` and `test-top-ks`, without `test-top-ksr` and `test-top-rand` | at least 98.7 % of lines (gb_seq) and 98.4 % of branches (gb_param) in every unit with the exclusions, and at least 91.7 % of lines (gb_auto) without them, on commit 9edf9a5 (the RTL of b75be71); per unit in the Verification chapter, Results | 90 % | `coverage` |
 | line and branch coverage per unit over all of `make test`, earlier revision | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
-| line and branch coverage per unit, over nine unit tests of `make test` (`auto bconv cmd dma kexp kmac mdown modmul param`) | the same figures for their units as on commit 9edf9a5, 98.4 % of branches (gb_param) and 100 % of lines at the lowest, on commit ba24486 (the RTL of de1c067); `test-ntt`, `test-seq`, `test-spad` and every top-level test did not finish building | 90 % | `coverage` |
+| line and branch coverage per unit, over the twelve unit tests of `make test` without the top-level tests | gb_seq 97.8 % of lines and 98.6 % of branches, every other unit the figures of commit 9edf9a5 (at least 98.4 % of branches, gb_param, and 100 % of lines), on commit ba24486 (the RTL of de1c067); no top-level test finished with coverage | 90 % | `coverage` |
 | test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, and on this revision `test-top-cov-long` | 77 of 100 hit in the earlier run; of its 23 missed points, 21 were hit on this revision, 20 by `test-top-cov-long` (the key port points after the checker fix of commit cd8001e) and `c_grant_aged` by `test-spad`; `c_ring_15` and `c_ring_16` were not, because `test-top-rings` has not been run with coverage. On commit 9edf9a5 the points were not counted again: the unit tests and `test-top-ks` hit 44 of 100, and the other top-level tests were not run with coverage | every point | `coverage`, `test-top-cov-long` |
 | synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases; 10,682 of 10,682 checks on the default KSR = 1 gb_cmd netlist, with the CONFIG value of its parameters); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
@@ -381,7 +381,7 @@ commits are named where a run is older.
 | `test-top-cov-long` (with coverage) | 683bd71 | 8 of 8 pass |
 | `make coverage COV_REUSE=1` over the twelve unit tests of `make test` and `test-top-ks` | 9edf9a5 (the RTL of b75be71) | 12 of 12 unit tests and the 19 tests of `test-top-ks` pass on their coverage builds, every unit at least 98.7 % of lines and 98.4 % of branches with the exclusions, 44 of 100 test plan points hit |
 | `test-top-ksr`, `test-top-rand`, `test-top-cov-long`, `test-top-cov-rings`, `test-top-long-rules`, `test-top-commit-race`, `test-top-corners` with coverage (`COV_LONG`) | b75be71 | not run: the coverage model of `test-top-ks` took 67 minutes to build, with its compilers stopped for about 40 of them while other work held the memory, and the KS build of `test-top-rand` 39 minutes. The KSR builds and the long targets were stopped before they ran, for lack of time |
-| `make coverage COV_WORKERS=2 COV_TOP_WORKERS=1 COV_LONG="top-cov-long top-cov-rings"`, continued with `COV_REUSE=1` | ba24486 (the RTL of de1c067) | not finished, stopped after 75 minutes: 9 of 12 unit tests pass on their coverage builds, `test-ntt`, `test-seq` and `test-spad` were still building, the KS model of `test-top-rand` and the KSR model of `test-top-ksr` were stopped unbuilt at 2 to 20 % of a core each (load 26 to 31), and `test-top-ks`, `test-top-cov-long` and `test-top-cov-rings` were not started. No figure for `make test` and no count of the test plan's points |
+| `make coverage COV_WORKERS=2 COV_TOP_WORKERS=1 COV_LONG="top-cov-long top-cov-rings"`, continued with `COV_REUSE=1` | ba24486 (the RTL of de1c067) | not finished, top-level part stopped after 73 minutes and unit tests finished after 2 hours 26 minutes: 12 of 12 unit tests pass on their coverage builds, the KS model of `test-top-rand` and the KSR model of `test-top-ksr` were stopped unbuilt at 2 to 20 % of a core each (load 26 to 31), and `test-top-ks`, `test-top-cov-long` and `test-top-cov-rings` were not started. No figure for `make test` and no count of the test plan's points |
 | review tests of `test-top-ksr` (`TOP_TESTS`) | 683bd71 | see the Design review chapter, R4 |
 | `make formal` (gb_param, gb_cmd, gb_spad), `test-top-rand-ksr107` | 088ab17, this revision's RTL before the gb_seq region fixes | pass |
 | `test-seq-perf` | 140df8a | pass, figures above |
@@ -600,10 +600,12 @@ report these without failing CI.
   and its run time with coverage has not been measured.
   On commit ba24486 a run over the whole of `make test` with
   `COV_LONG="top-cov-long top-cov-rings"`, one top-level build at a time,
-  was stopped unfinished after 75 minutes. Under a load of 26 to 31 its
+  did not finish its top-level part. Under a load of 26 to 31 its
   compilers got 2 to 20 % of a core, and neither the KS model of
-  `test-top-rand` nor the KSR model of `test-top-ksr` was built. The nine
-  unit tests that finished give the same unit figures as on commit 9edf9a5.
+  `test-top-rand` nor the KSR model of `test-top-ksr` was built, so the
+  KSR build has not been measured with coverage on this revision. The twelve
+  unit tests alone put every unit at 97.8 % of lines and 98.4 % of branches
+  or above.
   The gb_seq_ctx exclusion was found on two reachable lines of the release
   state instead of the state default, which the RTL had moved, and the row
   now names the default arm. The gb_seq figure of commit 9edf9a5 counts those
