@@ -25,7 +25,7 @@ top_build = mkdir -p $(BUILD)/top/$(1) && rm -f $(BUILD)/top/$(1)/Vtb_top && \
 		-f rtl/gb_$(2).f $(if $(wildcard rtl/gb_sva.f),-f rtl/gb_sva.f) \
 		$(if $(wildcard rtl/gb_sva_$(2).f),-f rtl/gb_sva_$(2).f) \
 		-GKSR=$(3) -GSPAD_ROWS=$(4) -GONE_LIMB_RINGS=$(5) \
-		-CFLAGS "$(TOP_TB_INC) -DGB_TB_KSR=$(3) -DGB_TB_SPAD_ROWS=$(4)" \
+		-CFLAGS "$(TOP_TB_INC) -DGB_TB_KSR=$(3) -DGB_TB_SPAD_ROWS=$(4) -DGB_TB_ONE_LIMB_RINGS=$(5)" \
 		-Mdir $(BUILD)/top/$(1) -o Vtb_top \
 		$(addprefix $(CURDIR)/,$(TOP_TB_SRC) $(TOP_MODEL_SRC))
 

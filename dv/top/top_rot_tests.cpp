@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 #include <random>
 
 #include "top_util.h"
@@ -11,6 +12,83 @@ namespace gbtb {
 namespace {
 
 constexpr double kUc6CycleShare = 0.55;
+
+#ifndef GB_TB_ONE_LIMB_RINGS
+#define GB_TB_ONE_LIMB_RINGS 0
+#endif
+
+// Buffer plan of a ROT job, valid while the other context holds at most half of the
+// scratchpad. The region is given only for a resident c0, whose rings are the deepest.
+struct RotPlan {
+  int64_t lines_per_limb = 0, footprint = 0, region = 0;
+  bool kept = false, two_pairs = false, resident = false;
+};
+
+RotPlan rot_plan(const Env& env, int logn, int l, int dnum, int k, int rots) {
+  RotPlan p;
+  const int64_t limbs = l + 1;
+  const int64_t alpha = (limbs + dnum - 1) / dnum;
+  const int64_t beta = (limbs + alpha - 1) / alpha;
+  p.lines_per_limb = (int64_t(1) << logn) / gbm::kLineCoefs;
+  p.footprint = gbm::footprint_limbs(true, l, int(alpha), k, rots);
+  const int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
+  const bool over_half = 2 * p.footprint * p.lines_per_limb > capacity;
+  auto fits = [&](int64_t region) {
+    const int64_t lines = region * p.lines_per_limb;
+    return lines <= capacity && (over_half || 2 * lines <= capacity);
+  };
+
+  // Kept digits, then the second pair, then the deepest rings with c0 resident
+  const int64_t ring_limbs = GB_TB_ONE_LIMB_RINGS ? 0 : 20;
+  const int64_t kept = beta * (limbs + k) - limbs;
+  const int64_t pair = 2 * (limbs + k);
+  p.kept = rots > 1 && fits(p.footprint + kept + ring_limbs) &&
+           p.footprint + kept + ring_limbs <= 511;
+  p.two_pairs = p.kept && fits(p.footprint + kept + pair + ring_limbs) &&
+                p.footprint + kept + pair <= 445;
+  const int64_t resident = p.footprint + kept + pair + 88 + limbs;
+  p.resident = p.two_pairs && !GB_TB_ONE_LIMB_RINGS && fits(resident) && resident <= 511;
+  if (p.resident) p.region = resident;
+  return p;
+}
+
+RotPlan rot_plan(const Env& env, const gbm::Image& img, const gbm::Desc& d) {
+  return rot_plan(env, img.logn, d.level, img.keyset[d.keyset].dnum, img.np, d.rots);
+}
+
+// Ciphertext port reads of a ROT job's c0
+size_t watch_c0(Env& env, const gbm::Image& img, const gbm::Desc& d) {
+  return env.ct.add_read_watch(d.c0, d.c0 + uint64_t(d.level + 1) * gbm::limb_bytes(img.logn));
+}
+
+// Check the c0 reads of a job against its plan and return whether they show c0 resident. A
+// resident c0 is read whole in pass 0 and never again, so a job that wrote an output has read
+// it exactly once. Without residency every pass fetches c0 again, so only a job that wrote two
+// outputs tells the two plans apart.
+bool check_c0(Env& env, const gbm::Image& img, const gbm::Desc& d, size_t watch,
+              const gbm::Record& rec, const std::string& what) {
+  const RotPlan plan = rot_plan(env, img, d);
+  const uint64_t once = uint64_t(d.level + 1) * gbm::limb_bytes(img.logn) / 64;
+  const uint64_t beats = env.ct.read_watches[watch].beats;
+  std::printf("  %s: %llu c0 read beats, %llu in one read of c0; c0 is %sresident by the plan\n",
+              what.c_str(), (unsigned long long)beats, (unsigned long long)once,
+              plan.resident ? "" : "not ");
+  std::fflush(stdout);
+  if (!plan.resident) return false;
+  if (rec.rots_done == 0) {
+    expect(env, beats <= once, what + ": c0 read more than once with c0 resident");
+    return false;
+  }
+  expect_eq(env, beats, once, what + ": c0 read beats with c0 resident");
+  return rec.rots_done >= 2 && beats == once;
+}
+
+// With +expect_resident=1 a test fails unless one of its jobs showed c0 resident
+void expect_resident_seen(Env& env, int jobs) {
+  progress("%llu jobs showed c0 resident on the ciphertext port", jobs);
+  if (plusarg_u64(env, "expect_resident", 0))
+    expect(env, jobs > 0, "no job of the test showed c0 resident, which +expect_resident asks for");
+}
 
 // Check that outputs from `first` on still hold the fill pattern
 void expect_untouched(Env& env, const gbm::Desc& d, int first, const std::string& what) {
@@ -271,6 +349,7 @@ void test_rot_key_error(Env& env) {
   // Key set 4, digit 1, basis limb 2
   const uint64_t bad = img.keyset[4].b_base + (1 * uint64_t(img.basis()) + 2) * lb;
   uint32_t tag = 0xF1;
+  int resident = 0;
   for (uint32_t resp : {GB_RESP_SLVERR, GB_RESP_DECERR}) {
     env.key0.clear_errors();
     env.key1.clear_errors();
@@ -280,6 +359,7 @@ void test_rot_key_error(Env& env) {
     env.emap.add_read(gbm::PORT_KEY0, bad, lb, uint8_t(resp));
     uint64_t errors = env.key0.error_bursts + env.key1.error_bursts;
     gbm::Desc d = rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng);
+    const size_t c0 = watch_c0(env, img, d);
     uint32_t index = env.enqueue(0, d);
     expect_eq(env, env.expected(0, index).rec.rots_done, 4, "model ROTS_DONE");
     env.doorbell(0);
@@ -294,14 +374,125 @@ void test_rot_key_error(Env& env) {
     expect(env, ((r.detail >> 2) & 3) == 1 || ((r.detail >> 2) & 3) == 2, "DETAIL port is not a key port");
     expect(env, env.key0.error_bursts + env.key1.error_bursts > errors, "no error was injected");
     expect_untouched(env, d, 4, "after the key error");
+    resident += check_c0(env, img, d, c0, r, "job with the key error");
   }
 
   env.key0.clear_errors();
   env.key1.clear_errors();
   env.emap.clear();
-  SeenRecord s = run_one(env, 0, rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng),
-                                "the next job on the queue");
+  const gbm::Desc next = rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng);
+  const size_t c0 = watch_c0(env, img, next);
+  SeenRecord s = run_one(env, 0, next, "the next job on the queue");
   expect_eq(env, s.rec.status, gbm::ST_OK, "status of the next job");
+  resident += check_c0(env, img, next, c0, s.rec, "the next job");
+  expect_resident_seen(env, resident);
+}
+
+// Shape of a job: N = 2^logn, nq Q and np P primes, dnum and level l
+struct Shape {
+  int logn, nq, np, dnum, l;
+};
+
+// The aborted R = 8 job of an abort test and the KS job after it that fits the scratchpad
+// alone but not beside the aborted job's region, so that it is placed only once that region
+// is freed. The region counted is the footprint, or with c0 resident the whole region of the
+// buffer plan, which the test confirms on the ciphertext port.
+struct AbortShapes {
+  bool found = false;
+  Shape victim{}, big{};
+  int64_t victim_lines = 0, big_lines = 0, capacity = 0;
+};
+
+AbortShapes abort_shapes(const Env& env) {
+  // On the 4 MiB build the first pair holds. On the full scratchpad no job fits beside the
+  // first victim's region alone, so the larger victim and the largest KS job are taken.
+  const Shape victims[] = {{12, 4, 2, 2, 3}, {12, 24, 8, 3, 23}};
+  const Shape bigs[] = {{13, 12, 12, 1, 11}, {16, 48, 12, 4, 47}};
+  AbortShapes a;
+  a.capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
+  for (const Shape& v : victims) {
+    const RotPlan plan = rot_plan(env, v.logn, v.l, v.dnum, v.np, 8);
+    const int64_t victim_lines = (plan.resident ? plan.region : plan.footprint) * plan.lines_per_limb;
+    for (const Shape& b : bigs) {
+      const int alpha = (b.l + b.dnum) / b.dnum;
+      const int64_t big_lines = gbm::footprint_limbs(false, b.l, alpha, b.np, 1) *
+                                ((int64_t(1) << b.logn) / gbm::kLineCoefs);
+      if (big_lines > a.capacity || big_lines + victim_lines <= a.capacity) continue;
+      a.found = true;
+      a.victim = v;
+      a.big = b;
+      a.victim_lines = victim_lines;
+      a.big_lines = big_lines;
+      return a;
+    }
+  }
+  return a;
+}
+
+// Choose the shapes of an abort test and print them
+AbortShapes choose_abort_shapes(Env& env) {
+  const AbortShapes a = abort_shapes(env);
+  expect(env, a.found, "no pair of job shapes lets a later job show that the aborted job's "
+                       "region was freed at this scratchpad depth");
+  if (!a.found) return a;
+  progress("aborted job N = 2^%llu, l+1 = %llu, K = %llu", a.victim.logn, a.victim.l + 1,
+           a.victim.np);
+  progress("large job N = 2^%llu, l+1 = %llu, K = %llu", a.big.logn, a.big.l + 1, a.big.np);
+  progress("large job takes %llu of %llu lines, the aborted job's region at least %llu",
+           a.big_lines, a.capacity, a.victim_lines);
+  return a;
+}
+
+// Run the job that needs the aborted job's region on queue 2 and slot 2. A job at N = 2^13
+// runs whole. A larger one would take millions of cycles, so it is aborted once its first
+// input read shows that it was placed, and the N = 2^13 job then runs whole on queue 3.
+void run_after_abort(Env& env, const AbortShapes& a, uint32_t tag, uint64_t seed,
+                     std::mt19937_64& rng) {
+  const Shape small = {13, 12, 12, 1, 11};
+  int queue = 2, slot = 2;
+  if (a.big.logn != small.logn) {
+    progress("building an image at N = 2^%llu without key data", a.big.logn);
+    gbm::Image big = make_image(env, a.big.logn, a.big.nq, a.big.np, {{a.big.dnum, a.big.l}},
+                                seed + 100, false);
+    load_ok(env, queue, slot, big, tag + 8);
+    gbm::Desc d = ks_desc(env, big, slot, 0, a.big.l, true, false, tag + 9, rng);
+    const uint64_t input_bytes = uint64_t(a.big.l + 1) * gbm::limb_bytes(big.logn);
+    const size_t request = env.ct.add_request_watch(d.input, d.input + input_bytes);
+    const size_t n = env.records.size();
+    env.enqueue_unchecked(queue, d);
+    env.doorbell(queue);
+    const uint64_t bell = env.cycle;
+
+    // Abort once the first input read is requested, or after the limit
+    const bool placed = step_until(
+        env, [&] { return env.ct.request_watches[request].beats > 0 || env.records.size() > n; },
+        200000);
+    const bool requested = env.ct.request_watches[request].beats > 0;
+    if (requested)
+      progress("large job placed: first input read %llu cycles after the doorbell",
+               env.ct.request_watches[request].first_cycle - bell);
+    expect(env, placed && requested,
+           "the job that needs the aborted job's region was not placed within 200,000 cycles");
+    env.queue_ctrl(queue, GB_QCTRL_ABORT);
+    env.wait_records(n + 1);
+    const gbm::Record& r = env.records.back().rec;
+    progress("large job: status %llu, START to END %llu cycles", r.status,
+             env.records.back().end - env.records.back().start);
+    expect_eq(env, r.status, gbm::ST_ABORTED, "status of the aborted large job");
+    expect_eq(env, r.host_tag, tag + 9, "HOST_TAG of the aborted large job");
+    expect(env, step_until(env, [&] { return queue_state(env, queue) == GB_QST_PAUSED; }, 200000, 50),
+           "queue 2 did not pause after the abort of the large job");
+    expect_eq(env, slot_refs(env, slot), 0, "slot 2 references left after the large job");
+    queue = 3;
+    slot = 3;
+  }
+
+  progress("building a relinearization key for the N = 2^13 job");
+  gbm::Image img = make_image(env, small.logn, small.nq, small.np, {{small.dnum, small.l}}, seed);
+  load_ok(env, queue, slot, img, tag);
+  SeenRecord s = run_one(env, queue, ks_desc(env, img, slot, 0, small.l, true, true, tag + 1, rng),
+                         "whole-scratchpad job after the abort");
+  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
 }
 
 // Abort mid-rotation on one queue beside a KS job on another, then a job that needs the
@@ -310,20 +501,25 @@ void test_rot_abort(Env& env) {
   env.set_deadline(3 * kQuickBudget);
   std::mt19937_64 rng(env.seed + 15);
   standard_setup(env);
+  const AbortShapes shapes = choose_abort_shapes(env);
+  if (!shapes.found) return;
+  const Shape& v = shapes.victim;
   progress("building eight rotation key sets and a relinearization key");
-  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 95);
+  gbm::Image img = rot_image(env, v.logn, v.nq, v.np, v.dnum, v.l, galois_elements(v.logn, 8), 95);
   load_ok(env, 0, 0, img, 0x100);
   gbm::Image relin = make_image(env, 12, 4, 2, {{2, 3}}, 96);
   load_ok(env, 1, 1, relin, 0x101);
 
   size_t n = env.records.size();
-  gbm::Desc victim_desc = rot_desc(env, img, 0, 0, 8, 3, true, 0x102, rng);
+  gbm::Desc victim_desc = rot_desc(env, img, 0, 0, 8, v.l, true, 0x102, rng);
+  const size_t c0 = watch_c0(env, img, victim_desc);
   uint32_t victim = env.submit(0, victim_desc);
   env.expected(0, victim).check_fields = false;
   env.submit(1, ks_desc(env, relin, 1, 0, 3, true, true, 0x103, rng));
 
   // Abort once the third rotation's output has started to land
-  const uint64_t out_beats = 6 * gbm::limb_bytes(img.logn) / 64;
+  const uint64_t out_bytes = 2 * uint64_t(v.l) * gbm::limb_bytes(img.logn);
+  const uint64_t out_beats = out_bytes / 64;
   size_t watch = env.ct.add_watch(victim_desc.dest, victim_desc.dest + 8 * victim_desc.stride);
   auto victim_done = [&] {
     for (size_t i = n; i < env.records.size(); i++)
@@ -336,6 +532,7 @@ void test_rot_abort(Env& env) {
   progress("abort written at cycle %llu, %llu output beats of the rotation job written",
            env.cycle, env.ct.watch(watch).beats);
   env.wait_records(n + 2);
+  int resident = 0;
   for (size_t i = n; i < n + 2; i++) {
     const gbm::Record& r = env.records[i].rec;
     if (r.queue != 0) continue;
@@ -343,8 +540,8 @@ void test_rot_abort(Env& env) {
     expect_eq(env, r.status, gbm::ST_ABORTED, "status of the aborted job");
     expect_eq(env, r.host_tag, 0x102, "HOST_TAG of the aborted job");
     expect(env, r.rots_done < 8, "ROTS_DONE of the aborted job counts every output");
+    resident += check_c0(env, img, victim_desc, c0, r, "aborted job");
     // Outputs that the record counts as written are whole
-    uint64_t out_bytes = 6 * gbm::limb_bytes(img.logn);
     for (int k = 0; k < r.rots_done && k < 8; k++) {
       std::string why;
       if (!env.compare_range(victim_desc.dest + k * victim_desc.stride, out_bytes, &why))
@@ -355,21 +552,9 @@ void test_rot_abort(Env& env) {
   uint32_t st = env.csr_read(GB_REG_P(0, GB_P_STATE));
   expect_eq(env, st & (GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK), 0,
             "slot references left after the abort");
+  expect_resident_seen(env, resident);
 
-  // N = 2^13, l+1 = 12, K = 12, dnum = 1 leaves less room than the aborted job's minimum
-  const int64_t big_lines = gbm::footprint_limbs(false, 11, 12, 12, 1) * 32;
-  const int64_t victim_lines = gbm::footprint_limbs(true, 3, 2, 2, 8) * 16;
-  const int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
-  progress("large job takes %llu of %llu lines, the aborted one at least %llu", big_lines,
-           capacity, victim_lines);
-  expect(env, big_lines <= capacity && big_lines + victim_lines > capacity,
-         "the large job does not need the aborted job's region");
-  progress("building a relinearization key for the large job");
-  gbm::Image big = make_image(env, 13, 12, 12, {{1, 11}}, 97);
-  load_ok(env, 2, 2, big, 0x104);
-  SeenRecord s = run_one(env, 2, ks_desc(env, big, 2, 0, 11, true, true, 0x105, rng),
-                         "whole-scratchpad job after the abort");
-  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
+  run_after_abort(env, shapes, 0x104, 97, rng);
 }
 
 // Rotation jobs of several shapes on four queues at once, beside KS jobs: a short last digit,
@@ -391,20 +576,32 @@ void test_rot_mixed(Env& env) {
   load_ok(env, 0, 0, img, 0x150);
 
   size_t n = env.records.size();
-  env.enqueue(0, rot_desc(env, img, 0, 0, 4, 6, true, 0x151, rng));
-  env.enqueue(1, rot_desc(env, img, 0, 4, 4, 3, false, 0x152, rng));
-  env.enqueue(2, rot_desc(env, img, 0, 8, 2, 1, true, 0x153, rng));
+  std::map<uint32_t, std::pair<gbm::Desc, size_t>> rot_jobs;
+  auto enqueue_rot = [&](int q, const gbm::Desc& d) {
+    rot_jobs[d.host_tag] = {d, watch_c0(env, img, d)};
+    env.enqueue(q, d);
+  };
+  enqueue_rot(0, rot_desc(env, img, 0, 0, 4, 6, true, 0x151, rng));
+  enqueue_rot(1, rot_desc(env, img, 0, 4, 4, 3, false, 0x152, rng));
+  enqueue_rot(2, rot_desc(env, img, 0, 8, 2, 1, true, 0x153, rng));
   env.enqueue(3, ks_desc(env, img, 0, 0, 6, true, true, 0x154, rng));
-  env.enqueue(3, rot_desc(env, img, 0, 1, 2, 6, false, 0x155, rng));
+  enqueue_rot(3, rot_desc(env, img, 0, 1, 2, 6, false, 0x155, rng));
   env.enqueue(2, ks_desc(env, img, 0, 5, 3, false, false, 0x156, rng));
-  env.enqueue(1, rot_desc(env, img, 0, 6, 1, 3, true, 0x157, rng));
+  enqueue_rot(1, rot_desc(env, img, 0, 6, 1, 3, true, 0x157, rng));
   for (int q = 0; q < 4; q++) env.doorbell(q);
   uint64_t c = env.cycle;
   env.wait_records(n + 7);
   progress("seven jobs on four queues in %llu cycles", env.cycle - c);
-  for (size_t i = n; i < env.records.size(); i++)
-    progress("tag %#llx: status %llu ROTS_DONE %llu", env.records[i].rec.host_tag,
-             env.records[i].rec.status, env.records[i].rec.rots_done);
+  int resident = 0;
+  for (size_t i = n; i < env.records.size(); i++) {
+    const gbm::Record& r = env.records[i].rec;
+    progress("tag %#llx: status %llu ROTS_DONE %llu", r.host_tag, r.status, r.rots_done);
+    auto it = rot_jobs.find(r.host_tag);
+    if (it != rot_jobs.end())
+      resident += check_c0(env, img, it->second.first, it->second.second, r,
+                           "tag " + hex(r.host_tag));
+  }
+  expect_resident_seen(env, resident);
 }
 
 // Read errors on the input and c0 of a rotation job, and write errors in its outputs
@@ -421,6 +618,13 @@ void test_rot_errors(Env& env) {
     env.ct.clear_errors();
     env.emap.clear();
   };
+  int resident = 0;
+  auto run = [&](const gbm::Desc& d, const char* what) {
+    const size_t c0 = watch_c0(env, img, d);
+    SeenRecord s = run_one(env, 0, d, what);
+    resident += check_c0(env, img, d, c0, s.rec, what);
+    return s;
+  };
   auto check = [&](const SeenRecord& s, uint8_t status, int rots_done, const char* what) {
     expect_eq(env, s.rec.status, status, std::string(what) + ": status");
     expect_eq(env, s.rec.rots_done, rots_done, std::string(what) + ": ROTS_DONE");
@@ -431,7 +635,7 @@ void test_rot_errors(Env& env) {
   uint64_t bad = d.input + 3 * lb;
   env.ct.add_error({bad, bad + lb, GB_RESP_SLVERR, true, false, -1});
   env.emap.add_read(gbm::PORT_CT, bad, lb, gbm::RESP_SLVERR);
-  check(run_one(env, 0, d, "SLVERR on the input"), gbm::ST_MEM_ERROR, 0, "input read error");
+  check(run(d, "SLVERR on the input"), gbm::ST_MEM_ERROR, 0, "input read error");
   expect_untouched(env, d, 0, "after the input read error");
   clear();
 
@@ -440,7 +644,7 @@ void test_rot_errors(Env& env) {
   bad = d.c0 + lb;
   env.ct.add_error({bad, bad + lb, GB_RESP_DECERR, true, false, -1});
   env.emap.add_read(gbm::PORT_CT, bad, lb, gbm::RESP_DECERR);
-  check(run_one(env, 0, d, "DECERR on c0"), gbm::ST_MEM_ERROR, 0, "c0 read error");
+  check(run(d, "DECERR on c0"), gbm::ST_MEM_ERROR, 0, "c0 read error");
   expect_untouched(env, d, 0, "after the c0 read error");
   clear();
 
@@ -449,12 +653,13 @@ void test_rot_errors(Env& env) {
   bad = d.dest + d.stride + 4 * lb;
   env.ct.add_error({bad, bad + lb, GB_RESP_SLVERR, false, true, -1});
   env.emap.add_write(bad, lb, gbm::RESP_SLVERR);
-  check(run_one(env, 0, d, "SLVERR writing output 1"), gbm::ST_WRITE_ERROR, 1, "write error");
+  check(run(d, "SLVERR writing output 1"), gbm::ST_WRITE_ERROR, 1, "write error");
   clear();
 
   // The queue goes on
-  check(run_one(env, 0, rot_desc(env, img, 0, 0, 4, 3, true, 0x164, rng), "the next job"),
-        gbm::ST_OK, 4, "next job");
+  check(run(rot_desc(env, img, 0, 0, 4, 3, true, 0x164, rng), "the next job"), gbm::ST_OK, 4,
+        "next job");
+  expect_resident_seen(env, resident);
 }
 
 // A key b read error in pass r+2 of eight, placed where pass r is in its ModDown and pass r+1
@@ -479,6 +684,7 @@ void test_rot_key_error_ahead(Env& env) {
   const Case cases[] = {{&env.key1, gbm::PORT_KEY1, GB_RESP_SLVERR, "SLVERR on key port 1"},
                         {&env.key0, gbm::PORT_KEY0, GB_RESP_DECERR, "DECERR on key port 0"}};
   uint32_t tag = 0x171;
+  int resident = 0;
   for (const Case& c : cases) {
     // Fail the first burst of key set r+2 on the chosen port. Both key ports are assumed to
     // carry limbs of every pass, so some limb of the pass meets the error.
@@ -494,6 +700,7 @@ void test_rot_key_error_ahead(Env& env) {
 
     gbm::Desc d = rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng);
     std::vector<PassWatch> passes = watch_passes(env, img, d);
+    const size_t c0 = watch_c0(env, img, d);
     size_t n = env.records.size();
     uint32_t index = env.enqueue(0, d);
     expect_eq(env, env.expected(0, index).rec.status, gbm::ST_MEM_ERROR, "model status");
@@ -540,14 +747,18 @@ void test_rot_key_error_ahead(Env& env) {
               std::string(c.name) + ": DETAIL");
     expect(env, c.port->error_bursts > errors, std::string(c.name) + ": no error was injected");
     expect_untouched(env, d, bad_pass, c.name);
+    resident += check_c0(env, img, d, c0, rec, c.name);
   }
 
   env.key0.clear_errors();
   env.key1.clear_errors();
   env.emap.clear();
-  SeenRecord s = run_one(env, 0, rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng),
-                         "the next job on the queue");
+  const gbm::Desc next = rot_desc(env, img, 0, 0, 8, 3, true, tag++, rng);
+  const size_t c0 = watch_c0(env, img, next);
+  SeenRecord s = run_one(env, 0, next, "the next job on the queue");
   expect_eq(env, s.rec.status, gbm::ST_OK, "status of the next job");
+  resident += check_c0(env, img, next, c0, s.rec, "the next job");
+  expect_resident_seen(env, resident);
 }
 
 // Abort a rotation job while its key traffic runs two passes ahead of its key inner product,
@@ -556,8 +767,11 @@ void test_rot_abort_ahead(Env& env) {
   env.set_deadline(4 * kQuickBudget);
   std::mt19937_64 rng(env.seed + 23);
   standard_setup(env);
+  const AbortShapes shapes = choose_abort_shapes(env);
+  if (!shapes.found) return;
+  const Shape& v = shapes.victim;
   progress("building eight rotation key sets and a relinearization key");
-  gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 104);
+  gbm::Image img = rot_image(env, v.logn, v.nq, v.np, v.dnum, v.l, galois_elements(v.logn, 8), 104);
   load_ok(env, 0, 0, img, 0x180);
   gbm::Image relin = make_image(env, 12, 4, 2, {{2, 3}}, 105);
   load_ok(env, 1, 1, relin, 0x181);
@@ -565,8 +779,9 @@ void test_rot_abort_ahead(Env& env) {
   const int r = 2;
 
   size_t n = env.records.size();
-  gbm::Desc victim_desc = rot_desc(env, img, 0, 0, 8, 3, true, 0x182, rng);
+  gbm::Desc victim_desc = rot_desc(env, img, 0, 0, 8, v.l, true, 0x182, rng);
   std::vector<PassWatch> passes = watch_passes(env, img, victim_desc);
+  const size_t c0 = watch_c0(env, img, victim_desc);
   const uint64_t bell = env.cycle;
   uint32_t victim = env.submit(0, victim_desc);
   env.expected(0, victim).check_fields = false;
@@ -603,6 +818,7 @@ void test_rot_abort_ahead(Env& env) {
   std::fflush(stdout);
 
   env.wait_records(n + 2);
+  int resident = 0;
   for (size_t i = n; i < n + 2; i++) {
     const gbm::Record& rec = env.records[i].rec;
     if (rec.queue != 0) continue;
@@ -610,9 +826,10 @@ void test_rot_abort_ahead(Env& env) {
                 rec.detail);
     expect_eq(env, rec.status, gbm::ST_ABORTED, "status of the aborted job");
     expect_eq(env, rec.host_tag, 0x182, "HOST_TAG of the aborted job");
+    resident += check_c0(env, img, victim_desc, c0, rec, "aborted job");
 
     // Every output is whole and exact, untouched, or partly written; ROTS_DONE counts the whole
-    const uint64_t out_bytes = 6 * lb;
+    const uint64_t out_bytes = 2 * uint64_t(v.l) * lb;
     int whole = 0, partial = 0;
     for (int k = 0; k < 8; k++) {
       const uint64_t a = victim_desc.dest + k * victim_desc.stride;
@@ -639,19 +856,9 @@ void test_rot_abort_ahead(Env& env) {
          "queue 0 did not pause after the abort");
   expect_eq(env, slot_refs(env, 0), 0, "slot 0 references left after the abort");
   expect_eq(env, slot_refs(env, 1), 0, "slot 1 references left after the KS job");
+  expect_resident_seen(env, resident);
 
-  // N = 2^13, l+1 = 12, K = 12, dnum = 1 leaves less room than the aborted job's minimum
-  const int64_t big_lines = gbm::footprint_limbs(false, 11, 12, 12, 1) * 32;
-  const int64_t victim_lines = gbm::footprint_limbs(true, 3, 2, 2, 8) * 16;
-  const int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
-  expect(env, big_lines <= capacity && big_lines + victim_lines > capacity,
-         "the large job does not need the aborted job's region");
-  progress("building a relinearization key for the whole-scratchpad job");
-  gbm::Image big = make_image(env, 13, 12, 12, {{1, 11}}, 106);
-  load_ok(env, 2, 2, big, 0x184);
-  SeenRecord s = run_one(env, 2, ks_desc(env, big, 2, 0, 11, true, true, 0x185, rng),
-                         "whole-scratchpad job after the abort");
-  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
+  run_after_abort(env, shapes, 0x184, 106, rng);
 }
 
 // A rotation job that cannot keep its extended digits: N = 2^12, l+1 = 48, K = 12 on the
