@@ -1221,16 +1221,11 @@ about 5,300 cycles late, behind the c reads of pass 0.
 A resident c0 needs two accumulator pairs and the deepest rings, which no
 rotation job can take on the 4 MiB scratchpad (Design review chapter), so
 ``make test-seq`` and the quick top-level suite never run a resident c0. It
-runs in ``make test-seq-perf`` and ``make test-top-uc6``, and no make target
-runs a read error or abort case with it. The top-level rotation tests were
-run once on the full-scratchpad build of ``make test-top-uc6``
-(``build/top/ksr_full/Vtb_top +tests=NAME``, commit 093d7b3), where their
-jobs with R > 1 hold c0 resident. ``top_rot_key_error``, ``top_rot_mixed``,
-``top_rot_errors`` (DECERR on c0 among them) and ``top_rot_key_error_ahead``
-pass. ``top_rot_abort`` and ``top_rot_abort_ahead`` end their aborted jobs
-as specified and fail only their check that the scratchpad leaves no room
-for the following large job beside the aborted one, which holds on the
-4 MiB build alone.
+runs in ``make test-seq-perf``, ``make test-top-uc6`` and ``make
+test-top-resident``. The last runs the top-level rotation error and abort
+tests on the full scratchpad, where their jobs with R > 1 hold c0 resident,
+and checks on the ciphertext port that c0 is read only once (Verification
+chapter, Rotation jobs with a resident c0).
 
 A ROT job that cannot keep its digits still runs its rotations one after
 another with one pair. Without a resident c0, the bound checker checks the

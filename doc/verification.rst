@@ -85,6 +85,81 @@ preceded by a build. A run resumed at cycle 60,000 of ``top_rot_n16_r8`` and
 stopped at cycle 80,000 left the same design state and the same harness
 state as a run that went through without a stop.
 
+Rotation jobs with a resident c0
+--------------------------------
+
+A rotation job keeps c0 resident only with two accumulator pairs and the
+deepest rings, which no job gets on the 4 MiB scratchpad. ``make
+test-top-resident`` therefore runs the rotation error and abort tests on the
+full-scratchpad build (``ksr_full``): ``top_rot_key_error``,
+``top_rot_mixed``, ``top_rot_errors``, ``top_rot_key_error_ahead``,
+``top_rot_abort`` and ``top_rot_abort_ahead``. On the 4 MiB builds the same
+tests run in ``make test-top-ksr`` without a resident c0.
+
+Each test works out from the buffer plan of the Sequencer chapter whether a
+job keeps c0 resident, and counts the job's c0 read beats on the ciphertext
+port. A resident c0 is read once, in pass 0. A job that wrote an output must
+therefore have read c0 exactly once, and a job that wrote none at most once.
+Without residency every pass fetches c0 again, so only a job that wrote two
+outputs tells the two plans apart. With ``+expect_resident=1``, which the
+target sets, a test fails unless one of its jobs wrote two outputs and read
+c0 once.
+
+The abort tests follow the aborted job with a job that fits the scratchpad
+only once the aborted job's region has been freed. On the 4 MiB build this
+is a KS job at N = 2^13 with l+1 = 12, K = 12 and dnum = 1 (3,232 of 3,648
+lines), after an aborted job whose footprint alone is 464 lines. On the full
+scratchpad the same aborted job holds 141 limbs (2,256 lines) with c0
+resident, and the footprint of every legal job fits beside that. There the
+aborted job therefore takes the shape of use case 6 at N = 2^12
+(l+1 = 24, K = 8, dnum = 3), whose region with c0 resident is 367 limbs
+(5,872 lines), and the later job is the largest KS job (N = 2^16,
+l+1 = 48, K = 12, dnum = 4, 53,504 of 58,368 lines). That job would run for
+millions of cycles, so the test aborts it once its first input read shows
+that it was placed, and the N = 2^13 job then runs whole on another queue.
+A test fails when no pair of shapes makes the freed region visible at its
+build's ``SPAD_ROWS``.
+
+``make test-top-resident`` passed on commit 9d65060 with ``TOP_SEED`` = 1,
+all six tests bit-exact in 610,448 cycles. Every job that the plan made
+resident read c0 at most once, and 13 jobs wrote two or more outputs after
+a single read of c0. A run with seed 2 was stopped in its first test for
+lack of CPU time on the shared machine and is no result. The abort in
+``top_rot_abort_ahead`` came at output 2's first write beat with key set 3
+requested and key set 4 not, so the key traffic ran one pass ahead, not two,
+when the resident job was aborted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cycles
+     - jobs that read c0 once over two or more outputs
+   * - ``top_rot_key_error``
+     - 84,386
+     - 3 of 3 (both key error jobs with ROTS_DONE = 4, and the next job)
+   * - ``top_rot_abort``
+     - 141,641
+     - 1 (the aborted job, ROTS_DONE = 2)
+   * - ``top_rot_mixed``
+     - 100,353
+     - 4 of the 5 rotation jobs (the fifth has R = 1 and keeps no c0)
+   * - ``top_rot_errors``
+     - 49,379
+     - 1 (the next job). The input and c0 read errors end with
+       ROTS_DONE = 0 and the write error with ROTS_DONE = 1, which cannot
+       show residency.
+   * - ``top_rot_key_error_ahead``
+     - 93,026
+     - 3 of 3
+   * - ``top_rot_abort_ahead``
+     - 141,663
+     - 1 (the aborted job, ROTS_DONE = 2)
+
+In both abort tests the largest KS job was placed 105 and 323 cycles after
+its doorbell, aborted with status ABORTED, and the N = 2^13 job after it
+ended with OK and exact outputs.
+
 Port and register probes
 ------------------------
 

@@ -135,6 +135,7 @@ results, and every miss, waiver and run not made is in Known issues.
 | `make test-top-rand-long`, `make test-top-long-rules` | the random soak over 24 seeds of 100 descriptors, and the launch-limit, rotation-range and status-ring rules |
 | `make test-top-probe` | the port and register probes of the Verification chapter on the 4 MiB build of every build in `PROBE_BUILDS` (default `BUILDS`), not in `make test` |
 | `make test-top-rot-long` | the largest rotation jobs, a job that repeats its ModUp, and rotations with one-limb rings |
+| `make test-top-resident` | the rotation error and abort tests on the full-scratchpad build (`ksr_full`), where their jobs with R > 1 keep c0 resident; each test fails unless one of its jobs wrote two outputs and read c0 only once on the ciphertext port; not in `make test` |
 | `make test-top-rot-n16-r8` | `top_rot_n16_r8` alone on a savable build of the full scratchpad (`ROT_THREADS` Verilator threads, default 1), which writes a checkpoint to `build/rot-n16-r8/latest` when the job is launched, every `ROT_CKPT_MINUTES` (default 20) and on SIGUSR1, and on SIGTERM writes one and stops; `make test-top-rot-n16-r8 RESUME=1` continues from the latest checkpoint with the binary that wrote it, and the outputs are compared bit for bit with the model when the record arrives |
 | `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long`, `make test-seq-perf` | longer unit and model runs |
 | `make synth-UNIT`, `make synth` | synthesis and slow-corner timing of one unit (`SYN_PARAMS` reduces its lane count), or of the full-size gb_top |
@@ -327,6 +328,7 @@ commits are named where a run is older.
 
 | target | revision | result |
 | --- | --- | --- |
+| `test-top-resident` (`TOP_SEED=1`) | 9d65060 | 6 of 6 pass bit-exactly (610,448 cycles, about 38 minutes after a 27-minute build); 13 jobs wrote two or more outputs after one read of c0, and no job that the plan made resident read c0 twice (Verification chapter, Rotation jobs with a resident c0). A run of the same binary with `+seed=2` was stopped in its first test, because it got 13 s of CPU time in 12 minutes on the loaded machine, and is no result |
 | `test-top-probe PROBE_BUILDS=ksr`, `TOP_SEED=1,2` | 55a50f8 | 14 of 14 pass on each seed (474,389 and 477,475 cycles) |
 | `test-top-probe PROBE_BUILDS=ks` | ed582f6 | 13 of 13 pass (431,203 cycles), before `top_probe_bready` and the checks of the newly stated rules |
 | `test-top-uc6`, `TOP_SEED=1,2` | 093d7b3 | pass: 54.5 % / 54.5 % (316,673 and 316,972 against 581,580 and 581,655 cycles), bit-exact |
@@ -411,13 +413,14 @@ report these without failing CI.
 
 - The resident c0 of a rotation job is taken only with two accumulator pairs
   and the deepest rings, which no rotation job gets on the 4 MiB scratchpad
-  of `make test-seq` and the quick top-level suite (Design review chapter).
-  No make target runs a read error or abort case with a resident c0. Run
-  once on the full-scratchpad build of `test-top-uc6` (commit 093d7b3),
-  `top_rot_key_error`, `top_rot_mixed`, `top_rot_errors` and
-  `top_rot_key_error_ahead` pass, and `top_rot_abort` and
-  `top_rot_abort_ahead` fail only their check that the scratchpad is too
-  small for a second large job.
+  of `make test-seq` and the quick top-level suite (Design review chapter),
+  so CI runs no job with a resident c0. The rotation error and abort tests
+  run with it in `make test-top-resident`, which passed on commit 9d65060
+  (runs table) but is not in `make test`, because its build and run took
+  about an hour on the shared machine. In that run `top_rot_abort_ahead`
+  was aborted while the key traffic ran one pass ahead, not two, so an
+  abort with c0 resident and the key traffic two passes ahead has not been
+  run.
 - A rotation job that cannot keep its digits runs its rotations one after
   another on one pair.
 - `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8) passed once, on
