@@ -328,6 +328,7 @@ commits are named where a run is older.
 
 | target | revision | result |
 | --- | --- | --- |
+| `test-top-ksr TOP_TESTS=top_rot_key_error,top_rot_mixed,top_rot_errors,top_rot_key_error_ahead,top_rot_abort,top_rot_abort_ahead` | 9d65060 | 6 of 6 pass bit-exactly (545,620 cycles), no job with c0 resident by the plan; `top_rot_abort_ahead` was aborted with the key traffic one pass ahead, as on the full scratchpad |
 | `test-top-resident` (`TOP_SEED=1`) | 9d65060 | 6 of 6 pass bit-exactly (610,448 cycles, about 38 minutes after a 27-minute build); 13 jobs wrote two or more outputs after one read of c0, and no job that the plan made resident read c0 twice (Verification chapter, Rotation jobs with a resident c0). A run of the same binary with `+seed=2` was stopped in its first test, because it got 13 s of CPU time in 12 minutes on the loaded machine, and is no result |
 | `test-top-probe PROBE_BUILDS=ksr`, `TOP_SEED=1,2` | 55a50f8 | 14 of 14 pass on each seed (474,389 and 477,475 cycles) |
 | `test-top-probe PROBE_BUILDS=ks` | ed582f6 | 13 of 13 pass (431,203 cycles), before `top_probe_bready` and the checks of the newly stated rules |
