@@ -1035,8 +1035,9 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
      - ``top_ks``, ``top_mem_error``, ``top_abort`` and ``top_rot`` pass
        bit-exactly, 4 of 4, in 48 minutes of build and run at a peak of
        4.9 GB
-   * - netlists of ``make gate-top-synth`` on commit ad8cf1c (the RTL of
-       this revision, with the ``SLOTS`` parameter of ``gb_param_store``)
+   * - netlists of ``make gate-top-synth`` on commit ad8cf1c (with the
+       ``SLOTS`` parameter of ``gb_param_store``, ``gb_seq`` before c0
+       became resident)
      - ``gb_cmd`` 28,606 cells, 4,666 flops, slack +380.4 ps; ``gb_seq``
        75,253 cells and 16 RAM macros, 10,402 flops, slack +524.2 ps;
        ``gb_param`` 126,102 cells and 492 RAM macros, 3,877 flops, slack
@@ -1046,6 +1047,18 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
    * - Verilator top-level tests with these netlists (``gate-top-sim``)
      - not completed. The build was stopped after 80 minutes, still in
        Verilator's front end at 4.9 GB, and was not started again.
+   * - netlists of ``make gate-top-synth`` on commit de1c067 (the RTL of
+       this revision)
+     - ``gb_cmd`` 28,606 cells, 4,666 flops, slack +380.4 ps; ``gb_seq``
+       75,933 cells and 16 RAM macros, 10,512 flops, slack +431.1 ps;
+       ``gb_param`` 126,102 cells and 492 RAM macros, 3,877 flops, slack
+       +517.1 ps
+   * - Icarus from unknown state with these netlists (``gate-top-reset``)
+     - the same three checks pass
+   * - Verilator top-level tests with these netlists (``gate-top-sim``)
+     - ``top_ks`` (20,094 cycles), ``top_mem_error`` (14,042), ``top_abort``
+       (22,010) and ``top_rot`` (154,487) pass bit-exactly, 4 of 4, in 87
+       minutes of build and run on a machine loaded well past its cores
 
 The Verilator model is compiled in 32 groups (``GATE_TOP_GROUPS``), because
 the default of one group per compile job needed more memory per compiler than
@@ -1054,31 +1067,16 @@ the machine had.
 Not yet run
 -----------
 
-- ``make synth`` (``gb_top`` of the KSR build with the 64 MiB scratchpad
-  and every unit linked as its model), and with it the timing of
-  ``gb_spad``. When this revision was recorded the models were still being
-  built one after another, each with ``make model-UNIT``: the timing and
-  models of ``gb_spad_bank_group`` at 4,864 rows, ``gb_auto_lanes``,
-  ``gb_xpose``, ``gb_bconv`` and ``gb_dma`` were under way, and
-  ``gb_auto``, ``gb_ntt``, ``gb_mdown`` and ``gb_seq`` (4,864 rows) were
-  still to come. Writing the ``gb_kmac`` model was killed for memory after
-  its timing had finished, so that model is written again. ``make synth`` is
-  started once the last of them exists.
-- ``gb_auto``, ``gb_xpose`` and ``gb_ntt`` on the current RTL, that is with
-  their blocks as models.
-- The models of ``gb_seq`` at 4,864 rows, ``gb_kmac_group``,
-  ``gb_mdown_group``, ``gb_kmac`` and ``gb_mdown`` on the RTL of this
-  revision. ``gb_kmac_group`` and ``gb_mdown_group`` were timed on it with
-  ``synth-UNIT`` (Results), but the models of the chain were built before
-  the register on their port path.
-- The runs made before commit 30acb31 have not been timed again with the
-  port buffers of ``syn/sta.tcl`` (``make sta-UNIT``).
+- A per-pair report of ``make synth``. Its pair table summarizes the worst
+  path to each of the 1,000 worst endpoints of ``gb_top`` (down to
+  +333.9 ps on commit de1c067), so a pair of units outside that list is
+  known only to have more slack than that.
+- ``gb_ntt_sched``, ``gb_ntt_lead`` and the 304-row ``gb_spad_bank_group``
+  on this revision. Their RTL has not changed since their rows were run.
 - ``make pnr`` as a whole. Of its units only ``gb_modmul``,
-  ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead`` and ``gb_cmd``
-  (``KSR`` = 0, earlier commit) have been signed off, and none of the
-  reduced forms and blocks of this revision (Layout).
-- ``make gate-top-sim`` on the netlists of this revision. Its build did not
-  finish on the loaded machine (Top level with unit netlists).
+  ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead``, ``gb_auto_remap``,
+  ``gb_dma_key`` and ``gb_cmd`` (``KSR`` = 0, earlier commit) have been
+  signed off (Layout).
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
   to simulate here. Apart from ``gb_cmd``, ``gb_seq`` and ``gb_param`` in
   ``gate-top`` and ``gb_modmul`` in ``gate-modmul``, no unit has been

@@ -79,38 +79,33 @@ chapter, F-5, R4-1 and R4-3) are fixed, each with a test that failed before
 its fix. The release is held back by checks that the requirements set for a
 release and that have not passed here:
 
-- `make synth` of the full-size gb_top, with the 64 MiB scratchpad, has not
-  finished. Its unit models are built in one chain, and on this revision the
-  chain was stopped after the gb_cmd model so that a layout could use the
-  machine, because both together did not fit beside the simulations. gb_spad
-  therefore has no timing yet. Every unit that was timed meets 2,778 ps on
-  its own (synthesis table).
-- `make pnr` has routed and signed off gb_modmul and the three NTT blocks, and
-  gb_cmd with KSR = 0 on an earlier commit (layout table). gb_cmd with
-  KSR = 1 met setup and hold after global routing on commit 03f83ac, and its
-  detailed routing was twice lost to memory and time while other work filled
-  the machine. A third run, on commit b75be71, was in detailed routing when
-  this revision was recorded. The other rows of the layout table have not
-  been run, and the lanes of gb_twid have no layout form.
-- Line and branch coverage on this revision was measured over the unit
-  tests of `make test` and `test-top-ks`, without `test-top-ksr` and
-  `test-top-rand`, and every unit reached 90 %. Over the same runs 44 of the
-  test plan's 100 cover points were hit; the others need `test-top-ksr`, the
-  random soak or the long targets, which were not run with coverage. Two of
-  them (N = 2^15 and 2^16) have never been counted, and several long targets
-  have not completed on this revision (runs table below). A run over the
-  whole of `make test` with `top-cov-long` and `top-cov-rings` was started
-  on commit ba24486 and did not finish: no top-level coverage build
-  completed on the loaded machine.
+- `make pnr` has routed and signed off gb_modmul, the three NTT blocks,
+  gb_auto_remap and gb_dma_key, and gb_cmd with KSR = 0 on an earlier
+  commit (layout table). The other rows of the layout table have not been
+  run on this revision, and the lanes of gb_twid have no layout form.
+- Line and branch coverage on this revision was measured over the twelve
+  unit tests only, and every unit reached 90 %. No top-level test finished
+  with coverage on this revision, so the test plan's 100 cover points were
+  not counted, and two of them (N = 2^15 and 2^16) have never been counted.
+- Several long targets have not completed on this revision (runs table
+  below): `test-top-uc1-13` (182 of 212 legal jobs bit-exact when it was
+  stopped), `test-top-long`, `test-top-rings`, `test-top-corners`,
+  `test-top-uc3`, `test-top-commit-race`, `test-top-cov-long`, the parts of
+  `test-top-rot-long` other than `top_rot_n16_r8`, and 45 of the 48 seed
+  and build runs of `test-top-rand-long`.
+
+The full-size design is synthesized and timed. `make synth` on commit
+de1c067 built the KSR gb_top with the 64 MiB scratchpad and every unit
+linked as its model, 29.5 million cells with 11,609 RAM macros, and met
+2,778 ps with +209.5 ps of worst slack at the slow corner (synthesis
+table).
 
 The netlist check of the release is made on the control units. With the
-synthesized gb_cmd, gb_seq and gb_param netlists of commit ad8cf1c in place
-of their RTL (gb_seq before c0 became resident), the top level leaves reset from unknown state with every control
-output known (`gate-top-reset`). The top-level tests on these netlists
-(`gate-top-sim`) have not completed on this revision. On the netlists of
-commit 6c4c9df, whose gb_param predates its `SLOTS` parameter, `top_ks`,
-`top_rot`, `top_mem_error` and `top_abort` passed bit-exactly. The netlist
-of the whole gb_top is too large to simulate here.
+synthesized gb_cmd, gb_seq and gb_param netlists of commit de1c067 in place
+of their RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass
+bit-exactly (`gate-top-sim`), and the top level leaves reset from unknown
+state with every control output known (`gate-top-reset`). The netlist of
+the whole gb_top is too large to simulate here.
 
 The figures, with the make target that measured each, are in Measured
 results, and every miss, waiver and run not made is in Known issues.
@@ -225,10 +220,11 @@ state of the design than this revision, the row says so.
 | line and branch coverage per unit over all of `make test`, earlier revision | at least 91.7 % of lines and 97.1 % of branches in every unit (before the random soak and this revision's fixes in gb_cmd and gb_seq) | 90 % | `coverage` |
 | line and branch coverage per unit, over the twelve unit tests of `make test` without the top-level tests | gb_seq 97.8 % of lines and 98.6 % of branches, every other unit the figures of commit 9edf9a5 (at least 98.4 % of branches, gb_param, and 100 % of lines), on commit ba24486 (the RTL of de1c067); no top-level test finished with coverage | 90 % | `coverage` |
 | test plan cover points (Verification chapter), over `test-top-ks`, `test-top-ksr`, `test-top-rand`, `test-spad`, `test-top-commit-race`, `test-top-long-rules` and `test-top-corners`, and on this revision `test-top-cov-long` | 77 of 100 hit in the earlier run; of its 23 missed points, 21 were hit on this revision, 20 by `test-top-cov-long` (the key port points after the checker fix of commit cd8001e) and `c_grant_aged` by `test-spad`; `c_ring_15` and `c_ring_16` were not, because `test-top-rings` has not been run with coverage. On commit 9edf9a5 the points were not counted again: the unit tests and `test-top-ks` hit 44 of 100, and the other top-level tests were not run with coverage | every point | `coverage`, `test-top-cov-long` |
-| synthesis, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
+| synthesis of the full-size design, the KSR gb_top with the 64 MiB scratchpad and every unit as its model, worst setup slack at the slow corner | +209.5 ps (29,526,778 cells, 11,609 RAM macros) on commit de1c067; the worst paths run from gb_ntt into the scratchpad slices | no negative slack | `synth` |
+| synthesis of each unit and block, worst setup slack at the slow corner | see the table below | no negative slack | `synth-UNIT` |
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases; 10,682 of 10,682 checks on the default KSR = 1 gb_cmd netlist, with the CONFIG value of its parameters); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
-| KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of this revision on commit ad8cf1c (gb_cmd 28,606 cells, slack +380.4 ps; gb_seq 75,253 cells and 16 RAM macros, +524.2 ps; gb_param 126,102 cells and 492 RAM macros, +517.1 ps), from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it; the Verilator tests were not completed on these netlists. With the netlists of commit 6c4c9df's RTL, `top_ks`, `top_rot`, `top_mem_error` and `top_abort` passed bit-exactly (4 of 4, 48 minutes to build and run, 4.9 GB) | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
+| KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of commit de1c067 (gb_cmd 28,606 cells, slack +380.4 ps; gb_seq 75,933 cells and 16 RAM macros, +431.1 ps; gb_param 126,102 cells and 492 RAM macros, +517.1 ps), `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly (4 of 4), and from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
 | CI (`bash .ci/run`) in a fresh clone with an empty HOME | 50 minutes on eight cores on commit 2176b24 (315 checks, 0 failed: lint 256, elab 2, test 17 targets, mutants 40), while a layout in detailed routing (about 9.5 GB, three threads) ran beside it; 68 minutes on commit 5237e54 under a load of 15 to 30, and 22.7 minutes on eight cores and 57.6 minutes on two cores (`taskset -c 0,1`) on an earlier revision with less beside it | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 | CI with coverage (`make test COVERAGE=1`, then `make coverage COV_REUSE=1 COV_POINTS=report`) | not timed in a CI run. Built and run with coverage, `test-kexp` took the same CPU time as without it (94.7 s) and `test-ntt` 4.2 % more (199.6 against 191.7 s), on commit b75be71 with an empty compiler cache, and the report takes 3 s over the unit tests' data. If the top-level tests behave the same, which was not measured, CI grows by about a minute on eight cores and two to three minutes on two | about 15 minutes on eight cores, well inside 120 on two | `test-kexp`, `test-ntt`, `coverage` |
 
@@ -302,7 +298,7 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_param_store | SLOTS = 1 | not run |  | | | | | | | `pnr-param_store` |
 | gb_param_load | full | not run |  | | | | | | | `pnr-param_load` |
 | gb_param_check | full | not run |  | | | | | | | `pnr-param_check` |
-| gb_auto_remap | full | not run |  | | | | | | | `pnr-auto_remap` |
+| gb_auto_remap | full | de1c067 | 0 | 0 | +861.7 / +991.8 ps | +46.0 / +42.1 ps | 44 % | 505 | 1,737 | `pnr-auto_remap` |
 | gb_spad_slice | SLICE_W = 36 | not run |  | | | | | | | `pnr-spad_slice` |
 | gb_spad_bank_group | ROWS = 64 | not run |  | | | | | | | `pnr-spad_bank_group` |
 | gb_twid_pow | LEAVES = 2, LEVELS = 1 | not run |  | | | | | | | `pnr-twid_pow` |
@@ -310,7 +306,8 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_kexp_lane | full | not run |  | | | | | | | `pnr-kexp_lane` |
 | gb_bconv_mac_group | OUT_LANES = 1 | not run |  | | | | | | | `pnr-bconv_mac_group` |
 | gb_seq_ctx | full, KSR = 1 | not run |  | | | | | | | `pnr-seq_ctx` |
-| gb_dma_key, gb_dma_ct, gb_dma_spw, gb_dma_rd | full | not run |  | | | | | | | `pnr-dma_key`, `pnr-dma_ct`, `pnr-dma_spw`, `pnr-dma_rd` |
+| gb_dma_key | full | de1c067 | 0 | 0 | +716.3 / +932.5 ps | +62.3 / +44.2 ps | 52 % | 822 | 3,323 | `pnr-dma_key` |
+| gb_dma_ct, gb_dma_spw, gb_dma_rd | full | not run |  | | | | | | | `pnr-dma_ct`, `pnr-dma_spw`, `pnr-dma_rd` |
 | gb_kmac_group, gb_mdown_group | LANES = 1 | not run |  | | | | | | | `pnr-kmac_group`, `pnr-mdown_group` |
 | gb_auto_obuf | full | not run |  | | | | | | | `pnr-auto_obuf` |
 | gb_xpose_slice | SLICE_W = 1, ROW_W = 6 | not run |  | | | | | | | `pnr-xpose_slice` |
@@ -327,17 +324,34 @@ The proofs that were run:
 | gb_spad: every grant within the bound, one grant per group | unbounded pass at the full 13 requesters and 12 groups (k-induction at depth 1, smtbmc with yices, 79 s of wall time) and at 5 and 7 requesters, and a cover of the 27-cycle wait at 13 | `formal-spad` |
 
 Besides CI, these longer targets were run. The RTL of this revision is that
-of commit 093d7b3, which makes c0 resident in rotation jobs with two
-accumulator pairs (gb_seq only). Commit b75be71 is the RTL before that
-change, and f168d57 differs from b75be71 only by changes that keep behaviour:
-gb_ntt's command contexts moved into gb_ntt_ctx, gb_xpose split into bit
-slices, and the `SLOTS` parameter of gb_param_store (default 8). Rows on
-those commits hold for this revision wherever gb_seq does not choose a
-resident c0, which needs a rotation job on the full scratchpad. Earlier
-commits are named where a run is older.
+of commit de1c067, which differs from commit 093d7b3 only by the `BEAT_W`
+parameter of gb_dma_wr and the `COEF_W` parameter of gb_auto_lanes, whose
+defaults keep each block as it was (Implementation chapter, Layout). Commit
+093d7b3 makes c0 resident in rotation jobs with two accumulator pairs
+(gb_seq only). Commit b75be71 is the RTL before that change, and f168d57
+differs from b75be71 only by changes that keep behaviour: gb_ntt's command
+contexts moved into gb_ntt_ctx, gb_xpose split into bit slices, and the
+`SLOTS` parameter of gb_param_store (default 8). Rows on those commits hold
+for this revision wherever gb_seq does not choose a resident c0, which
+needs a rotation job on the full scratchpad. Earlier commits are named
+where a run is older. The runs on de1c067 shared the machine with each
+other, and several were stopped unfinished at the time this revision was
+recorded.
 
 | target | revision | result |
 | --- | --- | --- |
+| `make synth` | de1c067 | pass: every one of the 24 unit and block models and gb_top meet 2,778 ps, gb_top +209.5 ps with 29,526,778 cells (synthesis table) |
+| `gate-top-synth`, `gate-top-reset`, `gate-top-sim` | de1c067 | netlists of gb_cmd (28,606 cells, +380.4 ps), gb_seq (75,933 cells, 16 RAM macros, +431.1 ps) and gb_param (126,102 cells, 492 RAM macros, +517.1 ps); reset check passes; `top_ks` (20,094 cycles), `top_mem_error` (14,042), `top_abort` (22,010) and `top_rot` (154,487) pass bit-exactly, 87 minutes to build and run on the loaded machine |
+| `test-top-rot-n16-r8 ROT_THREADS=3` (`top_rot_n16_r8`) | de1c067 | pass: status OK, ROTS_DONE 8, every output bit-exact, 23,073,744 cycles from launch to record (23,081,542 in the test), the same count as on b75be71, so the job did not keep c0 resident; 2 hours 6 minutes at 3,000 to 3,650 cycles per second, with its three threads pinned to three cores that nothing else used |
+| `make formal` (gb_param, gb_cmd, gb_spad) | de1c067 | pass in 487 s: gb_spad decode, k-induction at 5, 7 and 13 requesters (13 in 214 s) and the cover of the 27-cycle wait; gb_cmd k-induction at depth 4 (157 s); gb_param_ctrl abc pdr (27 s) |
+| `test-top-long-rules` | de1c067 | 5 of 5 pass (`top_long_rot_ranges` 93,476 cycles, `top_long_too_large_ks` 224,868, `top_long_too_large_rot` 418,504) |
+| `test-top-uc45` | de1c067 | 9 of 9 pass (569,371 cycles) |
+| `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-bconv-long` | de1c067 | pass: 246, 317, 25,549 and 83 checks, 0 failed (CRT error 82 to 208 against the bound of 845; NTT utilization 100.0 % at N = 2^12 and 96.3 % at 2^13) |
+| `test-top-rand-long RAND_BUILDS=ks RAND_LONG_SEEDS="101 102 103"` | de1c067 | 3 of 3 seeds pass (312 descriptors, 153 outputs bit-exact). The other 21 KS seeds and the 24 KSR seeds were not run, and a KSR build was stopped while compiling |
+| `test-top-uc1-13 UC_SHARD=0 UC_SHARDS=2`, `UC_SHARD=1` | de1c067 | stopped after 2 hours at 5.1 and 4.8 million cycles: 182 of 212 legal jobs bit-exact (95 and 87), all 28 rejections as expected (BAD_LEVEL), nothing failed; 30 jobs (rescale 0, dnum 4 and 6) not reached |
+| `mutants.py run-one M31` against `top_long_rot_ranges` | de1c067 | no result: stopped while its copy was compiling. M32 was not run |
+| `make coverage` over the twelve unit tests | ba24486 (the RTL of de1c067) | 12 of 12 pass on their coverage builds, every unit at least 97.8 % of lines and 98.4 % of branches; the top-level coverage builds were stopped unbuilt |
+| `pnr-auto_remap`, `pnr-dma_key` | de1c067 | signed off (layout table) |
 | `test-top-ksr TOP_TESTS=top_rot_key_error,top_rot_mixed,top_rot_errors,top_rot_key_error_ahead,top_rot_abort,top_rot_abort_ahead` | 9d65060 | 6 of 6 pass bit-exactly (545,620 cycles), no job with c0 resident by the plan; `top_rot_abort_ahead` was aborted with the key traffic one pass ahead, as on the full scratchpad |
 | `test-top-resident` (`TOP_SEED=1`) | 9d65060 | 6 of 6 pass bit-exactly (610,448 cycles, about 38 minutes after a 27-minute build); 13 jobs wrote two or more outputs after one read of c0, and no job that the plan made resident read c0 twice (Verification chapter, Rotation jobs with a resident c0). A run of the same binary with `+seed=2` was stopped in its first test, because it got 13 s of CPU time in 12 minutes on the loaded machine, and is no result |
 | `test-top-probe PROBE_BUILDS=ksr`, `TOP_SEED=1,2` | 55a50f8 | 14 of 14 pass on each seed (474,389 and 477,475 cycles) |
@@ -435,80 +449,52 @@ report these without failing CI.
   run.
 - A rotation job that cannot keep its digits runs its rotations one after
   another on one pair.
-- `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8) passed once, on
-  commit b75be71, before c0 became resident. On the current RTL a job of
-  this size on the full scratchpad may hold c0 resident, and that run has not
-  been repeated. It ran in `make test-top-rot-n16-r8 ROT_THREADS=3` in 2.6
-  hours, at 2,800 to 3,600 cycles per second while its three threads had
-  three cores to themselves; while other work shared those cores it fell to
-  190 to 310 cycles per second, so give the run its own cores (for example
-  with `taskset`). With one thread it simulates 1,000 to 1,430 cycles per
-  second on a quiet core.
-- Timing: every unit and block that was synthesized on this revision meets
-  2,778 ps at full size, timed hierarchically with its repeated blocks as
-  models (synthesis table). The lane groups of gb_kmac and gb_mdown register
-  their results and meet 2,778 ps in their own runs with their port budgets
-  (+418 and +456 ps, `synth-kmac_group`, `synth-mdown_group`). gb_spad has
-  no timing yet: OpenSTA does not finish timing it alone (239,878 port
-  bits), so its paths are timed only inside gb_top by `make synth`, which
-  has not finished. The
-  4,864-row bank group is synthesized (760 RAM macros) but its timing had
-  not finished. gb_auto, gb_xpose and gb_ntt have not been synthesized on
-  this revision as a whole, only gb_xpose_slice and gb_auto_obuf of their
-  blocks. The NTT engine has not been placed.
-- `make synth` (gb_top of the KSR build with the 64 MiB scratchpad and every
-  unit as its model) has not finished. The models were built one after
-  another on a machine loaded far beyond its eight cores, where a block of a
-  few hundred thousand cells took one to two hours, and those of
-  gb_spad_bank_group, gb_auto_lanes, gb_auto, gb_xpose, gb_ntt, gb_bconv,
-  gb_dma, gb_mdown and gb_seq were not done when this revision was recorded.
-  The models of gb_kmac_group, gb_kmac and gb_mdown_group in that chain
-  were built before the lane-group register and must be built again.
+- `top_rot_n16_r8` (N = 2^16, l+1 = 48, K = 12, R = 8) is not part of
+  `test-top-rot-long`'s run here, because it needs its own cores. It passed
+  on commit de1c067 in `make test-top-rot-n16-r8 ROT_THREADS=3` in 2 hours
+  6 minutes, at 3,000 to 3,650 cycles per second with its three threads
+  pinned to three cores that nothing else used, with the same cycle count as
+  on commit b75be71, so this job does not keep c0 resident. While other work
+  shares its cores it falls to 190 to 310 cycles per second, so give the run
+  its own cores (for example with `taskset`). With one thread it simulates
+  1,000 to 1,430 cycles per second on a quiet core.
+- Timing: `make synth` reports the ten worst paths of gb_top and a table of
+  unit pairs over the worst path to each of its 1,000 worst endpoints, all
+  between gb_ntt and the scratchpad slices or inside gb_ntt (+209.5 to
+  +333.9 ps). Every other pair of units therefore has at least +333.9 ps,
+  but its own worst slack is not reported. The NTT engine has not been
+  placed, so these figures have ideal wires and clock.
 - The release check of the synthesized netlist is made on the control units
-  only, because the netlist of the whole gb_top is too large to simulate.
-  On this revision's gb_cmd, gb_seq and gb_param netlists (commit ad8cf1c)
-  reset from unknown state passes (`gate-top-reset`), but `gate-top-sim`
-  has not completed, so the top-level tests have not been run on the
-  current gb_param_store. With the netlists of commit 6c4c9df's RTL,
-  `top_ks`, `top_rot`, `top_mem_error` and `top_abort` passed bit-exactly
-  and reset from unknown state passed. The earlier failure with the
-  gb_seq netlist (every KS job ended at once with TOO_LARGE) came from
-  Verilator, which ran the library's flip-flop primitive with blocking
-  updates, so some flops took another flop's new value on the same edge.
-  Verilator now uses a nonblocking flip-flop model from dv/gate, and a
-  netlist that uses any other sequential cell fails to build. The
-  gb_param netlist synthesized after gb_param_store gained its `SLOTS`
-  parameter (default 8) has the same cell count and slack as before it.
+  only (gb_cmd, gb_seq and gb_param), because the netlist of the whole
+  gb_top is too large to simulate. An earlier failure with the gb_seq
+  netlist (every KS job ended at once with TOO_LARGE) came from Verilator,
+  which ran the library's flip-flop primitive with blocking updates, so
+  some flops took another flop's new value on the same edge. Verilator now
+  uses a nonblocking flip-flop model from dv/gate, and a netlist that uses
+  any other sequential cell fails to build.
 - `gate-UNIT` cannot read the parameters from the netlist, which does not
   record them. It takes them from the `SYN_SPAD_ROWS` and `SYN_PARAMS` it
   is given, so these must match the `synth-UNIT` run. A mismatch on gb_cmd
   shows as a CONFIG failure, while gb_modmul has no parameters.
-- Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead and gb_cmd are
-  routed and signed off at both corners (layout table). gb_cmd was laid out
-  with KSR = 0 on commit 8c177e6, before its record arbiter fix and the DRAIN
-  and S_CONS changes of this revision, after 3 hours 13 minutes of detailed
-  routing on the shared machine (10.3 GB). Its KSR = 1 run on commit 03f83ac,
-  whose gb_cmd RTL is that of this revision, met setup and hold at the slow
-  corner after global routing, and its detailed routing was killed by the
-  out-of-memory handler after 35 minutes at 8.1 GB, while other work filled
-  the machine. That run is no result. A second run resumed from global
-  routing was still in detailed routing when this revision was recorded. Every layout run of earlier revisions that had not finished is
-  gone. The blocks of gb_param, gb_auto_remap, the reduced gb_spad blocks,
-  gb_twid_pow, gb_bconv_reduce_group, gb_kexp_lane and the one-lane
-  gb_bconv_mac_group had not finished a layout when this revision was made.
-  gb_seq_ctx and the gb_dma blocks are laid out last, on the gb_seq and gb_dma
-  RTL that follows this revision. The one-lane gb_kmac_group and gb_mdown_group
-  were not started, although the register on their input-to-output port
-  paths has now landed. gb_seq_ctx (37,759 cells),
+- Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_auto_remap,
+  gb_dma_key and gb_cmd are routed and signed off at both corners (layout
+  table). gb_cmd was laid out with KSR = 0 on commit 8c177e6, before its
+  record arbiter fix and the DRAIN and S_CONS changes of this revision,
+  after 3 hours 13 minutes of detailed routing on the shared machine
+  (10.3 GB). Its KSR = 1 run on commit 03f83ac, whose gb_cmd RTL is that of
+  this revision, met setup and hold at the slow corner after global routing,
+  and its detailed routing was killed by the out-of-memory handler after 35
+  minutes at 8.1 GB while other work filled the machine, and a second run
+  was stopped in detailed routing. Neither is a result. On commit de1c067
+  gb_param_ctrl was in detailed routing when this revision was recorded, and
+  the other forms were not started. gb_seq_ctx (37,759 cells),
   gb_bconv_mac_group (36,718) and the one-lane gb_kmac_group and
-  gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each run
-  is kept under, because nothing smaller keeps them whole. The forms of
-  gb_dma_wr (`BEAT_W` = 128), gb_auto_lanes (`COEF_W` = 4), gb_auto_obuf
-  and gb_xpose_slice (`SLICE_W` = 1, `ROW_W` = 6) have not been laid out.
-  The seed table and lane pick of gb_twid, in front of its 128 lane
-  multipliers, have no layout form, because no parameter narrows them. They
-  would need a block of their own with a coefficient bit-slice parameter,
-  as gb_xpose_slice has, and are only synthesized. Earlier gb_cmd attempts
+  gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each
+  run is kept under, because nothing smaller keeps them whole. The seed
+  table and lane pick of gb_twid, in front of its 128 lane multipliers,
+  have no layout form, because no parameter narrows them. They would need a
+  block of their own with a coefficient bit-slice parameter, as
+  gb_xpose_slice has, and are only synthesized. Earlier gb_cmd attempts
   stopped in clock tree synthesis, when hold repair hit its buffer limit
   before the ports were timed against a register clock pin, and in detailed
   routing, killed by the out-of-memory handler.
@@ -537,8 +523,9 @@ report these without failing CI.
   were killed in `top_rot` and M31 survived all nine. `top_long_rot_ranges` of
   `test-top-long-rules` kills both M31 (after 142,070 cycles, on commit
   e2e805c) and M32 (after 106,755 cycles, on commit 03f83ac). The unmutated
-  test was not run again on this revision, and it passed on commit f168d57,
-  whose gb_seq_overlap is the same.
+  test passes on commit de1c067 (93,476 cycles). M31 and M32 were not run
+  against it on this revision: M31's run was stopped while its copy
+  compiled.
 - The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) has a
   directed test, `top_review_abort_pair_sweep`
   (`make test-top-ksr TOP_TESTS=top_review_abort_pair_sweep`, 16 offsets,
@@ -550,13 +537,19 @@ report these without failing CI.
   and no cover point counts it, so the test reaches the case only by the
   spread of its offsets.
 - `test-top-rand-long` (24 seeds of 100 descriptors) has been run only in
-  part. On this revision seeds 101 to 108 on the KS build and seeds 101
-  to 104 on the KSR build were run, and on commit a03b269 seeds 101 to 114 (KS) and 101 to 110
-  (KSR). The other seeds were not run on this revision. The soak never
+  part. On commit de1c067 KS seeds 101 to 103 passed, and no KSR seed ran.
+  Earlier, on commit bca6abf's RTL, seeds 101 to 108 on the KS build and
+  seeds 101 to 104 on the KSR build passed, and on commit a03b269 seeds 101
+  to 114 (KS) and 101 to 110 (KSR). A KS seed takes about 25 minutes at 250
+  cycles per second on a quiet core, so the 48 runs need about 20 hours of
+  simulation. The soak never
   reaches TOO_LARGE and does not write to status records with errors;
   `test-top-long-rules` covers both.
 - Use case 1 at N = 2^13 (`test-top-uc1-13`) has not completed since the
-  NTT, DMA and sequencer changes. On commit 140df8a a single run was stopped
+  NTT, DMA and sequencer changes. On commit de1c067 its two shards were
+  stopped after 2 hours with 182 of 212 legal jobs bit-exact and all 28
+  rejections as expected, and the 30 jobs with rescale 0 and dnum 4 and 6
+  were not reached. The build cannot save and resume. On commit 140df8a a single run was stopped
   at 171 of its 212 legal jobs. A run in two shards passed shard 0 whole
   (108 legal jobs bit-exact and 12 rejections) and stopped shard 1 at 50
   of its 104 legal jobs, all bit-exact so far. The use-case-1 sweep at N = 2^12 in `test-top-long` was stopped at
