@@ -21,6 +21,10 @@ VL_SIM_FLAGS := $(INC) --x-assign unique --x-initial unique --assert -O2 \
 	-CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=-O0" \
 	-Wno-fatal -j $(JOBS) --output-split 20000 --output-split-cfuncs 1000 $(VL_EXTRA)
 
+# Headers of the unit testbenches, which share the model's modular arithmetic
+TB_INC := -I$(CURDIR)/dv/unit/common -I$(CURDIR)/dv/model
+TB_UTIL := dv/unit/common/tb_util.h dv/model/gb_modarith.h
+
 # Compile through ccache where it is installed, so mutants and reruns reuse unchanged objects
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache

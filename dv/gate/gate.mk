@@ -44,7 +44,7 @@ $(addprefix gate-,$(GATE_UNITS)): gate-%:
 	@params="$$(paste -sd ' ' $(GATE_PARAMS))"; echo "gate-$*: parameters of the synth-$* netlist: $${params:-none}"
 	@echo "gate-$*: building tb_$* on the gb_$* netlist"
 	@$(VERILATOR) --cc --exe --build $(VL_GATE_FLAGS) --top-module gb_$* \
-	  $$(sed 's/^/-CFLAGS -DGB_TB_/' $(GATE_PARAMS)) \
+	  -CFLAGS "$(TB_INC)" $$(sed 's/^/-CFLAGS -DGB_TB_/' $(GATE_PARAMS)) \
 	  -Mdir $(GATE_BUILD)/$* -o tb_$* $(GATE_NETLIST) $(GATE_CELLS_VL) $(CURDIR)/dv/unit/$*/tb_$*.cpp \
 	  > $(GATE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/$*/build.log; echo "gate-$*: build failed"; exit 1; }

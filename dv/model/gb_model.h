@@ -9,6 +9,8 @@
 #include <unordered_map>
 #include <vector>
 
+#include "gb_modarith.h"
+
 namespace gbm {
 
 // Shared definitions
@@ -236,17 +238,9 @@ struct ImageCheck {
 };
 ImageCheck check_image(const uint8_t* bytes);
 
-// Modular arithmetic
-uint64_t barrett_mu(uint64_t q);                                      // floor(2^72/q)
+// Barrett reduction
 uint64_t barrett_reduce(unsigned __int128 x, uint64_t q, uint64_t mu);  // x < 2^72
 int barrett_corrections(unsigned __int128 x, uint64_t q, uint64_t mu);  // subtractions used
-uint64_t mul_mod(uint64_t a, uint64_t b, uint64_t q);
-uint64_t add_mod(uint64_t a, uint64_t b, uint64_t q);
-uint64_t sub_mod(uint64_t a, uint64_t b, uint64_t q);
-uint64_t pow_mod(uint64_t a, uint64_t e, uint64_t q);
-uint64_t inv_mod(uint64_t a, uint64_t q);  // q prime
-bool is_prime(uint64_t n);
-uint32_t bit_reverse(uint32_t x, int bits);
 
 // Transforms of one limb, N = 2^logn
 void ntt(Limb& a, uint64_t q, uint64_t psi, int logn);

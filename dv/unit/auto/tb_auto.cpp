@@ -38,15 +38,15 @@ struct Field {
       }
     }
     for (uint64_t g = 2;; g++) {
-      uint64_t r = powmod(g, (q - 1) >> (kMaxLogn + 1), q);
-      if (powmod(r, 1ull << kMaxLogn, q) == q - 1) {
+      uint64_t r = pow_mod(g, (q - 1) >> (kMaxLogn + 1), q);
+      if (pow_mod(r, 1ull << kMaxLogn, q) == q - 1) {
         psi_max = r;
         break;
       }
     }
   }
 
-  uint64_t psi(int logn) const { return powmod(psi_max, 1ull << (kMaxLogn - logn), q); }
+  uint64_t psi(int logn) const { return pow_mod(psi_max, 1ull << (kMaxLogn - logn), q); }
 
   // Index j holds a(psi^(2*bitrev_n(j)+1))
   Poly ntt_form(const Poly &a, int logn) const {
@@ -55,25 +55,25 @@ struct Field {
     Poly x(n);
     uint64_t pw = 1;
     for (size_t i = 0; i < n; i++) {
-      x[bitrev((uint32_t)i, logn)] = mulmod(a[i], pw, q);
-      pw = mulmod(pw, w, q);
+      x[bit_reverse((uint32_t)i, logn)] = mul_mod(a[i], pw, q);
+      pw = mul_mod(pw, w, q);
     }
-    uint64_t omega = mulmod(w, w, q);
+    uint64_t omega = mul_mod(w, w, q);
     for (size_t len = 2; len <= n; len <<= 1) {
-      uint64_t step = powmod(omega, n / len, q);
+      uint64_t step = pow_mod(omega, n / len, q);
       for (size_t s = 0; s < n; s += len) {
         uint64_t t = 1;
         for (size_t i = 0; i < len / 2; i++) {
           uint64_t u = x[s + i];
-          uint64_t v = mulmod(x[s + i + len / 2], t, q);
+          uint64_t v = mul_mod(x[s + i + len / 2], t, q);
           x[s + i] = (u + v) % q;
           x[s + i + len / 2] = (u + q - v) % q;
-          t = mulmod(t, step, q);
+          t = mul_mod(t, step, q);
         }
       }
     }
     Poly out(n);
-    for (size_t j = 0; j < n; j++) out[j] = x[bitrev((uint32_t)j, logn)];
+    for (size_t j = 0; j < n; j++) out[j] = x[bit_reverse((uint32_t)j, logn)];
     return out;
   }
 
@@ -92,14 +92,14 @@ struct Field {
   }
 };
 
-// Index rule in NTT form: 2*bitrev(j')+1 = k*(2*bitrev(j)+1) mod 2N
+// Index rule in NTT form: 2*bit_reverse(j')+1 = k*(2*bit_reverse(j)+1) mod 2N
 static Poly permute_by_rule(const Poly &in, int logn, uint32_t k) {
   size_t n = in.size();
   std::vector<uint32_t> from_exponent(2 * n, 0);
-  for (uint32_t j = 0; j < n; j++) from_exponent[2 * bitrev(j, logn) + 1] = j;
+  for (uint32_t j = 0; j < n; j++) from_exponent[2 * bit_reverse(j, logn) + 1] = j;
   Poly out(n);
   for (uint32_t j = 0; j < n; j++) {
-    uint64_t e = (uint64_t)k * (2 * bitrev(j, logn) + 1) % (2 * n);
+    uint64_t e = (uint64_t)k * (2 * bit_reverse(j, logn) + 1) % (2 * n);
     out[j] = in[from_exponent[e]];
   }
   return out;

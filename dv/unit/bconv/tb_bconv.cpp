@@ -213,12 +213,12 @@ struct Bench : StreamBench<Vgb_bconv, 5> {
       for (int i = 0; i < s; i++) {
         uint64_t prod = 1;
         for (int k = 0; k < s; k++)
-          if (k != i) prod = mulmod(prod, p[k] % p[i], p[i]);
+          if (k != i) prod = mul_mod(prod, p[k] % p[i], p[i]);
         uint64_t ycon = inverse(prod, p[i]);
         c.y[i].clear();
         for (int l = 0; l < lines; l++) {
           Line want(kCoefs);
-          for (int e = 0; e < kCoefs; e++) want[e] = mulmod(c.x[i][l][e], ycon, p[i]);
+          for (int e = 0; e < kCoefs; e++) want[e] = mul_mod(c.x[i][l][e], ycon, p[i]);
           c.y[i].push_back(want);
           const Line got = spad.read(c.y_base + i * lines + l);
           if (got != want) {
@@ -238,7 +238,7 @@ struct Bench : StreamBench<Vgb_bconv, 5> {
       for (int i = 0; i < s; i++) {
         uint64_t prod = 1 % qt;
         for (int k = 0; k < s; k++)
-          if (k != i) prod = mulmod(prod, p[k] % qt, qt);
+          if (k != i) prod = mul_mod(prod, p[k] % qt, qt);
         cst[i] = prod;
       }
       std::vector<Line> limb;

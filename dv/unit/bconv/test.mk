@@ -11,7 +11,7 @@ BCONV_RTL := rtl/common/gb_fifo.v rtl/common/gb_ram_1r1w.v rtl/common/gb_modmul.
 bconv-build:
 	@mkdir -p $(BUILD)/bconv
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_bconv --output-split 20000 --output-split-cfuncs 1000 \
-		-CFLAGS "-I$(CURDIR)/dv/unit/bconv -I$(CURDIR)/dv/unit/common" -Mdir $(BUILD)/bconv -o tb_bconv \
+		-CFLAGS "-I$(CURDIR)/dv/unit/bconv $(TB_INC)" -Mdir $(BUILD)/bconv -o tb_bconv \
 		$(BCONV_RTL) $(CURDIR)/dv/unit/bconv/tb_bconv.cpp
 
 test-bconv: bconv-build

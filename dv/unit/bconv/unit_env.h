@@ -37,8 +37,6 @@ inline uint64_t inverse(uint64_t a, uint64_t m) {
   return (uint64_t)t;
 }
 
-inline uint64_t barrett_mu(uint64_t q) { return (uint64_t)(((u128)1 << 72) / q); }
-
 // Primes q = 1 mod 2^17 in (2^35, 2^36), walking down from the top or drawn at random
 inline std::vector<uint64_t> make_primes(int count, bool top, std::mt19937_64& rng) {
   std::vector<uint64_t> out;

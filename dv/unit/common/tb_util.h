@@ -1,56 +1,16 @@
-// Arithmetic and port helpers of the unit testbenches
+// Unit testbench helpers
 #pragma once
 #include <cstdint>
 
+#include "gb_modarith.h"
+
 typedef unsigned __int128 u128;
 
-inline uint64_t mulmod(uint64_t a, uint64_t b, uint64_t m) { return (uint64_t)((u128)a * b % m); }
-
-inline uint64_t powmod(uint64_t a, uint64_t e, uint64_t m) {
-  uint64_t r = 1 % m;
-  a %= m;
-  while (e) {
-    if (e & 1) r = mulmod(r, a, m);
-    a = mulmod(a, a, m);
-    e >>= 1;
-  }
-  return r;
-}
-
-// Deterministic Miller-Rabin for 64-bit values
-inline bool is_prime(uint64_t n) {
-  if (n < 2) return false;
-  static const uint64_t small[] = {2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37};
-  for (uint64_t p : small) {
-    if (n % p == 0) return n == p;
-  }
-  uint64_t d = n - 1;
-  int s = 0;
-  while ((d & 1) == 0) {
-    d >>= 1;
-    s++;
-  }
-  for (uint64_t a : small) {
-    uint64_t x = powmod(a, d, n);
-    if (x == 1 || x == n - 1) continue;
-    bool composite = true;
-    for (int i = 1; i < s; i++) {
-      x = mulmod(x, x, n);
-      if (x == n - 1) {
-        composite = false;
-        break;
-      }
-    }
-    if (composite) return false;
-  }
-  return true;
-}
-
-inline uint32_t bitrev(uint32_t x, int bits) {
-  uint32_t r = 0;
-  for (int i = 0; i < bits; i++) r |= ((x >> i) & 1u) << (bits - 1 - i);
-  return r;
-}
+using gbm::barrett_mu;
+using gbm::bit_reverse;
+using gbm::is_prime;
+using gbm::mul_mod;
+using gbm::pow_mod;
 
 // Bit fields of wide Verilator ports
 template <class W>

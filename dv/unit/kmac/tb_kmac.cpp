@@ -58,8 +58,8 @@ struct Bench : StreamBench<Vgb_kmac, 6> {
         }
         for (int l = 0; l < lines; l++)
           for (int c = 0; c < kCoefs; c++) {
-            want0[m][l][c] = (want0[m][l][c] + mulmod(x[l][c], kb[l][c], q)) % q;
-            want1[m][l][c] = (want1[m][l][c] + mulmod(x[l][c], ka[l][c], q)) % q;
+            want0[m][l][c] = (want0[m][l][c] + mul_mod(x[l][c], kb[l][c], q)) % q;
+            want1[m][l][c] = (want1[m][l][c] + mul_mod(x[l][c], ka[l][c], q)) % q;
           }
         VlWide<6> w;
         fill_words(w, 0);

@@ -10,7 +10,7 @@ kmac-build:
 	@mkdir -p $(BUILD)/kmac
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_kmac \
 		--output-split 20000 --output-split-cfuncs 1000 \
-		-CFLAGS "-I$(CURDIR)/dv/unit/bconv -I$(CURDIR)/dv/unit/common" -Mdir $(BUILD)/kmac -o tb_kmac \
+		-CFLAGS "-I$(CURDIR)/dv/unit/bconv $(TB_INC)" -Mdir $(BUILD)/kmac -o tb_kmac \
 		$(KMAC_RTL) $(CURDIR)/dv/unit/kmac/tb_kmac.cpp
 
 test-kmac: kmac-build

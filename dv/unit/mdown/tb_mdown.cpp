@@ -64,7 +64,7 @@ struct Bench : StreamBench<Vgb_mdown, 8> {
     uint32_t pre_dst = 0;
     if (fused) {
       uint64_t p_mod = 1;
-      for (uint64_t p : special) p_mod = mulmod(p_mod, p % ql, ql);
+      for (uint64_t p : special) p_mod = mul_mod(p_mod, p % ql, ql);
       std::vector<Line> acc, c;
       uint32_t acc_slot = store_limb(ql, style, acc);
       uint32_t c_slot = store_limb(ql, style, c);
@@ -79,7 +79,7 @@ struct Bench : StreamBench<Vgb_mdown, 8> {
       for (int l = 0; l < lines; l++) {
         Line want(kCoefs);
         for (int e = 0; e < kCoefs; e++)
-          want[e] = (acc[l][e] + (use_c ? mulmod(p_mod, c[l][e], ql) : 0)) % ql;
+          want[e] = (acc[l][e] + (use_c ? mul_mod(p_mod, c[l][e], ql) : 0)) % ql;
         ch.want.push_back(want);
       }
       checks.push_back(ch);
@@ -91,7 +91,7 @@ struct Bench : StreamBench<Vgb_mdown, 8> {
     for (int i = 0; i < outputs; i++) {
       uint64_t q = primes[i];
       uint64_t p_mod = 1;
-      for (uint64_t p : special) p_mod = mulmod(p_mod, p % q, q);
+      for (uint64_t p : special) p_mod = mul_mod(p_mod, p % q, q);
       uint64_t p_inv = inverse(p_mod, q);
       uint64_t ql_inv = inverse(ql % q, q);
       std::vector<Line> acc, conv, c;
@@ -107,14 +107,14 @@ struct Bench : StreamBench<Vgb_mdown, 8> {
       combine_tags.push_back(next_tag);
       cmd.push(w, next_tag++, false);
       // (acc - conv) (P q_l)^-1 + c q_l^-1, or (acc - conv) P^-1 + c
-      uint64_t s1 = fused ? mulmod(p_inv, ql_inv, q) : p_inv;
+      uint64_t s1 = fused ? mul_mod(p_inv, ql_inv, q) : p_inv;
       uint64_t s2 = fused ? ql_inv : 1;
       Check ch{acc_slot, {}};
       for (int l = 0; l < lines; l++) {
         Line want(kCoefs);
         for (int e = 0; e < kCoefs; e++) {
           uint64_t diff = (acc[l][e] + q - conv[l][e]) % q;
-          want[e] = (mulmod(diff, s1, q) + (use_c ? mulmod(c[l][e], s2, q) : 0)) % q;
+          want[e] = (mul_mod(diff, s1, q) + (use_c ? mul_mod(c[l][e], s2, q) : 0)) % q;
         }
         ch.want.push_back(want);
       }

@@ -10,7 +10,7 @@ mdown-build:
 	@mkdir -p $(BUILD)/mdown
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_mdown \
 		--output-split 20000 --output-split-cfuncs 1000 \
-		-CFLAGS "-I$(CURDIR)/dv/unit/bconv -I$(CURDIR)/dv/unit/common" -Mdir $(BUILD)/mdown -o tb_mdown \
+		-CFLAGS "-I$(CURDIR)/dv/unit/bconv $(TB_INC)" -Mdir $(BUILD)/mdown -o tb_mdown \
 		$(MDOWN_RTL) $(CURDIR)/dv/unit/mdown/tb_mdown.cpp
 
 test-mdown: mdown-build

@@ -25,7 +25,7 @@ static Modulus make_modulus(const std::string &name, uint64_t q) {
   Modulus m;
   m.name = name;
   m.q = q;
-  m.mu = (uint64_t)(((u128)1 << 72) / q);
+  m.mu = barrett_mu(q);
   return m;
 }
 

@@ -4,7 +4,7 @@ UNIT_TESTS += modmul
 modmul-build:
 	@mkdir -p $(BUILD)/modmul
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_modmul \
-		-CFLAGS -I$(CURDIR)/dv/unit/common -Mdir $(BUILD)/modmul -o tb_modmul \
+		-CFLAGS "$(TB_INC)" -Mdir $(BUILD)/modmul -o tb_modmul \
 		rtl/common/gb_modmul.v rtl/sva/gb_modmul_chk.sv \
 		$(CURDIR)/dv/unit/modmul/tb_modmul.cpp
 

@@ -7,10 +7,10 @@ NTT_RTL := rtl/common/gb_fifo.v rtl/common/gb_ram_sp.v rtl/common/gb_modmul.v \
 NTT_SVA := rtl/sva/gb_chk_pkg.sv rtl/sva/gb_modmul_chk.sv rtl/sva/gb_ntt_chk.sv
 
 $(BUILD)/ntt/tb_ntt: $(NTT_RTL) $(NTT_SVA) dv/unit/ntt/tb_ntt.cpp dv/unit/ntt/ntt_ref.h \
-	dv/unit/common/tb_util.h
+	$(TB_UTIL)
 	@mkdir -p $(BUILD)/ntt
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_ntt \
-		-Mdir $(BUILD)/ntt -o tb_ntt -CFLAGS "-I$(CURDIR)/dv/unit/ntt -I$(CURDIR)/dv/unit/common" \
+		-Mdir $(BUILD)/ntt -o tb_ntt -CFLAGS "-I$(CURDIR)/dv/unit/ntt $(TB_INC)" \
 		$(NTT_RTL) $(NTT_SVA) $(CURDIR)/dv/unit/ntt/tb_ntt.cpp
 
 .PHONY: test-ntt test-ntt-long ntt-build
