@@ -382,17 +382,20 @@ digits of gb_kmac, and a reset in the middle of traffic. A Python script
 checks over the Chinese remainder theorem that every converted coefficient
 equals ``x + e*Src`` with one ``e`` in ``[0, S)`` for all targets.
 
-The three units share one handshake checker (``rtl/sva/gb_handshake_chk.sv``),
-which each unit's own checker (``gb_bconv_chk.sv``, ``gb_kmac_chk.sv`` and
-``gb_mdown_chk.sv``) instantiates. It checks that requests hold until they
-are taken, that every command is reported once and in order, that every
-read response has its control entry waiting and that the output credits
-stay within the buffer. The unit checkers add that every read falls in the
-source limbs of a command already taken, that no operand line or hold
-register is overwritten before its last quarter has been used, that the
-credits always leave room in the output line queue (a ``gb_fifo``), that
-at most 13 products enter one sum, and that every reduced output lies
-below ``q``.
+The three units share one handshake checker (``rtl/sva/gb_handshake_chk.sv``).
+The gb_bconv checker instantiates it, and ``gb_kmac_chk.sv`` and
+``gb_mdown_chk.sv`` bind it directly with the fields that differ: the
+command width, the queue and credit sizes, and the limbs that a command
+reads. It checks that requests hold until they are taken, that every
+command is reported once and in order, that every read response has its
+control entry waiting, that the output credits stay within the buffer and
+that every read falls in the limbs of a command already taken.
+gb_kmac and gb_mdown also bind the quarter pipeline checker
+(``gb_quarter_chk.sv``), which checks that no operand line is overwritten
+before its last quarter has been used and that the credits always leave
+room in the output line queue (a ``gb_fifo``). The gb_bconv checkers add
+that at most 13 products enter one sum, that a finished line finds the hold
+register free and that every reduced output lies below ``q``.
 
 .. list-table::
    :header-rows: 1

@@ -33,10 +33,7 @@ module gb_bconv_chk (
   localparam int Entries = 16;
   localparam int OutDepth = 8;
 
-  logic [3:0] head;
-  logic [4:0] count;
   logic [1:0][3:0] bank_count_reg;
-  logic rd_allowed;
 
   wire cmd_fire = cmd_valid && cmd_ready;
   wire [1:0] cmd_op = cmd_data[`GB_BCC_OP];
@@ -53,12 +50,14 @@ module gb_bconv_chk (
     endcase
   end
 
+  // Commands, and reads within the source span of an unreported command
   gb_handshake_chk #(
       .CMD_W    (`GB_BCC_W),
       .ENTRIES  (Entries),
-      .INDEX_W  (4),
       .OUT_DEPTH(OutDepth),
-      .CREDIT_W (4)
+      .CREDIT_W (4),
+      .KINDS    (1),
+      .SPAN_W   (`GB_SLOT_W + 1)
   ) u_handshake (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -66,6 +65,9 @@ module gb_bconv_chk (
       .cmd_ready        (cmd_ready),
       .cmd_data         (cmd_data),
       .cmd_tag          (cmd_data[`GB_BCC_TAG]),
+      .cmd_base         (cmd_data[`GB_BCC_SRC_SLOT]),
+      .cmd_reads        (1'b1),
+      .cmd_span         (cmd_span),
       .done_valid       (done_valid),
       .done_tag         (done_tag),
       .spad_rd_req_valid(spad_rd_req_valid),
@@ -77,28 +79,7 @@ module gb_bconv_chk (
       .spad_wr_req_ready(spad_wr_req_ready),
       .spad_wr_req_slot (spad_wr_req_slot),
       .spad_wr_req_wdata(spad_wr_req_wdata),
-      .credit_used      (credit_used_reg),
-      .head             (head),
-      .count            (count)
-  );
-
-  // Source span of every command accepted and not yet reported
-  gb_limb_chk #(
-      .ENTRIES(Entries),
-      .INDEX_W(4),
-      .KINDS  (1),
-      .SPAN_W (`GB_SLOT_W + 1)
-  ) u_limb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cmd_fire  (cmd_fire),
-      .cmd_base  (cmd_data[`GB_BCC_SRC_SLOT]),
-      .cmd_reads (1'b1),
-      .cmd_span  (cmd_span),
-      .head      (head),
-      .count     (count),
-      .rd_slot   (spad_rd_req_slot),
-      .rd_allowed(rd_allowed)
+      .credit_used      (credit_used_reg)
   );
 
   always_ff @(posedge clk) begin
@@ -117,10 +98,6 @@ module gb_bconv_chk (
         prd_req_slot, prd_req_image, prd_req_kind, prd_req_index_a, prd_req_index_b
       }
   ));
-
-  // Reads only touch the sources of commands already taken
-  a_read_in_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_req_valid || rd_allowed);
 
   // Source sets stay within the converter
   a_setup_sources :
@@ -192,32 +169,7 @@ endmodule
 
 /* verilator lint_on DECLFILENAME */
 
-bind gb_bconv gb_bconv_chk u_gb_bconv_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .cmd_valid        (cmd_valid),
-    .cmd_ready        (cmd_ready),
-    .cmd_data         (cmd_data),
-    .done_valid       (done_valid),
-    .done_tag         (done_tag),
-    .spad_rd_req_valid(spad_rd_req_valid),
-    .spad_rd_req_ready(spad_rd_req_ready),
-    .spad_rd_req_slot (spad_rd_req_slot),
-    .spad_rd_rsp_valid(spad_rd_rsp_valid),
-    .spad_wr_req_valid(spad_wr_req_valid),
-    .spad_wr_req_ready(spad_wr_req_ready),
-    .spad_wr_req_slot (spad_wr_req_slot),
-    .spad_wr_req_wdata(spad_wr_req_wdata),
-    .prd_req_valid    (prd_req_valid),
-    .prd_req_ready    (prd_req_ready),
-    .prd_req_slot     (prd_req_slot),
-    .prd_req_image    (prd_req_image),
-    .prd_req_kind     (prd_req_kind),
-    .prd_req_index_a  (prd_req_index_a),
-    .prd_req_index_b  (prd_req_index_b),
-    .read_ctl_valid   (read_ctl_valid),
-    .credit_used_reg  (credit_used_reg)
-);
+bind gb_bconv gb_bconv_chk u_gb_bconv_chk (.*);
 
 bind gb_bconv_mac gb_bconv_mac_chk u_gb_bconv_mac_chk (
     .clk           (clk),

@@ -1,42 +1,49 @@
-// Line unit handshake checker
+// Line unit command and read checker
 `include "gb_defs.vh"
 
 module gb_handshake_chk #(
     parameter int CMD_W     = 64,
     parameter int ENTRIES   = 8,
-    parameter int INDEX_W   = 3,
     parameter int OUT_DEPTH = 8,
-    parameter int CREDIT_W  = 4
+    parameter int CREDIT_W  = 4,
+    parameter int KINDS     = 1,
+    parameter int SPAN_W    = 9
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  cmd_valid,
-    input  logic                  cmd_ready,
-    input  logic [     CMD_W-1:0] cmd_data,
-    input  logic [ `GB_TAG_W-1:0] cmd_tag,
-    input  logic                  done_valid,
-    input  logic [ `GB_TAG_W-1:0] done_tag,
-    input  logic                  spad_rd_req_valid,
-    input  logic                  spad_rd_req_ready,
-    input  logic [`GB_SLOT_W-1:0] spad_rd_req_slot,
-    input  logic                  spad_rd_rsp_valid,
-    input  logic                  read_ctl_valid,
-    input  logic                  spad_wr_req_valid,
-    input  logic                  spad_wr_req_ready,
-    input  logic [`GB_SLOT_W-1:0] spad_wr_req_slot,
-    input  logic [`GB_LINE_W-1:0] spad_wr_req_wdata,
-    input  logic [  CREDIT_W-1:0] credit_used,
-    output logic [   INDEX_W-1:0] head,
-    output logic [     INDEX_W:0] count
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  cmd_valid,
+    input logic                                  cmd_ready,
+    input logic [     CMD_W-1:0]                 cmd_data,
+    input logic [ `GB_TAG_W-1:0]                 cmd_tag,
+    input logic [     KINDS-1:0][`GB_SLOT_W-1:0] cmd_base,
+    input logic [     KINDS-1:0]                 cmd_reads,
+    input logic [    SPAN_W-1:0]                 cmd_span,
+    input logic                                  done_valid,
+    input logic [ `GB_TAG_W-1:0]                 done_tag,
+    input logic                                  spad_rd_req_valid,
+    input logic                                  spad_rd_req_ready,
+    input logic [`GB_SLOT_W-1:0]                 spad_rd_req_slot,
+    input logic                                  spad_rd_rsp_valid,
+    input logic                                  read_ctl_valid,
+    input logic                                  spad_wr_req_valid,
+    input logic                                  spad_wr_req_ready,
+    input logic [`GB_SLOT_W-1:0]                 spad_wr_req_slot,
+    input logic [`GB_LINE_W-1:0]                 spad_wr_req_wdata,
+    input logic [  CREDIT_W-1:0]                 credit_used
 );
 
   import gb_chk_pkg::*;
 
+  localparam int IndexW = $clog2(ENTRIES);
+
   // Tags of commands accepted and not yet reported
   logic [ENTRIES-1:0][`GB_TAG_W-1:0] tag_q;
+  logic [IndexW-1:0] head;
+  logic [IndexW:0] count;
+  logic rd_allowed;
 
   wire cmd_fire = cmd_valid && cmd_ready;
-  wire [INDEX_W-1:0] tail = head + count[INDEX_W-1:0];
+  wire [IndexW-1:0] tail = head + count[IndexW-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -49,7 +56,7 @@ module gb_handshake_chk #(
       if (done_valid) begin
         head <= head + 1'b1;
       end
-      count <= count + (INDEX_W + 1)'(cmd_fire) - (INDEX_W + 1)'(done_valid);
+      count <= count + (IndexW + 1)'(cmd_fire) - (IndexW + 1)'(done_valid);
     end
   end
 
@@ -77,7 +84,7 @@ module gb_handshake_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !done_valid || (done_tag == tag_q[head]));
 
   a_command_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) count < (INDEX_W + 1)'(ENTRIES));
+  assert property (@(posedge clk) disable iff (!rst_n) count < (IndexW + 1)'(ENTRIES));
 
   // Every response has its read control waiting
   a_response_expected :
@@ -86,5 +93,28 @@ module gb_handshake_chk #(
   // Output lines are reserved before they are read for
   a_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n) credit_used <= CREDIT_W'(OUT_DEPTH));
+
+  // Limbs of every command accepted and not yet reported
+  gb_limb_chk #(
+      .ENTRIES(ENTRIES),
+      .INDEX_W(IndexW),
+      .KINDS  (KINDS),
+      .SPAN_W (SPAN_W)
+  ) u_limb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_fire  (cmd_fire),
+      .cmd_base  (cmd_base),
+      .cmd_reads (cmd_reads),
+      .cmd_span  (cmd_span),
+      .head      (head),
+      .count     (count),
+      .rd_slot   (spad_rd_req_slot),
+      .rd_allowed(rd_allowed)
+  );
+
+  // Reads only touch the limbs of commands already taken
+  a_read_in_limbs :
+  assert property (@(posedge clk) disable iff (!rst_n) !spad_rd_req_valid || rd_allowed);
 
 endmodule
