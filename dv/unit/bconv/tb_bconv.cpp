@@ -321,17 +321,11 @@ static Conv modup(ParamSet* set, int pslot, int pimage, int bank, int first, int
 
 int main(int argc, char** argv) {
   Bench b;
-  b.open(argc, argv);
-  uint64_t seed = plusarg_u64("seed", 1);
+  uint64_t seed = b.open(argc, argv);
   std::string suite = plusarg_str("suite", "quick");
   std::string dump_path = plusarg_str("dump", "");
-  b.logn = plusarg_u64("logn", 12);
-  b.lines = 1 << (b.logn - 8);
   b.verbose = plusarg_u64("verbose", 0);
-  b.rng.seed(seed);
-  b.spad.rng.seed(seed * 3 + 1);
   b.prd.rng.seed(seed * 5 + 2);
-  b.cmd.rng.seed(seed * 7 + 3);
   if (!dump_path.empty()) b.dump = fopen(dump_path.c_str(), "w");
   printf("gb_bconv test, suite %s, N = 2^%d, seed %llu\n", suite.c_str(), b.logn, (unsigned long long)seed);
 

@@ -197,6 +197,23 @@ inline bool ports_quiet(T* top) {
   return !top->cmd_ready && !top->spad_rd_req_valid && !top->spad_wr_req_valid && !top->done_valid;
 }
 
+// Value of the +NAME=value plusarg, or dflt
+inline std::string plusarg_str(const char* name, const std::string& dflt) {
+  std::string key = std::string("+") + name + "=";
+  const char* v = Verilated::commandArgsPlusMatch(key.c_str() + 1);
+  if (v && *v) {
+    std::string s(v);
+    auto pos = s.find('=');
+    if (pos != std::string::npos) return s.substr(pos + 1);
+  }
+  return dflt;
+}
+
+inline uint64_t plusarg_u64(const char* name, uint64_t dflt) {
+  std::string v = plusarg_str(name, "");
+  return v.empty() ? dflt : std::stoull(v);
+}
+
 // Clock, reset and completion loop of a unit behind one scratchpad and one command port.
 // A unit with more ports drives, samples and drops them in the hooks.
 template <class Top, int WORDS>
@@ -220,10 +237,18 @@ struct StreamBench {
   virtual bool ports_idle() { return true; }
   virtual void drop_ports() {}
 
-  void open(int argc, char** argv) {
+  // Open the model, take N from +logn and seed the generators from +seed, which it returns
+  uint64_t open(int argc, char** argv) {
     ctx.reset(new VerilatedContext);
     ctx->commandArgs(argc, argv);
     top.reset(new Top(ctx.get()));
+    uint64_t seed = plusarg_u64("seed", 1);
+    logn = int(plusarg_u64("logn", 12));
+    lines = 1 << (logn - 8);
+    rng.seed(seed);
+    spad.rng.seed(seed * 3 + 1);
+    cmd.rng.seed(seed * 7 + 3);
+    return seed;
   }
 
   void check(bool ok, const std::string& what) {
@@ -290,27 +315,5 @@ struct StreamBench {
     return true;
   }
 };
-
-inline uint64_t plusarg_u64(const char* name, uint64_t dflt) {
-  std::string key = std::string("+") + name + "=";
-  const char* v = Verilated::commandArgsPlusMatch(key.c_str() + 1);
-  if (v && *v) {
-    std::string s(v);
-    auto pos = s.find('=');
-    if (pos != std::string::npos) return std::stoull(s.substr(pos + 1));
-  }
-  return dflt;
-}
-
-inline std::string plusarg_str(const char* name, const std::string& dflt) {
-  std::string key = std::string("+") + name + "=";
-  const char* v = Verilated::commandArgsPlusMatch(key.c_str() + 1);
-  if (v && *v) {
-    std::string s(v);
-    auto pos = s.find('=');
-    if (pos != std::string::npos) return s.substr(pos + 1);
-  }
-  return dflt;
-}
 
 }  // namespace unit_env

@@ -112,13 +112,7 @@ struct Bench : StreamBench<Vgb_kmac, 6> {
 
 int main(int argc, char** argv) {
   Bench b;
-  b.open(argc, argv);
-  uint64_t seed = plusarg_u64("seed", 1);
-  b.logn = plusarg_u64("logn", 12);
-  b.lines = 1 << (b.logn - 8);
-  b.rng.seed(seed);
-  b.spad.rng.seed(seed * 3 + 1);
-  b.cmd.rng.seed(seed * 7 + 3);
+  uint64_t seed = b.open(argc, argv);
   printf("gb_kmac test, N = 2^%d, seed %llu\n", b.logn, (unsigned long long)seed);
   auto top = make_primes(6, true, b.rng);
   auto spread = make_primes(6, false, b.rng);

@@ -154,13 +154,7 @@ struct Bench : StreamBench<Vgb_mdown, 8> {
 
 int main(int argc, char** argv) {
   Bench b;
-  b.open(argc, argv);
-  uint64_t seed = plusarg_u64("seed", 1);
-  b.logn = plusarg_u64("logn", 12);
-  b.lines = 1 << (b.logn - 8);
-  b.rng.seed(seed);
-  b.spad.rng.seed(seed * 3 + 1);
-  b.cmd.rng.seed(seed * 7 + 3);
+  uint64_t seed = b.open(argc, argv);
   printf("gb_mdown test, N = 2^%d, seed %llu\n", b.logn, (unsigned long long)seed);
   b.primes = make_primes(kQCount + kPCount, true, b.rng);
   b.reset();
