@@ -169,9 +169,7 @@ void test_cov_errors_moddown(Env& env) { run_phase_errors(env, ErrorPhase::kModD
 
 // KS jobs with K = 6, 7, 8 and 11, one slot each, run side by side on four queues
 void test_cov_special_counts(Env& env) {
-  env.set_deadline(2 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 64);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2 * kQuickBudget, 64);
   struct Shape {
     int k, nq, dnum, level;
     bool rescale;
@@ -206,9 +204,7 @@ void test_cov_special_counts(Env& env) {
 // PARAM_READ on a slot that holds an image and on an empty one, the second while a job
 // of the first slot writes back and posts its record
 void test_cov_param_read(Env& env) {
-  env.set_deadline(2 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 65);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2 * kQuickBudget, 65);
   gbm::Image a = make_image(env, 12, 4, 2, {{2, 3}}, 651);
   gbm::Image b = make_image(env, 12, 4, 2, {{2, 3}}, 652, false);
   load(env, 0, 1, a, 0x9200);
@@ -278,9 +274,7 @@ void test_cov_param_read(Env& env) {
 // Aborts written at swept delays after the descriptor is fetched, so that some land while
 // the job is still in its launch steps
 void test_cov_abort_launch(Env& env) {
-  env.set_deadline(4000000);
-  std::mt19937_64 rng(env.seed + 66);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 4000000, 66);
   MemoryTiming timing(env);
   timing.repeatable(24);
   gbm::Image img = make_image(env, 12, 12, 4, {{3, 11}}, 661);
@@ -391,9 +385,7 @@ gbm::Desc rot_desc(Env& env, const gbm::Image& img, int rots, int level, bool re
 
 // ROT jobs with R = 6 (fused) and R = 7 (plain), every output bit-exact
 void test_cov_rot_six_seven(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 67);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 67);
   progress("building seven rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 7, 671);
   load(env, 0, 0, img, 0x9400);
@@ -413,9 +405,7 @@ void test_cov_rot_six_seven(Env& env) {
 // Both contexts busy with fast memory, so that the datapath units and the key traffic
 // press on the scratchpad together
 void test_cov_spad_contention(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 68);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 68);
   MemoryTiming timing(env);
   timing.repeatable(2);
   gbm::Image img = make_image(env, 12, 12, 4, {{3, 11}}, 681);

@@ -153,9 +153,7 @@ gbm::Image over_image(Env& env, uint32_t tag) {
 // Launch check 9 for KS jobs: F = 115 is TOO_LARGE, F = 57 at N = 2^14 fills the scratchpad
 // and runs exactly
 [[maybe_unused]] void test_long_too_large_ks(Env& env) {
-  env.set_deadline(3000000);
-  std::mt19937_64 rng(env.seed + 301);
-  standard_setup(env, 6, 4);
+  std::mt19937_64 rng = start_test(env, 3000000, 301);
   expect_footprint(env, false, 13, 21, 6, 12, 115);
   expect_footprint(env, false, 14, 4, 1, 9, 57);
   gbm::Image over = over_image(env, 0x9000);
@@ -191,9 +189,7 @@ gbm::Image over_image(Env& env, uint32_t tag) {
 // Launch check 9 for ROT jobs, after the overlap check: F = 115 is TOO_LARGE, F = 57 at
 // N = 2^14 runs with one accumulator pair and the ModUp repeated
 [[maybe_unused]] void test_long_too_large_rot(Env& env) {
-  env.set_deadline(4000000);
-  std::mt19937_64 rng(env.seed + 302);
-  standard_setup(env, 6, 4);
+  std::mt19937_64 rng = start_test(env, 4000000, 302);
   expect_footprint(env, true, 13, 17, 2, 12, 115);
   expect_footprint(env, true, 14, 3, 1, 10, 57);
   gbm::Image over = over_image(env, 0x9100);
@@ -242,9 +238,7 @@ gbm::Image over_image(Env& env, uint32_t tag) {
 // output size under RESCALE, the last output alone overlapping, an output that holds c0 whole,
 // R = 1 over the input, and address bits below 4 KiB
 void test_long_rot_ranges(Env& env) {
-  env.set_deadline(4000000);
-  std::mt19937_64 rng(env.seed + 303);
-  standard_setup(env, 6, 5);
+  std::mt19937_64 rng = start_test(env, 4000000, 303, 6, 5);
   const int logn = 12, l = 3;
   const uint64_t lb = gbm::limb_bytes(logn);
   std::vector<KeyDef> keys(16, KeyDef{2, 3});
@@ -412,9 +406,7 @@ void test_long_rot_ranges(Env& env) {
 // A status record whose write gets SLVERR or DECERR still advances S_PROD and sets ERROR, the
 // job's data are in memory, and later records are written normally
 void test_long_record_error(Env& env) {
-  env.set_deadline(2000000);
-  std::mt19937_64 rng(env.seed + 304);
-  standard_setup(env, 4, 4);
+  std::mt19937_64 rng = start_test(env, 2000000, 304, 4, 4);
   gbm::Image img = make_image(env, 12, 4, 2, {{2, 3}}, 304);
   load_ok(env, 0, 0, img, 0x9300);
   const uint64_t s_base = (uint64_t(env.csr_read(GB_REG_S_BASE_HI)) << 32) |

@@ -304,9 +304,7 @@ void test_probe_csr_map(Env& env) {
 // a read in the first cycle, writes cut by reset at swept points, then an exact run
 void test_probe_reset(Env& env) {
   CheckerErrors guard(env);
-  env.set_deadline(400000);
-  std::mt19937_64 rng(env.seed + 902);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 400000, 902);
   gbm::Image img = make_image(env, 12, 4, 2, kProbeKeys, 902);
   load(env, 0, 0, img, 0xB000);
 
@@ -758,9 +756,7 @@ void test_probe_status_ring(Env& env) {
 // Fetch order and the one descriptor fetched ahead, Q_CONS at a fence, a load that waits for
 // its queue's jobs, and round-robin launch across queues
 void test_probe_launch_order(Env& env) {
-  env.set_deadline(600000);
-  std::mt19937_64 rng(env.seed + 906);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 600000, 906);
   gbm::Image img = make_image(env, 12, 4, 2, kProbeKeys, 906);
   load(env, 0, 0, img, 0xF000);
 
@@ -864,9 +860,7 @@ void test_probe_launch_order(Env& env) {
 
 // Reserved descriptor bits, the ignored fields of a load and the low 12 address bits
 void test_probe_reserved_fields(Env& env) {
-  env.set_deadline(300000);
-  std::mt19937_64 rng(env.seed + 907);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 300000, 907);
   gbm::Image img = make_image(env, 12, 4, 2, kProbeKeys, 907);
 
   auto dirty = [&](int q, uint32_t index, bool load) {
@@ -923,9 +917,7 @@ void test_probe_reserved_fields(Env& env) {
 // Images with unused parts filled, several legality faults at once, CRC and read errors over
 // legality faults, and a dirty image address
 void test_probe_image_rules(Env& env) {
-  env.set_deadline(600000);
-  std::mt19937_64 rng(env.seed + 908);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 600000, 908);
   gbm::Image img = make_image(env, 12, 4, 2, kProbeKeys, 908);
   const int used = img.nq + img.np;
   const size_t crc_at = 519 * 64 + 60;
@@ -1059,11 +1051,9 @@ void test_probe_image_rules(Env& env) {
 // R and B are taken while the other channels are held, BREADY stays high, and a record is
 // written only after its job's write responses
 void test_probe_axi_channels(Env& env) {
-  env.set_deadline(600000);
-  std::mt19937_64 rng(env.seed + 909);
   MemoryTiming timing(env);
   timing.fixed_latency(200);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 600000, 909);
   gbm::Image img = make_image(env, 12, 4, 2, kProbeKeys, 909);
   load(env, 0, 0, img, 0x9000);
   uint64_t lb = gbm::limb_bytes(img.logn);
@@ -1270,11 +1260,9 @@ void test_probe_ring_wrap(Env& env) {
 // FENCE waits only for its own queue, ABORT of a paused queue with a job in flight, and an
 // abort after a job's write-back while its record waits for a full ring
 void test_probe_abort_held(Env& env) {
-  env.set_deadline(500000);
-  std::mt19937_64 rng(env.seed + 911);
   MemoryTiming timing(env);
   timing.fixed_latency(200);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 500000, 911);
   gbm::Image img = make_image(env, 12, 4, 2, kProbeKeys, 911);
   load(env, 0, 0, img, 0x6000);
   uint64_t lb = gbm::limb_bytes(img.logn);

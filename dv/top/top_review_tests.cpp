@@ -253,9 +253,7 @@ void test_review_abort_pair_sweep(Env& env) {
 // Launches beside a rotation job whose key traffic runs two passes ahead: an in-place KS job,
 // a KS job over its own input, R = 1 and R = 2 jobs, all on the other queues
 void test_review_launch_ahead(Env& env) {
-  env.set_deadline(4 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 302);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 4 * kQuickBudget, 302);
   progress("building eight rotation key sets and a relinearization key");
   gbm::Image rot = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 321);
   load(env, 0, 0, rot, 0x320);
@@ -287,9 +285,7 @@ void test_review_launch_ahead(Env& env) {
 // Reset while a rotation job's key traffic runs two passes ahead beside a KS job, an access in
 // the first cycle after reset, then the same jobs exact
 void test_review_reset_ahead(Env& env) {
-  env.set_deadline(4 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 303);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 4 * kQuickBudget, 303);
   progress("building eight rotation key sets and a relinearization key");
   gbm::Image rot = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 331);
   load(env, 0, 0, rot, 0x330);
@@ -375,9 +371,7 @@ void run_wide_rotation(Env& env, int slot, int dnum, uint64_t seed, uint32_t tag
 // of footprint and kept digits, and dnum = 6 to 515. The same job with dnum = 4 (403 limbs,
 // 469 with the deepest ring choice) runs first.
 [[maybe_unused]] void test_review_kept_offsets(Env& env) {
-  env.set_deadline(12000000);
-  std::mt19937_64 rng(env.seed + 304);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 12000000, 304);
   run_wide_rotation(env, 0, 4, 341, 0x340, rng);
   run_wide_rotation(env, 1, 5, 342, 0x342, rng);
 }
@@ -385,9 +379,7 @@ void run_wide_rotation(Env& env, int slot, int dnum, uint64_t seed, uint32_t tag
 // The dnum = 5 job on the 4 MiB scratchpad, where it cannot keep its digits and repeats its
 // ModUp on one pair
 void test_review_wide_recompute(Env& env) {
-  env.set_deadline(8000000);
-  std::mt19937_64 rng(env.seed + 305);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 8000000, 305);
   run_wide_rotation(env, 0, 5, 343, 0x350, rng);
 }
 
@@ -395,9 +387,7 @@ void test_review_wide_recompute(Env& env) {
 // l+1 = 12 and K = 4, then the rotation job at l+1 = 48 and K = 12, which cannot keep its
 // digits. A failing assertion stops the simulator, so each job reports its checks at once.
 void test_review_wide_dnum6(Env& env) {
-  env.set_deadline(8000000);
-  std::mt19937_64 rng(env.seed + 306);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 8000000, 306);
   auto report = [&](const char* what) {
     std::printf("  %s: status %u, %s\n", what, env.records.back().rec.status,
                 env.ok() ? "record and outputs as the model gives" : "FAILED, see below");

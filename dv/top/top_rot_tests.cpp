@@ -111,9 +111,7 @@ uint64_t first_request(Env& env, const PassWatch& w) {
 
 // R = 1, 2 and 8 at N = 2^12 with and without rescale, bit-exact, and the overlap rule
 void test_rot(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 11);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 11);
   const int l = 3;
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 91);
@@ -145,9 +143,7 @@ void test_rot(Env& env) {
 
 // R = 2 at N = 2^13, which fits the 4 MiB scratchpad at l = 3 and K = 2
 void test_rot_n13(Env& env) {
-  env.set_deadline(2 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 12);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2 * kQuickBudget, 12);
   progress("building two rotation key sets (N = 2^13, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 13, 4, 2, 2, 3, galois_elements(13, 2), 92);
   load_ok(env, 0, 0, img, 0xD0);
@@ -156,9 +152,7 @@ void test_rot_n13(Env& env) {
 
 // Launch checks that only rotation jobs have, in the launch-check table's order
 void test_rot_checks(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 13);
-  standard_setup(env, 6, 5);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 13, 6, 5);
   // Key sets 0..3 rotate (dnum 2, l_max 3); 4 has l_max 2 (the same alpha), 5 has dnum 1,
   // 6 is empty, and 7..15 are valid without keys so that KEYSET + R can pass 16. K = 4
   // keeps dnum 1 legal at l_max 3.
@@ -260,9 +254,7 @@ void test_rot_checks(Env& env) {
 
 // SLVERR, then DECERR, on a key read of the fifth of eight rotations, then an exact job
 void test_rot_key_error(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 14);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 14);
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 94);
   load_ok(env, 0, 0, img, 0xF0);
@@ -307,9 +299,7 @@ void test_rot_key_error(Env& env) {
 // Abort mid-rotation on one queue beside a KS job on another, then a job that needs the
 // whole scratchpad
 void test_rot_abort(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 15);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 15);
   progress("building eight rotation key sets and a relinearization key");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 95);
   load_ok(env, 0, 0, img, 0x100);
@@ -375,9 +365,7 @@ void test_rot_abort(Env& env) {
 // Rotation jobs of several shapes on four queues at once, beside KS jobs: a short last digit,
 // dnum 1, a rescale at level 1, the identity among the Galois elements
 void test_rot_mixed(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 20);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 20);
   const int logn = 12;
   const uint64_t two_n = uint64_t(2) << logn;
   std::vector<RotSet> sets;
@@ -409,9 +397,7 @@ void test_rot_mixed(Env& env) {
 
 // Read errors on the input and c0 of a rotation job, and write errors in its outputs
 void test_rot_errors(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 21);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 21);
   progress("building four rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 4), 102);
   load_ok(env, 0, 0, img, 0x160);
@@ -461,9 +447,7 @@ void test_rot_errors(Env& env) {
 // in its key inner product once the key traffic runs two passes ahead: SLVERR on key port 1,
 // then DECERR on key port 0, then an exact job
 void test_rot_key_error_ahead(Env& env) {
-  env.set_deadline(4 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 22);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 4 * kQuickBudget, 22);
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 103);
   load_ok(env, 0, 0, img, 0x170);
@@ -553,9 +537,7 @@ void test_rot_key_error_ahead(Env& env) {
 // Abort a rotation job while its key traffic runs two passes ahead of its key inner product,
 // beside a KS job on another queue, then a job that needs the whole scratchpad
 void test_rot_abort_ahead(Env& env) {
-  env.set_deadline(4 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 23);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 4 * kQuickBudget, 23);
   progress("building eight rotation key sets and a relinearization key");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 104);
   load_ok(env, 0, 0, img, 0x180);
@@ -657,9 +639,7 @@ void test_rot_abort_ahead(Env& env) {
 // A rotation job that cannot keep its extended digits: N = 2^12, l+1 = 48, K = 12 on the
 // 4 MiB build takes 211 of 228 limbs, and its kept digits would need 192 more
 void test_rot_recompute(Env& env) {
-  env.set_deadline(4000000);
-  std::mt19937_64 rng(env.seed + 16);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 4000000, 16);
   progress("building three rotation key sets (N = 2^12, l+1 = 48, K = 12, dnum = 4)");
   gbm::Image img = rot_image(env, 12, 48, 12, 4, 47, galois_elements(12, 3), 98);
   load_ok(env, 0, 0, img, 0x110);
@@ -938,9 +918,7 @@ void rot_n16(Env& env, int rots) {
 
 // A KS build answers every rotation job with UNSUPPORTED, ahead of the later checks
 [[maybe_unused]] void test_rot_unsupported(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 19);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 19);
   gbm::Image img = make_image(env, 12, 4, 2, {{2, 3}, {2, 3}}, 90);
   load_ok(env, 0, 0, img, 0xB8);
   size_t n = env.records.size();

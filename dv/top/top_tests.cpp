@@ -201,9 +201,7 @@ void test_param_load(Env& env) {
 
 // Illegal images are rejected and the old image stays in use
 void test_param_illegal(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 4);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 4);
   gbm::Image good = make_image(env, 12, 4, 2, kSmallKeys, 31);
   load(env, 0, 0, good, 0x20);
   uint32_t st = env.csr_read(GB_REG_P(0, GB_P_STATE));
@@ -261,9 +259,7 @@ void test_param_illegal(Env& env) {
 
 // One KS job with and one without RESCALE, bit-exact to the model
 void test_ks(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 5);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 5);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 41);
   load(env, 0, 0, img, 0x40);
   size_t n = env.records.size();
@@ -284,9 +280,7 @@ void test_ks(Env& env) {
 
 // Record order and FENCE on one queue
 void test_fence(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 6);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 6);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 51);
   load(env, 0, 0, img, 0x50);
   uint64_t lb = gbm::limb_bytes(img.logn);
@@ -322,9 +316,7 @@ void test_fence(Env& env) {
 
 // SLVERR on a key fetch mid-job, then a correct job
 void test_mem_error(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 7);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 7);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 61);
   load(env, 0, 0, img, 0x60);
   uint64_t lb = gbm::limb_bytes(img.logn);
@@ -350,9 +342,7 @@ void test_mem_error(Env& env) {
 
 // Launch checks in their order, none of which touches memory
 void test_launch_checks(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 8);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 8);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 71);
   load(env, 0, 0, img, 0x70);
   struct Case {
@@ -476,9 +466,7 @@ void test_ring_full_drain(Env& env) {
 
 // Abort of one queue mid-job while another queue runs
 void test_abort(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 10);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 10);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 81);
   load(env, 0, 0, img, 0xB0);
 
@@ -513,9 +501,7 @@ void test_abort(Env& env) {
 
 // Two loads to one slot from two queues while a third queue launches on that slot
 void test_two_loads(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 12);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 12);
   gbm::Image img[3];
   uint64_t addr[3];
   for (int i = 0; i < 3; i++) {
@@ -587,9 +573,7 @@ void test_two_loads(Env& env) {
 
 // Use case 1: every level 1..24 and dnum in {1,2,3,4,6} at N = 2^12, K = 12
 void test_uc1_sweep(Env& env) {
-  std::mt19937_64 rng(env.seed + 9);
-  env.set_deadline(kQuickBudget);
-  standard_setup(env, 8, 6);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 9, 8, 6);
   const int nq = 25, np = 12, logn = 12;
   const int dnums[] = {1, 2, 3, 4, 6};
 

@@ -232,9 +232,7 @@ void test_corner_short_digit(Env& env) {
 // Corner case: rescale at level 1, with one and with two digits
 void test_corner_rescale_l1(Env& env) {
   CheckerErrors checker_errors(env);
-  std::mt19937_64 rng(env.seed + 23);
-  env.set_deadline(2000000);
-  standard_setup(env, 6, 4);
+  std::mt19937_64 rng = start_test(env, 2000000, 23);
   gbm::Image img = make_image(env, 12, 4, 2, {{2, 1}, {1, 1}}, 23);
   load(env, 0, 0, img, 0x7300);
   size_t n = env.records.size();
@@ -440,9 +438,7 @@ void test_corner_commit_race(Env& env) {
 // Use case 4: one queue aborted mid-job while the other three run key switches
 void test_uc4_abort(Env& env) {
   CheckerErrors checker_errors(env);
-  env.set_deadline(2000000);
-  std::mt19937_64 rng(env.seed + 40);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2000000, 40);
   gbm::Image small = make_image(env, 12, 4, 2, kSmall, 401);
   gbm::Image wide = make_image(env, 12, kWideLevel + 1, 12, kWide, 402);
   load(env, 0, 0, small, 0x8000);
@@ -483,9 +479,7 @@ void test_uc4_abort(Env& env) {
 // Use case 4: abort of a draining queue
 void test_uc4_abort_drain(Env& env) {
   CheckerErrors checker_errors(env);
-  env.set_deadline(2000000);
-  std::mt19937_64 rng(env.seed + 41);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2000000, 41);
   gbm::Image small = make_image(env, 12, 4, 2, kSmall, 411);
   load(env, 0, 0, small, 0x8100);
   size_t n = env.records.size();
@@ -548,9 +542,7 @@ void test_uc4_abort_drain(Env& env) {
 // Use case 4: abort of a queue whose job waits for a scratchpad region
 void test_uc4_abort_waiting(Env& env) {
   CheckerErrors checker_errors(env);
-  env.set_deadline(2000000);
-  std::mt19937_64 rng(env.seed + 42);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2000000, 42);
   gbm::Image small = make_image(env, 12, 4, 2, kSmall, 421);
   gbm::Image wide = make_image(env, 12, kWideLevel + 1, 12, kWide, 422);
   load(env, 0, 1, wide, 0x8200);
@@ -585,9 +577,7 @@ void test_uc4_abort_waiting(Env& env) {
 // Use case 4: the abort cancels a parked load, and the slot goes to another queue
 void test_uc4_abort_parked_load(Env& env) {
   CheckerErrors checker_errors(env);
-  env.set_deadline(3000000);
-  std::mt19937_64 rng(env.seed + 43);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3000000, 43);
   gbm::Image x = make_image(env, 12, kWideLevel + 1, 12, kWide, 431);
   gbm::Image y = make_image(env, 12, 4, 2, kSmall, 432);
   gbm::Image z = make_image(env, 12, 4, 2, kSmall, 433);
@@ -642,9 +632,7 @@ void test_uc4_abort_parked_load(Env& env) {
 // Use case 4: abort while the load's image is being read
 void test_uc4_abort_loading(Env& env) {
   CheckerErrors checker_errors(env);
-  env.set_deadline(2000000);
-  std::mt19937_64 rng(env.seed + 44);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2000000, 44);
   gbm::Image x = make_image(env, 12, 4, 2, kSmall, 441);
   gbm::Image y = make_image(env, 12, 4, 2, kSmall, 442);
   load(env, 2, 4, x, 0x8400);
@@ -761,9 +749,7 @@ void test_uc5_decerr(Env& env) { run_mem_errors(env, GB_RESP_DECERR, 52); }
 // Use case 5: a failed job's region is freed, shown by a job that fits only the empty scratchpad
 void test_uc5_region(Env& env) {
   CheckerErrors checker_errors(env);
-  env.set_deadline(2000000);
-  std::mt19937_64 rng(env.seed + 53);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2000000, 53);
   gbm::Image wide = make_image(env, 12, kWideLevel + 1, 12, kWide, 53);
   load(env, 0, 0, wide, 0x8600);
   auto k = key_digits(wide, 0, 1, 2);
@@ -784,9 +770,7 @@ void test_uc5_region(Env& env) {
 // Use case 5: a write-back error and a descriptor fetch error
 void test_uc5_write_desc(Env& env) {
   CheckerErrors checker_errors(env);
-  env.set_deadline(2000000);
-  std::mt19937_64 rng(env.seed + 54);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2000000, 54);
   gbm::Image img = make_image(env, 12, 4, 2, kSmall, 54);
   load(env, 0, 0, img, 0x8700);
 

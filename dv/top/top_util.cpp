@@ -182,6 +182,13 @@ void standard_setup(Env& env, uint32_t status_log2, uint32_t queue_log2) {
   }
 }
 
+std::mt19937_64 start_test(Env& env, uint64_t deadline, uint64_t seed, uint32_t status_log2,
+                           uint32_t queue_log2) {
+  env.set_deadline(deadline);
+  standard_setup(env, status_log2, queue_log2);
+  return std::mt19937_64(env.seed + seed);
+}
+
 // Load an image and wait for its record
 void load(Env& env, int q, int slot, const gbm::Image& img, uint32_t tag) {
   uint64_t a = env.place_image(img.encode());

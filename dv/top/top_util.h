@@ -156,6 +156,10 @@ gbm::Desc rot_desc(Env& env, const gbm::Image& img, int slot, int keyset, int ro
 // Reset, both ring kinds, every queue running
 void standard_setup(Env& env, uint32_t status_log2 = 6, uint32_t queue_log2 = 4);
 
+// Deadline and standard setup of a test, and its generator seeded from the run seed plus `seed`
+std::mt19937_64 start_test(Env& env, uint64_t deadline, uint64_t seed, uint32_t status_log2 = 6,
+                           uint32_t queue_log2 = 4);
+
 // Load an image and wait for its record
 void load(Env& env, int q, int slot, const gbm::Image& img, uint32_t tag);
 
