@@ -575,24 +575,12 @@ void test_two_loads(Env& env) {
 void test_uc1_sweep(Env& env) {
   std::mt19937_64 rng = start_test(env, kQuickBudget, 9, 8, 6);
   const int nq = 25, np = 12, logn = 12;
-  const int dnums[] = {1, 2, 3, 4, 6};
+  const std::vector<int> dnums = {1, 2, 3, 4, 6};
 
-  // One key set per (dnum, alpha) with l_max = min(dnum*alpha - 1, L)
-  struct Slot {
-    std::vector<KeyDef> keys;
-    gbm::Image img;
-  };
-  std::vector<Slot> slots(1);
-  std::map<std::pair<int, int>, std::pair<int, int>> where;  // (dnum, alpha) -> (slot, key set)
-  for (int dn : dnums) {
-    for (int l = 1; l <= nq - 1; l++) {
-      int alpha = (l + dn) / dn;
-      if (alpha > np || where.count({dn, alpha})) continue;
-      if (slots.back().keys.size() == gbm::kKeySets) slots.emplace_back();
-      where[{dn, alpha}] = {int(slots.size() - 1), int(slots.back().keys.size())};
-      slots.back().keys.push_back({dn, std::min(dn * alpha - 1, nq - 1)});
-    }
-  }
+  // One key set per (dnum, alpha)
+  Uc1Keys table = uc1_keys(nq, np, dnums);
+  std::vector<Uc1Slot>& slots = table.slots;
+  auto& where = table.where;
   for (size_t s = 0; s < slots.size(); s++) {
     progress("building keys for slot %llu (%llu key sets)", s, slots[s].keys.size());
     slots[s].img = make_image(env, logn, nq, np, slots[s].keys, 100 + s);
@@ -666,37 +654,9 @@ constexpr uint64_t kSlotChangeIdle = 1500;
 constexpr uint64_t kUc3DefaultJobs = 200;
 
 // Image variant v of use case 3: its own primes, seeds and keys
-gbm::Image uc3_image(Env& env, int v, const std::vector<KeyDef>& keys, int nq, int np,
-                     bool store_keys = true) {
-  const int logn = 12;
-  gbm::ImageSpec spec;
-  spec.logn = logn;
-  const std::vector<uint64_t>& p = primes(logn);
+gbm::Image uc3_image(Env& env, int v, const std::vector<KeyDef>& keys, int nq, int np) {
   int first = (v * (nq + np)) % (gbm::kBasisMax - nq - np + 1);
-  spec.q_primes.assign(p.begin() + first, p.begin() + first + nq);
-  spec.p_primes.assign(p.begin() + first + nq, p.begin() + first + nq + np);
-  spec.seed_base = 300 + uint64_t(v);
-  uint64_t lb = gbm::limb_bytes(logn);
-  for (const KeyDef& k : keys) {
-    gbm::KeySetEntry e;
-    e.dnum = uint8_t(k.dnum);
-    e.lmax = uint8_t(k.lmax);
-    e.galois = 1;
-    if (k.dnum) e.b_base = env.alloc(uint64_t(k.dnum) * (nq + np) * lb);
-    spec.keysets.push_back(e);
-  }
-  gbm::Image img = gbm::build_image(spec);
-  if (store_keys) {
-    gbm::Rng rng(spec.seed_base * 977 + 5);
-    gbm::IntPoly s = rng.ternary(1 << logn, gbm::kSecretWeight);
-    gbm::IntPoly s2 = rng.ternary(1 << logn, gbm::kSecretWeight);
-    for (size_t e = 0; e < keys.size(); e++) {
-      if (!keys[e].dnum) continue;
-      gbm::store_keyset(env.model_mem, img, int(e), s, s2, rng);
-      env.sync_to_design(img.keyset[e].b_base, uint64_t(keys[e].dnum) * (nq + np) * lb);
-    }
-  }
-  return img;
+  return make_image(env, 12, nq, np, keys, 300 + uint64_t(v), true, first);
 }
 
 }  // namespace

@@ -125,25 +125,13 @@ void test_uc1_13(Env& env) {
   env.set_deadline(4000000);
   standard_setup(env, 8, 6);
   const int nq = 25, np = 12, logn = 13;
-  const int dnums[] = {1, 2, 3, 4, 6};
+  const std::vector<int> dnums = {1, 2, 3, 4, 6};
   progress("shard %llu of %llu", shard, shards);
 
-  // One key set per (dnum, alpha) with l_max = min(dnum*alpha - 1, L)
-  struct Slot {
-    std::vector<KeyDef> keys;
-    gbm::Image img;
-  };
-  std::vector<Slot> slots(1);
-  std::map<std::pair<int, int>, std::pair<int, int>> where;  // (dnum, alpha) -> (slot, key set)
-  for (int dn : dnums) {
-    for (int l = 1; l <= nq - 1; l++) {
-      int alpha = (l + dn) / dn;
-      if (alpha > np || where.count({dn, alpha})) continue;
-      if (slots.back().keys.size() == gbm::kKeySets) slots.emplace_back();
-      where[{dn, alpha}] = {int(slots.size() - 1), int(slots.back().keys.size())};
-      slots.back().keys.push_back({dn, std::min(dn * alpha - 1, nq - 1)});
-    }
-  }
+  // One key set per (dnum, alpha)
+  Uc1Keys table = uc1_keys(nq, np, dnums);
+  std::vector<Uc1Slot>& slots = table.slots;
+  auto& where = table.where;
   for (size_t s = 0; s < slots.size(); s++) {
     progress("building keys for slot %llu (%llu key sets)", s, slots[s].keys.size());
     slots[s].img = make_image(env, logn, nq, np, slots[s].keys, 130 + s);

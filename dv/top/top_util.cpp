@@ -103,12 +103,12 @@ const std::vector<uint64_t>& primes(int logn) {
 
 // Image with nq Q primes, np P primes and the key sets given, keys stored in both memories
 gbm::Image make_image(Env& env, int logn, int nq, int np, const std::vector<KeyDef>& keys,
-                      uint64_t seed_base, bool store_keys) {
+                      uint64_t seed_base, bool store_keys, int first_prime) {
   gbm::ImageSpec spec;
   spec.logn = logn;
-  const std::vector<uint64_t>& p = primes(logn);
-  spec.q_primes.assign(p.begin(), p.begin() + nq);
-  spec.p_primes.assign(p.begin() + nq, p.begin() + nq + np);
+  auto first = primes(logn).begin() + first_prime;
+  spec.q_primes.assign(first, first + nq);
+  spec.p_primes.assign(first + nq, first + nq + np);
   spec.seed_base = seed_base;
   uint64_t lb = gbm::limb_bytes(logn);
   for (const KeyDef& k : keys) {
@@ -131,6 +131,21 @@ gbm::Image make_image(Env& env, int logn, int nq, int np, const std::vector<KeyD
     }
   }
   return img;
+}
+
+Uc1Keys uc1_keys(int nq, int np, const std::vector<int>& dnums) {
+  Uc1Keys table;
+  table.slots.resize(1);
+  for (int dn : dnums) {
+    for (int l = 1; l <= nq - 1; l++) {
+      int alpha = (l + dn) / dn;
+      if (alpha > np || table.where.count({dn, alpha})) continue;
+      if (table.slots.back().keys.size() == gbm::kKeySets) table.slots.emplace_back();
+      table.where[{dn, alpha}] = {int(table.slots.size() - 1), int(table.slots.back().keys.size())};
+      table.slots.back().keys.push_back({dn, std::min(dn * alpha - 1, nq - 1)});
+    }
+  }
+  return table;
 }
 
 // Random NTT-form polynomial of `limbs` limbs under the image's Q primes

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -111,9 +112,22 @@ class CheckerErrors {
 // Primes just under 2^36, shared by every image of a run
 const std::vector<uint64_t>& primes(int logn);
 
-// Image with nq Q primes, np P primes and the key sets given, keys stored in both memories
+// Image with nq Q primes and np P primes taken in order from index first_prime of
+// primes(logn), and the key sets given, keys stored in both memories
 gbm::Image make_image(Env& env, int logn, int nq, int np, const std::vector<KeyDef>& keys,
-                      uint64_t seed_base, bool store_keys = true);
+                      uint64_t seed_base, bool store_keys = true, int first_prime = 0);
+
+// Use case 1's key sets, one per (dnum, alpha) with l_max = min(dnum*alpha - 1, L), in slots of
+// up to 16 key sets whose images the test builds
+struct Uc1Slot {
+  std::vector<KeyDef> keys;
+  gbm::Image img;
+};
+struct Uc1Keys {
+  std::vector<Uc1Slot> slots;
+  std::map<std::pair<int, int>, std::pair<int, int>> where;  // (dnum, alpha) -> (slot, key set)
+};
+Uc1Keys uc1_keys(int nq, int np, const std::vector<int>& dnums);
 
 // Random NTT-form polynomial of `limbs` limbs under the image's Q primes
 uint64_t make_poly(Env& env, const gbm::Image& img, int limbs, std::mt19937_64& rng);
