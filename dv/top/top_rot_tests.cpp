@@ -296,6 +296,25 @@ void test_rot_key_error(Env& env) {
   expect_eq(env, s.rec.status, gbm::ST_OK, "status of the next job");
 }
 
+// A KS job at N = 2^13, l+1 = 12, K = 12, dnum = 1 on slot 2 and queue 2, loaded with tag
+// `tag` and run with tag + 1. It leaves less room than the minimum of the rotation job that
+// the caller aborted, so it runs only once that job's region is free
+void run_whole_spad_job(Env& env, uint64_t seed, uint32_t tag, std::mt19937_64& rng) {
+  const int64_t big_lines = gbm::footprint_limbs(false, 11, 12, 12, 1) * 32;
+  const int64_t victim_lines = gbm::footprint_limbs(true, 3, 2, 2, 8) * 16;
+  const int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
+  progress("large job takes %llu of %llu lines, the aborted one at least %llu", big_lines,
+           capacity, victim_lines);
+  expect(env, big_lines <= capacity && big_lines + victim_lines > capacity,
+         "the large job does not need the aborted job's region");
+  progress("building a relinearization key for the whole-scratchpad job");
+  gbm::Image big = make_image(env, 13, 12, 12, {{1, 11}}, seed);
+  load_ok(env, 2, 2, big, tag);
+  SeenRecord s = run_one(env, 2, ks_desc(env, big, 2, 0, 11, true, true, tag + 1, rng),
+                         "whole-scratchpad job after the abort");
+  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
+}
+
 // Abort mid-rotation on one queue beside a KS job on another, then a job that needs the
 // whole scratchpad
 void test_rot_abort(Env& env) {
@@ -346,20 +365,7 @@ void test_rot_abort(Env& env) {
   expect_eq(env, st & (GB_PSTATE_REFS0_MASK | GB_PSTATE_REFS1_MASK), 0,
             "slot references left after the abort");
 
-  // N = 2^13, l+1 = 12, K = 12, dnum = 1 leaves less room than the aborted job's minimum
-  const int64_t big_lines = gbm::footprint_limbs(false, 11, 12, 12, 1) * 32;
-  const int64_t victim_lines = gbm::footprint_limbs(true, 3, 2, 2, 8) * 16;
-  const int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
-  progress("large job takes %llu of %llu lines, the aborted one at least %llu", big_lines,
-           capacity, victim_lines);
-  expect(env, big_lines <= capacity && big_lines + victim_lines > capacity,
-         "the large job does not need the aborted job's region");
-  progress("building a relinearization key for the large job");
-  gbm::Image big = make_image(env, 13, 12, 12, {{1, 11}}, 97);
-  load_ok(env, 2, 2, big, 0x104);
-  SeenRecord s = run_one(env, 2, ks_desc(env, big, 2, 0, 11, true, true, 0x105, rng),
-                         "whole-scratchpad job after the abort");
-  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
+  run_whole_spad_job(env, 97, 0x104, rng);
 }
 
 // Rotation jobs of several shapes on four queues at once, beside KS jobs: a short last digit,
@@ -622,18 +628,7 @@ void test_rot_abort_ahead(Env& env) {
   expect_eq(env, slot_refs(env, 0), 0, "slot 0 references left after the abort");
   expect_eq(env, slot_refs(env, 1), 0, "slot 1 references left after the KS job");
 
-  // N = 2^13, l+1 = 12, K = 12, dnum = 1 leaves less room than the aborted job's minimum
-  const int64_t big_lines = gbm::footprint_limbs(false, 11, 12, 12, 1) * 32;
-  const int64_t victim_lines = gbm::footprint_limbs(true, 3, 2, 2, 8) * 16;
-  const int64_t capacity = int64_t(gbm::kSpadGroups) * env.spad_rows;
-  expect(env, big_lines <= capacity && big_lines + victim_lines > capacity,
-         "the large job does not need the aborted job's region");
-  progress("building a relinearization key for the whole-scratchpad job");
-  gbm::Image big = make_image(env, 13, 12, 12, {{1, 11}}, 106);
-  load_ok(env, 2, 2, big, 0x184);
-  SeenRecord s = run_one(env, 2, ks_desc(env, big, 2, 0, 11, true, true, 0x185, rng),
-                         "whole-scratchpad job after the abort");
-  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the whole-scratchpad job");
+  run_whole_spad_job(env, 106, 0x184, rng);
 }
 
 // A rotation job that cannot keep its extended digits: N = 2^12, l+1 = 48, K = 12 on the
