@@ -155,26 +155,4 @@ module gb_kexp_chk #(
 
 endmodule
 
-bind gb_kexp gb_kexp_chk #(
-    .LANES(LANES)
-) u_gb_kexp_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .cmd_valid        (cmd_valid),
-    .cmd_ready        (cmd_ready),
-    .cmd_data         (cmd_data),
-    .done_valid       (done_valid),
-    .done_tag         (done_tag),
-    .spad_wr_req_valid(spad_wr_req_valid),
-    .spad_wr_req_ready(spad_wr_req_ready),
-    .spad_wr_req_slot (spad_wr_req_slot),
-    .spad_wr_req_wdata(spad_wr_req_wdata),
-    .start_select     (start_select),
-    .line_sent        (line_sent),
-    .out_last_reg     (out_last_reg),
-    .first_grant      (first_grant),
-    .second_grant     (second_grant),
-    .bus_valid_reg    (bus_valid_reg),
-    .bus0_bank_reg    (bus0_bank_reg),
-    .bus1_bank_reg    (bus1_bank_reg)
-);
+bind gb_kexp gb_kexp_chk #(.LANES(LANES)) u_gb_kexp_chk (.*);
