@@ -159,24 +159,6 @@ bind gb_auto gb_auto_chk #(
     .BUF_DEPTH (BUF_DEPTH),
     .BUF_ADDR_W(BUF_ADDR_W)
 ) u_gb_auto_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .cmd_valid        (cmd_valid),
-    .cmd_ready        (cmd_ready),
-    .cmd_data         (cmd_data),
-    .done_valid       (done_valid),
-    .done_tag         (done_tag),
-    .spad_rd_req_valid(spad_rd_req_valid),
-    .spad_rd_req_ready(spad_rd_req_ready),
-    .spad_rd_req_slot (spad_rd_req_slot),
-    .spad_rd_rsp_valid(spad_rd_rsp_valid),
-    .spad_wr_req_valid(spad_wr_req_valid),
-    .spad_wr_req_ready(spad_wr_req_ready),
-    .spad_wr_req_slot (spad_wr_req_slot),
-    .spad_wr_req_wdata(spad_wr_req_wdata),
-    .used_reg         (used_reg),
-    .buf_count        (u_obuf.count_reg),
-    .command_done     (command_done),
-    .tag_head_valid   (tag_head_valid),
-    .tag_count        (tag_count)
+    .*,
+    .buf_count(u_obuf.count_reg)
 );
