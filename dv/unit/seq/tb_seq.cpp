@@ -1153,12 +1153,34 @@ struct World {
   uint64_t next_addr = kDataBase;
   gbm::Rng rng{7};
 
-  void build(Harness& h) {
+  // Build a spec at N = 2^logn from the first nq + np NTT primes below 2^36
+  static gbm::ImageSpec spec_with_primes(int logn, int nq, int np) {
     gbm::ImageSpec spec;
-    spec.logn = 12;
-    std::vector<uint64_t> primes = gbm::find_ntt_primes(12, 12, uint64_t(1) << 36);
-    spec.q_primes.assign(primes.begin(), primes.begin() + 8);
-    spec.p_primes.assign(primes.begin() + 8, primes.begin() + 12);
+    spec.logn = logn;
+    std::vector<uint64_t> primes = gbm::find_ntt_primes(logn, nq + np, uint64_t(1) << 36);
+    spec.q_primes.assign(primes.begin(), primes.begin() + nq);
+    spec.p_primes.assign(primes.begin() + nq, primes.end());
+    return spec;
+  }
+
+  // Store relinearization keys of the sets in `relin` and, on the KSR build, rotation keys of
+  // the sets in `rotations` under one secret. Draw no secret for an image without stored keys,
+  // because the generator must stay in step with the seeds' earlier runs.
+  void store_keys(Harness& h, const gbm::Image& img, const std::vector<int>& relin,
+                  const std::vector<int>& rotations) {
+    if (relin.empty() && (KSR == 0 || rotations.empty())) return;
+    gbm::IntPoly secret = rng.ternary(img.n(), gbm::kSecretWeight);
+    gbm::IntPoly s2 = gbm::negacyclic_mul(secret, secret);
+    for (int e : relin) gbm::store_keyset(h.mem, img, e, secret, s2, rng);
+    if (KSR == 0) return;
+    for (int e : rotations) {
+      gbm::IntPoly rotated = gbm::automorphism_coeff(secret, img.keyset[e].galois);
+      gbm::store_keyset(h.mem, img, e, secret, rotated, rng);
+    }
+  }
+
+  void build(Harness& h) {
+    gbm::ImageSpec spec = spec_with_primes(12, 8, 4);
     spec.seed_base = 99;
     spec.keysets.resize(16);
     auto key = [&](int e, int dnum, int lmax) {
@@ -1181,22 +1203,10 @@ struct World {
       spec.keysets[e].galois = galois;
     }
     a = gbm::build_image(spec);
-    gbm::IntPoly secret = rng.ternary(a.n(), gbm::kSecretWeight);
-    gbm::IntPoly s2 = gbm::negacyclic_mul(secret, secret);
-    for (int e : {0, 1, 2, 3, 5}) gbm::store_keyset(h.mem, a, e, secret, s2, rng);
-    if (KSR != 0) {
-      for (int e = 8; e < 16; e++) {
-        gbm::IntPoly rotated = gbm::automorphism_coeff(secret, a.keyset[e].galois);
-        gbm::store_keyset(h.mem, a, e, secret, rotated, rng);
-      }
-    }
+    store_keys(h, a, {0, 1, 2, 3, 5}, {8, 9, 10, 11, 12, 13, 14, 15});
     h.mem.write(kImageAddr, a.encode());
 
-    gbm::ImageSpec big;
-    big.logn = 13;
-    std::vector<uint64_t> bp = gbm::find_ntt_primes(13, 32, uint64_t(1) << 36);
-    big.q_primes.assign(bp.begin(), bp.begin() + 24);
-    big.p_primes.assign(bp.begin() + 24, bp.end());
+    gbm::ImageSpec big = spec_with_primes(13, 24, 8);
     big.keysets.resize(2);
     big.keysets[0].dnum = 3;
     big.keysets[0].lmax = 23;
@@ -1206,20 +1216,12 @@ struct World {
     big.keysets[1].galois = 16383;
     big.keysets[1].b_base = kKeyBase + 0x14000000;
     b = gbm::build_image(big);
-    gbm::IntPoly secret_b = rng.ternary(b.n(), gbm::kSecretWeight);
-    gbm::store_keyset(h.mem, b, 0, secret_b, gbm::negacyclic_mul(secret_b, secret_b), rng);
-    if (KSR != 0) {
-      gbm::store_keyset(h.mem, b, 1, secret_b, gbm::automorphism_coeff(secret_b, 16383), rng);
-    }
+    store_keys(h, b, {0}, {1});
     h.mem.write(kImageAddrBig, b.encode());
 
     // Slot 3: 13 Q and 5 P primes with rotation key sets 8 and 9 at dnum 5 and l_max 11, so a
     // job at level 10 has digits of 3, 3, 3 and 2 limbs and K = 5 above alpha = 3
-    gbm::ImageSpec wide;
-    wide.logn = 12;
-    std::vector<uint64_t> wp = gbm::find_ntt_primes(12, 18, uint64_t(1) << 36);
-    wide.q_primes.assign(wp.begin(), wp.begin() + 13);
-    wide.p_primes.assign(wp.begin() + 13, wp.end());
+    gbm::ImageSpec wide = spec_with_primes(12, 13, 5);
     wide.seed_base = 17;
     wide.keysets.resize(16);
     for (int e = 8; e < 10; e++) {
@@ -1229,13 +1231,7 @@ struct World {
       wide.keysets[e].b_base = kKeyBase + 0x18000000 + uint64_t(e - 8) * 0x1000000;
     }
     c = gbm::build_image(wide);
-    if (KSR != 0) {
-      gbm::IntPoly secret_c = rng.ternary(c.n(), gbm::kSecretWeight);
-      for (int e = 8; e < 10; e++) {
-        gbm::store_keyset(h.mem, c, e, secret_c,
-                          gbm::automorphism_coeff(secret_c, c.keyset[e].galois), rng);
-      }
-    }
+    store_keys(h, c, {}, {8, 9});
     h.mem.write(kImageAddrWide, c.encode());
     h.image_a = a;
     h.image_b = b;
@@ -1244,11 +1240,7 @@ struct World {
 
   // Use case 2 parameters: N = 2^13, 24 Q limbs, K = 8, dnum = 3
   void build_perf(Harness& h) {
-    gbm::ImageSpec spec;
-    spec.logn = 13;
-    std::vector<uint64_t> primes = gbm::find_ntt_primes(13, 32, uint64_t(1) << 36);
-    spec.q_primes.assign(primes.begin(), primes.begin() + 24);
-    spec.p_primes.assign(primes.begin() + 24, primes.end());
+    gbm::ImageSpec spec = spec_with_primes(13, 24, 8);
     spec.seed_base = 5;
     // Key set 0 relinearizes, 1 to 8 rotate by 5^r
     spec.keysets.resize(9);
@@ -1262,23 +1254,11 @@ struct World {
     }
     spec.keysets[0].galois = 5;
     a = gbm::build_image(spec);
-    gbm::IntPoly secret = rng.ternary(a.n(), gbm::kSecretWeight);
-    gbm::IntPoly s2 = gbm::negacyclic_mul(secret, secret);
-    gbm::store_keyset(h.mem, a, 0, secret, s2, rng);
-    if (KSR != 0) {
-      for (int e = 1; e < 9; e++) {
-        gbm::IntPoly rotated = gbm::automorphism_coeff(secret, a.keyset[e].galois);
-        gbm::store_keyset(h.mem, a, e, secret, rotated, rng);
-      }
-    }
+    store_keys(h, a, {0}, {1, 2, 3, 4, 5, 6, 7, 8});
     h.mem.write(kImageAddr, a.encode());
 
     // The largest KS job: N = 2^16, 48 Q limbs, K = 12, dnum = 4
-    gbm::ImageSpec big;
-    big.logn = 16;
-    std::vector<uint64_t> bp = gbm::find_ntt_primes(16, 60, uint64_t(1) << 36);
-    big.q_primes.assign(bp.begin(), bp.begin() + 48);
-    big.p_primes.assign(bp.begin() + 48, bp.end());
+    gbm::ImageSpec big = spec_with_primes(16, 48, 12);
     big.seed_base = 6;
     big.keysets.resize(1);
     big.keysets[0].dnum = 4;
@@ -1286,8 +1266,7 @@ struct World {
     big.keysets[0].galois = 25;
     big.keysets[0].b_base = kKeyBase + 0x40000000;
     b = gbm::build_image(big);
-    gbm::IntPoly secret_b = rng.ternary(b.n(), gbm::kSecretWeight);
-    gbm::store_keyset(h.mem, b, 0, secret_b, gbm::negacyclic_mul(secret_b, secret_b), rng);
+    store_keys(h, b, {0}, {});
     h.mem.write(kImageAddrBig, b.encode());
     h.image_a = a;
     h.image_b = b;
