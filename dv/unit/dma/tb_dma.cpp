@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vgb_dma.h"
+#include "tb_util.h"
 #include "verilated.h"
 
 namespace {
@@ -411,29 +412,6 @@ void get_bytes(const VlWide<W>& wide, uint8_t* bytes, int count) {
   for (int i = 0; i < count; i++) bytes[i] = uint8_t(wide[i / 4] >> (8 * (i % 4)));
 }
 
-// Place a value at a bit offset of a wide bus
-template <std::size_t W>
-void put_bits(VlWide<W>& wide, int lsb, int width, uint64_t value) {
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> b) & 1)
-      wide[bit / 32] |= mask;
-    else
-      wide[bit / 32] &= ~mask;
-  }
-}
-
-template <std::size_t W>
-uint64_t get_bits(const VlWide<W>& wide, int lsb, int width) {
-  uint64_t v = 0;
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    if ((wide[bit / 32] >> (bit % 32)) & 1) v |= 1ull << b;
-  }
-  return v;
-}
-
 void Bench::drive_read_channel(int p, uint8_t& rvalid, uint8_t& rid, VlWide<kBeatWords>& rdata, uint8_t& rresp,
                                uint8_t& rlast) {
   SlavePort& sp = ports_[p];
@@ -469,12 +447,12 @@ void Bench::drive_inputs() {
   d->cmd_valid = cmd_holding_;
   if (cmd_holding_) {
     const Command& c = cmd_queue.front();
-    put_bits(d->cmd_data, 0, 1, c.write ? 1 : 0);
-    put_bits(d->cmd_data, 1, 2, uint64_t(c.port));
-    put_bits(d->cmd_data, 3, 12, uint64_t(c.tag));
-    put_bits(d->cmd_data, 15, 5, uint64_t(c.logn));
-    put_bits(d->cmd_data, 20, 16, c.slot);
-    put_bits(d->cmd_data, 36, 64, c.addr);
+    set_bits(d->cmd_data, 0, 1, c.write ? 1 : 0);
+    set_bits(d->cmd_data, 1, 2, uint64_t(c.port));
+    set_bits(d->cmd_data, 3, 12, uint64_t(c.tag));
+    set_bits(d->cmd_data, 15, 5, uint64_t(c.logn));
+    set_bits(d->cmd_data, 20, 16, c.slot);
+    set_bits(d->cmd_data, 36, 64, c.addr);
   }
 
   // Clients
@@ -497,7 +475,7 @@ void Bench::drive_inputs() {
   if (!spad_reads.empty() && spad_reads.front().first == cycle) {
     d->spad_rd_rsp_valid = 1;
     const Line& line = spad[spad_reads.front().second];
-    for (int c = 0; c < kLineCoefs; c++) put_bits(d->spad_rd_rsp_data, c * kCoefBits, kCoefBits, line[c]);
+    for (int c = 0; c < kLineCoefs; c++) set_bits(d->spad_rd_rsp_data, c * kCoefBits, kCoefBits, line[c]);
   } else {
     d->spad_rd_rsp_valid = 0;
   }

@@ -7,7 +7,7 @@ DMA_SVA := rtl/sva/gb_chk_pkg.sv rtl/sva/gb_fifo_chk.sv rtl/sva/gb_axi_chk.sv rt
 dma-build:
 	@mkdir -p $(BUILD)/dma
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module gb_dma \
-		-Mdir $(BUILD)/dma -o tb_dma \
+		-CFLAGS "$(TB_INC)" -Mdir $(BUILD)/dma -o tb_dma \
 		$(DMA_RTL) $(DMA_SVA) $(CURDIR)/dv/unit/dma/tb_dma.cpp
 
 test-dma: dma-build

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vtb_kexp.h"
+#include "tb_util.h"
 #include "verilated.h"
 
 namespace {
@@ -84,29 +85,6 @@ std::vector<Group> load_cases(const char* path) {
     groups.push_back(group);
   }
   return groups;
-}
-
-template <typename Wide>
-void put_bits(Wide& wide, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      wide[bit / 32] |= mask;
-    } else {
-      wide[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename Wide>
-uint64_t get_bits(const Wide& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    value |= static_cast<uint64_t>((wide[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return value;
 }
 
 class Bench {
@@ -232,17 +210,17 @@ class Bench {
 
   void drive_command(const Command& cmd) {
     for (int i = 0; i < 11; i++) top_->cmd_data[i] = 0;
-    put_bits(top_->cmd_data, kTagLsb, 12, cmd.tag);
-    put_bits(top_->cmd_data, kLognLsb, 5, cmd.logn);
-    put_bits(top_->cmd_data, kQLsb, 36, cmd.q);
-    put_bits(top_->cmd_data, kKeysetLsb, 8, cmd.keyset);
-    put_bits(top_->cmd_data, kDigitLsb, 8, cmd.digit);
-    put_bits(top_->cmd_data, kSlotLsb, 16, cmd.slot);
+    set_bits(top_->cmd_data, kTagLsb, 12, cmd.tag);
+    set_bits(top_->cmd_data, kLognLsb, 5, cmd.logn);
+    set_bits(top_->cmd_data, kQLsb, 36, cmd.q);
+    set_bits(top_->cmd_data, kKeysetLsb, 8, cmd.keyset);
+    set_bits(top_->cmd_data, kDigitLsb, 8, cmd.digit);
+    set_bits(top_->cmd_data, kSlotLsb, 16, cmd.slot);
     // Seed hex is most significant byte first
     for (int byte = 0; byte < 32; byte++) {
       int pos = (31 - byte) * 2;
       uint64_t value = std::stoul(cmd.seed_hex.substr(pos, 2), nullptr, 16);
-      put_bits(top_->cmd_data, kSeedLsb + 8 * byte, 8, value);
+      set_bits(top_->cmd_data, kSeedLsb + 8 * byte, 8, value);
     }
   }
 

@@ -8,7 +8,7 @@ kexp-build:
 	@mkdir -p $(BUILD)/kexp
 	$(PYTHON) dv/unit/kexp/gen_cases.py $(BUILD)/kexp/cases.txt
 	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module tb_kexp \
-		-Mdir $(BUILD)/kexp -o tb_kexp dv/unit/kexp/tb_kexp.sv \
+		-CFLAGS "$(TB_INC)" -Mdir $(BUILD)/kexp -o tb_kexp dv/unit/kexp/tb_kexp.sv \
 		$(KEXP_RTL) rtl/sva/gb_kexp_chk.sv $(CURDIR)/dv/unit/kexp/tb_kexp.cpp
 
 test-kexp: kexp-build

@@ -14,6 +14,7 @@
 
 #include "Vgb_seq.h"
 #include "gb_model.h"
+#include "tb_util.h"
 #include "verilated.h"
 
 #ifndef ONE_LIMB_RINGS
@@ -40,27 +41,6 @@ constexpr uint64_t kDataBase = 0x40000000;
 // A scenario ends early when no command, launch or record happens for this long
 constexpr uint64_t kWatchdogCycles = 300000;
 
-// Field access on packed words
-uint64_t get_bits(const uint32_t* w, int lsb, int width) {
-  uint64_t v = 0;
-  for (int b = 0; b < width; b++) {
-    int pos = lsb + b;
-    if ((w[pos / 32] >> (pos % 32)) & 1u) v |= uint64_t(1) << b;
-  }
-  return v;
-}
-
-void set_bits(uint32_t* w, int lsb, int width, uint64_t v) {
-  for (int b = 0; b < width; b++) {
-    int pos = lsb + b;
-    uint32_t mask = 1u << (pos % 32);
-    if ((v >> b) & 1) {
-      w[pos / 32] |= mask;
-    } else {
-      w[pos / 32] &= ~mask;
-    }
-  }
-}
 
 enum UnitId { U_NTT = 0, U_BCONV, U_KMAC, U_MDOWN, U_KEXP, U_AUTO, U_DMA, U_COUNT };
 const char* kUnitName[U_COUNT] = {"ntt", "bconv", "kmac", "mdown", "kexp", "auto", "dma"};
@@ -539,7 +519,7 @@ struct Harness {
       fail("constant read of an empty slot");
       return w;
     }
-    auto put = [&](uint64_t v) { set_bits(w.data(), 0, 64, v); };
+    auto put = [&](uint64_t v) { set_bits(w, 0, 64, v); };
     std::vector<int> p;
     for (int k = 0; k < img->np; k++) p.push_back(img->p_index(k));
     switch (kind) {
@@ -548,23 +528,23 @@ struct Harness {
       case 2: put(img->prime[a].psi); break;
       case 3: put(img->prime[a].psi_inv); break;
       case 4:
-        for (int i = 0; i < 32; i++) set_bits(w.data(), 8 * i, 8, img->prime[a].seed[i]);
+        for (int i = 0; i < 32; i++) set_bits(w, 8 * i, 8, img->prime[a].seed[i]);
         break;
       case 5: put(img->inv(a, b)); break;
       case 6: put(gbm::prod_inv_mod(*img, p, a)); break;
       case 7: put(gbm::prod_mod(*img, p, a)); break;
       case 8:
-        set_bits(w.data(), 0, 32, gbm::kImgMagic);
-        set_bits(w.data(), 32, 8, gbm::kImgVersion);
-        set_bits(w.data(), 40, 8, img->logn);
-        set_bits(w.data(), 48, 8, img->nq);
-        set_bits(w.data(), 56, 8, img->np);
+        set_bits(w, 0, 32, gbm::kImgMagic);
+        set_bits(w, 32, 8, gbm::kImgVersion);
+        set_bits(w, 40, 8, img->logn);
+        set_bits(w, 48, 8, img->nq);
+        set_bits(w, 56, 8, img->np);
         break;
       case 9:
-        set_bits(w.data(), 0, 8, img->keyset[a].dnum);
-        set_bits(w.data(), 8, 8, img->keyset[a].lmax);
-        set_bits(w.data(), 32, 32, img->keyset[a].galois);
-        set_bits(w.data(), 64, 64, img->keyset[a].b_base);
+        set_bits(w, 0, 8, img->keyset[a].dnum);
+        set_bits(w, 8, 8, img->keyset[a].lmax);
+        set_bits(w, 32, 32, img->keyset[a].galois);
+        set_bits(w, 64, 64, img->keyset[a].b_base);
         break;
       default: fail("unknown constant kind"); break;
     }

@@ -3,7 +3,7 @@ UNIT_TESTS += seq
 SEQ_RTL := $(sort $(wildcard rtl/units/gb_seq*.v)) rtl/common/gb_ram_1r1w.v
 SEQ_SVA := $(wildcard rtl/sva/gb_seq_chk.sv)
 SEQ_MODEL := $(addprefix $(CURDIR)/dv/model/,gb_arith.cpp gb_formats.cpp gb_engine.cpp gb_build.cpp)
-SEQ_CFLAGS := -CFLAGS "-I$(CURDIR)/dv/model -DSPAD_ROWS=304"
+SEQ_CFLAGS := -CFLAGS "$(TB_INC) -DSPAD_ROWS=304"
 
 .PHONY: test-seq seq-build
 seq-build:
@@ -42,7 +42,7 @@ test-seq: seq-build
 .PHONY: test-seq-perf
 test-seq-perf:
 	@mkdir -p $(BUILD)/seq/perf
-	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) -CFLAGS "-I$(CURDIR)/dv/model" \
+	$(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) -CFLAGS "$(TB_INC)" \
 		-CFLAGS "-DSPAD_ROWS=4864 -DSEQ_PERF=1 -DKSR=1" --top-module gb_seq -GSPAD_ROWS=4864 -GKSR=1 \
 		-Mdir $(BUILD)/seq/perf -o tb_seq \
 		$(SEQ_RTL) $(SEQ_SVA) $(CURDIR)/dv/unit/seq/tb_seq.cpp $(SEQ_MODEL)
