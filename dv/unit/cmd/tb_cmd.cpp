@@ -237,16 +237,20 @@ class Bench {
     jobs_ok = 0;
   }
 
-  // Advance one clock with every model
-  void tick() {
+  // Advance one clock with every model, calling `sample` once the outputs of the low phase
+  // have settled
+  template <class F>
+  void tick(F sample) {
     m_->clk = 0;
     drive_inputs();
     m_->eval();
+    sample();
     sample_and_update();
     m_->clk = 1;
     m_->eval();
     ++cycle_;
   }
+  void tick() { tick([] {}); }
 
   uint32_t queue_busy_mask() const {
     uint32_t mask = 0;
@@ -470,15 +474,11 @@ class Bench {
       m_->s_axil_wdata = data;
       m_->s_axil_wstrb = strb;
       m_->s_axil_bready = 0;
-      m_->clk = 0;
-      drive_inputs();
-      m_->eval();
-      bool aw_fire = m_->s_axil_awvalid && m_->s_axil_awready;
-      bool w_fire = m_->s_axil_wvalid && m_->s_axil_wready;
-      sample_and_update();
-      m_->clk = 1;
-      m_->eval();
-      ++cycle_;
+      bool aw_fire = false, w_fire = false;
+      tick([&] {
+        aw_fire = m_->s_axil_awvalid && m_->s_axil_awready;
+        w_fire = m_->s_axil_wvalid && m_->s_axil_wready;
+      });
       aw_done |= aw_fire;
       w_done |= w_fire;
       --aw_delay;
@@ -488,15 +488,11 @@ class Bench {
     m_->s_axil_wvalid = 0;
     for (;;) {
       m_->s_axil_bready = chance(70);
-      m_->clk = 0;
-      drive_inputs();
-      m_->eval();
-      bool fire = m_->s_axil_bvalid && m_->s_axil_bready;
-      last_resp = m_->s_axil_bresp;
-      sample_and_update();
-      m_->clk = 1;
-      m_->eval();
-      ++cycle_;
+      bool fire = false;
+      tick([&] {
+        fire = m_->s_axil_bvalid && m_->s_axil_bready;
+        last_resp = m_->s_axil_bresp;
+      });
       if (fire) break;
     }
     m_->s_axil_bready = 0;
@@ -508,18 +504,14 @@ class Bench {
       m_->s_axil_arvalid = delay <= 0;
       m_->s_axil_araddr = addr;
       m_->s_axil_arprot = 0;
-      m_->clk = 0;
-      drive_inputs();
-      m_->eval();
-      bool fire = m_->s_axil_arvalid && m_->s_axil_arready;
-      if (fire) {
-        busy_at_read = busy_driven - m_->ntt_busy;
-        idle_at_read = idle_driven - m_->dp_idle;
-      }
-      sample_and_update();
-      m_->clk = 1;
-      m_->eval();
-      ++cycle_;
+      bool fire = false;
+      tick([&] {
+        fire = m_->s_axil_arvalid && m_->s_axil_arready;
+        if (fire) {
+          busy_at_read = busy_driven - m_->ntt_busy;
+          idle_at_read = idle_driven - m_->dp_idle;
+        }
+      });
       --delay;
       if (fire) break;
     }
@@ -527,16 +519,12 @@ class Bench {
     uint32_t data = 0;
     for (;;) {
       m_->s_axil_rready = chance(70);
-      m_->clk = 0;
-      drive_inputs();
-      m_->eval();
-      bool fire = m_->s_axil_rvalid && m_->s_axil_rready;
-      data = m_->s_axil_rdata;
-      last_resp = m_->s_axil_rresp;
-      sample_and_update();
-      m_->clk = 1;
-      m_->eval();
-      ++cycle_;
+      bool fire = false;
+      tick([&] {
+        fire = m_->s_axil_rvalid && m_->s_axil_rready;
+        data = m_->s_axil_rdata;
+        last_resp = m_->s_axil_rresp;
+      });
       if (fire) break;
     }
     m_->s_axil_rready = 0;
@@ -1569,18 +1557,14 @@ void test_cons_ahead(Bench& b) {
 
 // One AXI4-Lite clock with the master's signals as they are
 void lite_cycle(Bench& b, bool& aw, bool& w, bool& ar, bool& bresp, bool& r) {
-  b.m_->clk = 0;
-  b.drive_inputs();
-  b.m_->eval();
-  aw = b.m_->s_axil_awvalid && b.m_->s_axil_awready;
-  w = b.m_->s_axil_wvalid && b.m_->s_axil_wready;
-  ar = b.m_->s_axil_arvalid && b.m_->s_axil_arready;
-  bresp = b.m_->s_axil_bvalid && b.m_->s_axil_bready;
-  r = b.m_->s_axil_rvalid && b.m_->s_axil_rready;
-  b.sample_and_update();
-  b.m_->clk = 1;
-  b.m_->eval();
-  ++b.cycle_;
+  auto& m = b.m_;
+  b.tick([&] {
+    aw = m->s_axil_awvalid && m->s_axil_awready;
+    w = m->s_axil_wvalid && m->s_axil_wready;
+    ar = m->s_axil_arvalid && m->s_axil_arready;
+    bresp = m->s_axil_bvalid && m->s_axil_bready;
+    r = m->s_axil_rvalid && m->s_axil_rready;
+  });
 }
 
 void test_reset_during_access(Bench& b) {
