@@ -162,12 +162,7 @@ void test_rot_checks(Env& env) {
   load_ok(env, 0, 0, img, 0xE0);
   const uint64_t lb = gbm::limb_bytes(img.logn);
 
-  struct Case {
-    const char* name;
-    gbm::Desc d;
-    uint8_t status;
-  };
-  std::vector<Case> cases;
+  std::vector<LaunchCase> cases;
   const gbm::Desc base = rot_desc(env, img, 0, 0, 2, 3, true, 0, rng);
   gbm::Desc d = base;
   d.dest = d.c0;
@@ -232,22 +227,8 @@ void test_rot_checks(Env& env) {
   d.level = 2;
   cases.push_back({"overlap and mixed dnum", d, gbm::ST_BAD_PARTITION});
 
-  size_t n = env.records.size();
   uint64_t beats = env.ct.write_beats;
-  for (size_t i = 0; i < cases.size(); i++) {
-    cases[i].d.host_tag = 0xE1 + uint32_t(i);
-    uint32_t index = env.enqueue(0, cases[i].d);
-    expect(env, env.expected(0, index).rec.status == cases[i].status,
-           std::string("model disagrees with the launch-check table on '") + cases[i].name + "'");
-  }
-  env.doorbell(0);
-  env.wait_records(n + cases.size());
-  for (size_t i = 0; i < cases.size(); i++) {
-    const gbm::Record& r = env.records[n + i].rec;
-    expect(env, r.status == cases[i].status,
-           std::string("case '") + cases[i].name + "': status " + std::to_string(r.status) +
-               ", spec says " + std::to_string(cases[i].status));
-  }
+  run_launch_cases(env, cases, 0xE1, true);
   expect_eq(env, env.ct.write_beats - beats, uint64_t(cases.size()),
             "write beats other than status records");
 }

@@ -345,12 +345,7 @@ void test_launch_checks(Env& env) {
   std::mt19937_64 rng = start_test(env, kQuickBudget, 8);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 71);
   load(env, 0, 0, img, 0x70);
-  struct Case {
-    const char* name;
-    gbm::Desc d;
-    uint8_t status;
-  };
-  std::vector<Case> cases;
+  std::vector<LaunchCase> cases;
   gbm::Desc base = ks_desc(env, img, 0, 0, 3, true, true, 0x71, rng);
   gbm::Desc d = base;
   d.opcode = 0x7F;
@@ -397,20 +392,8 @@ void test_launch_checks(Env& env) {
   d.level = 20;
   cases.push_back({"level 20 against dnum 3 and l_max 23", d, gbm::ST_BAD_PARTITION});
 
-  size_t n = env.records.size();
   uint64_t beats = env.ct.write_beats;
-  for (size_t i = 0; i < cases.size(); i++) {
-    cases[i].d.host_tag = 0x80 + uint32_t(i);
-    env.enqueue(0, cases[i].d);
-  }
-  env.doorbell(0);
-  env.wait_records(n + cases.size());
-  for (size_t i = 0; i < cases.size(); i++) {
-    const gbm::Record& r = env.records[n + i].rec;
-    expect(env, r.status == cases[i].status,
-           std::string("case '") + cases[i].name + "': status " + std::to_string(r.status) +
-               ", spec says " + std::to_string(cases[i].status));
-  }
+  run_launch_cases(env, cases, 0x80, false);
   expect(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_ERROR, "ERROR cause not set");
   expect_eq(env, env.ct.write_beats - beats, uint64_t(cases.size()),
             "write beats other than status records");

@@ -313,4 +313,27 @@ gbm::Desc rot_desc(Env& env, const gbm::Image& img, int slot, int keyset, int ro
   return d;
 }
 
+void run_launch_cases(Env& env, const std::vector<LaunchCase>& cases, uint32_t first_tag,
+                      bool check_model) {
+  size_t n = env.records.size();
+  for (size_t i = 0; i < cases.size(); i++) {
+    gbm::Desc d = cases[i].d;
+    d.host_tag = first_tag + uint32_t(i);
+    uint32_t index = env.enqueue(0, d);
+    if (check_model) {
+      expect(env, env.expected(0, index).rec.status == cases[i].status,
+             std::string("model disagrees with the launch-check table on '") + cases[i].name +
+                 "'");
+    }
+  }
+  env.doorbell(0);
+  env.wait_records(n + cases.size());
+  for (size_t i = 0; i < cases.size(); i++) {
+    const gbm::Record& r = env.records[n + i].rec;
+    expect(env, r.status == cases[i].status,
+           std::string("case '") + cases[i].name + "': status " + std::to_string(r.status) +
+               ", spec says " + std::to_string(cases[i].status));
+  }
+}
+
 }  // namespace gbtb

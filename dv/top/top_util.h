@@ -167,6 +167,18 @@ constexpr uint8_t kRotDestFill = 0x5A;
 gbm::Desc rot_desc(Env& env, const gbm::Image& img, int slot, int keyset, int rots, int l,
                    bool rescale, uint32_t tag, std::mt19937_64& rng);
 
+// Descriptor that a launch check rejects, and the status the register map gives it
+struct LaunchCase {
+  const char* name;
+  gbm::Desc d;
+  uint8_t status;
+};
+
+// Enqueue the cases on queue 0 with host tags from first_tag, ring once and check every
+// record's status. With check_model, the model's status is checked as each case is enqueued
+void run_launch_cases(Env& env, const std::vector<LaunchCase>& cases, uint32_t first_tag,
+                      bool check_model);
+
 // Reset, both ring kinds, every queue running
 void standard_setup(Env& env, uint32_t status_log2 = 6, uint32_t queue_log2 = 4);
 
