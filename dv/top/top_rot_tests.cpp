@@ -189,9 +189,7 @@ uint64_t first_request(Env& env, const PassWatch& w) {
 
 // R = 1, 2 and 8 at N = 2^12 with and without rescale, bit-exact, and the overlap rule
 void test_rot(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 11);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 11);
   const int l = 3;
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 91);
@@ -223,9 +221,7 @@ void test_rot(Env& env) {
 
 // R = 2 at N = 2^13, which fits the 4 MiB scratchpad at l = 3 and K = 2
 void test_rot_n13(Env& env) {
-  env.set_deadline(2 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 12);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 2 * kQuickBudget, 12);
   progress("building two rotation key sets (N = 2^13, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 13, 4, 2, 2, 3, galois_elements(13, 2), 92);
   load_ok(env, 0, 0, img, 0xD0);
@@ -234,9 +230,7 @@ void test_rot_n13(Env& env) {
 
 // Launch checks that only rotation jobs have, in the launch-check table's order
 void test_rot_checks(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 13);
-  standard_setup(env, 6, 5);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 13, 6, 5);
   // Key sets 0..3 rotate (dnum 2, l_max 3); 4 has l_max 2 (the same alpha), 5 has dnum 1,
   // 6 is empty, and 7..15 are valid without keys so that KEYSET + R can pass 16. K = 4
   // keeps dnum 1 legal at l_max 3.
@@ -246,12 +240,7 @@ void test_rot_checks(Env& env) {
   load_ok(env, 0, 0, img, 0xE0);
   const uint64_t lb = gbm::limb_bytes(img.logn);
 
-  struct Case {
-    const char* name;
-    gbm::Desc d;
-    uint8_t status;
-  };
-  std::vector<Case> cases;
+  std::vector<LaunchCase> cases;
   const gbm::Desc base = rot_desc(env, img, 0, 0, 2, 3, true, 0, rng);
   gbm::Desc d = base;
   d.dest = d.c0;
@@ -316,31 +305,15 @@ void test_rot_checks(Env& env) {
   d.level = 2;
   cases.push_back({"overlap and mixed dnum", d, gbm::ST_BAD_PARTITION});
 
-  size_t n = env.records.size();
   uint64_t beats = env.ct.write_beats;
-  for (size_t i = 0; i < cases.size(); i++) {
-    cases[i].d.host_tag = 0xE1 + uint32_t(i);
-    uint32_t index = env.enqueue(0, cases[i].d);
-    expect(env, env.expected(0, index).rec.status == cases[i].status,
-           std::string("model disagrees with the launch-check table on '") + cases[i].name + "'");
-  }
-  env.doorbell(0);
-  env.wait_records(n + cases.size());
-  for (size_t i = 0; i < cases.size(); i++) {
-    const gbm::Record& r = env.records[n + i].rec;
-    expect(env, r.status == cases[i].status,
-           std::string("case '") + cases[i].name + "': status " + std::to_string(r.status) +
-               ", spec says " + std::to_string(cases[i].status));
-  }
+  run_launch_cases(env, cases, 0xE1, true);
   expect_eq(env, env.ct.write_beats - beats, uint64_t(cases.size()),
             "write beats other than status records");
 }
 
 // SLVERR, then DECERR, on a key read of the fifth of eight rotations, then an exact job
 void test_rot_key_error(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 14);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 14);
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 94);
   load_ok(env, 0, 0, img, 0xF0);
@@ -498,9 +471,7 @@ void run_after_abort(Env& env, const AbortShapes& a, uint32_t tag, uint64_t seed
 // Abort mid-rotation on one queue beside a KS job on another, then a job that needs the
 // whole scratchpad
 void test_rot_abort(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 15);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 15);
   const AbortShapes shapes = choose_abort_shapes(env);
   if (!shapes.found) return;
   const Shape& v = shapes.victim;
@@ -560,9 +531,7 @@ void test_rot_abort(Env& env) {
 // Rotation jobs of several shapes on four queues at once, beside KS jobs: a short last digit,
 // dnum 1, a rescale at level 1, the identity among the Galois elements
 void test_rot_mixed(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 20);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 20);
   const int logn = 12;
   const uint64_t two_n = uint64_t(2) << logn;
   std::vector<RotSet> sets;
@@ -606,9 +575,7 @@ void test_rot_mixed(Env& env) {
 
 // Read errors on the input and c0 of a rotation job, and write errors in its outputs
 void test_rot_errors(Env& env) {
-  env.set_deadline(3 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 21);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 3 * kQuickBudget, 21);
   progress("building four rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 4), 102);
   load_ok(env, 0, 0, img, 0x160);
@@ -666,9 +633,7 @@ void test_rot_errors(Env& env) {
 // in its key inner product once the key traffic runs two passes ahead: SLVERR on key port 1,
 // then DECERR on key port 0, then an exact job
 void test_rot_key_error_ahead(Env& env) {
-  env.set_deadline(4 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 22);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 4 * kQuickBudget, 22);
   progress("building eight rotation key sets (N = 2^12, l = 3, K = 2, dnum = 2)");
   gbm::Image img = rot_image(env, 12, 4, 2, 2, 3, galois_elements(12, 8), 103);
   load_ok(env, 0, 0, img, 0x170);
@@ -764,9 +729,7 @@ void test_rot_key_error_ahead(Env& env) {
 // Abort a rotation job while its key traffic runs two passes ahead of its key inner product,
 // beside a KS job on another queue, then a job that needs the whole scratchpad
 void test_rot_abort_ahead(Env& env) {
-  env.set_deadline(4 * kQuickBudget);
-  std::mt19937_64 rng(env.seed + 23);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 4 * kQuickBudget, 23);
   const AbortShapes shapes = choose_abort_shapes(env);
   if (!shapes.found) return;
   const Shape& v = shapes.victim;
@@ -864,9 +827,7 @@ void test_rot_abort_ahead(Env& env) {
 // A rotation job that cannot keep its extended digits: N = 2^12, l+1 = 48, K = 12 on the
 // 4 MiB build takes 211 of 228 limbs, and its kept digits would need 192 more
 void test_rot_recompute(Env& env) {
-  env.set_deadline(4000000);
-  std::mt19937_64 rng(env.seed + 16);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, 4000000, 16);
   progress("building three rotation key sets (N = 2^12, l+1 = 48, K = 12, dnum = 4)");
   gbm::Image img = rot_image(env, 12, 48, 12, 4, 47, galois_elements(12, 3), 98);
   load_ok(env, 0, 0, img, 0x110);
@@ -1145,9 +1106,7 @@ void rot_n16(Env& env, int rots) {
 
 // A KS build answers every rotation job with UNSUPPORTED, ahead of the later checks
 [[maybe_unused]] void test_rot_unsupported(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 19);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 19);
   gbm::Image img = make_image(env, 12, 4, 2, {{2, 3}, {2, 3}}, 90);
   load_ok(env, 0, 0, img, 0xB8);
   size_t n = env.records.size();

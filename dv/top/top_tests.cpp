@@ -201,9 +201,7 @@ void test_param_load(Env& env) {
 
 // Illegal images are rejected and the old image stays in use
 void test_param_illegal(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 4);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 4);
   gbm::Image good = make_image(env, 12, 4, 2, kSmallKeys, 31);
   load(env, 0, 0, good, 0x20);
   uint32_t st = env.csr_read(GB_REG_P(0, GB_P_STATE));
@@ -261,9 +259,7 @@ void test_param_illegal(Env& env) {
 
 // One KS job with and one without RESCALE, bit-exact to the model
 void test_ks(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 5);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 5);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 41);
   load(env, 0, 0, img, 0x40);
   size_t n = env.records.size();
@@ -284,9 +280,7 @@ void test_ks(Env& env) {
 
 // Record order and FENCE on one queue
 void test_fence(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 6);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 6);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 51);
   load(env, 0, 0, img, 0x50);
   uint64_t lb = gbm::limb_bytes(img.logn);
@@ -322,9 +316,7 @@ void test_fence(Env& env) {
 
 // SLVERR on a key fetch mid-job, then a correct job
 void test_mem_error(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 7);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 7);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 61);
   load(env, 0, 0, img, 0x60);
   uint64_t lb = gbm::limb_bytes(img.logn);
@@ -350,17 +342,10 @@ void test_mem_error(Env& env) {
 
 // Launch checks in their order, none of which touches memory
 void test_launch_checks(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 8);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 8);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 71);
   load(env, 0, 0, img, 0x70);
-  struct Case {
-    const char* name;
-    gbm::Desc d;
-    uint8_t status;
-  };
-  std::vector<Case> cases;
+  std::vector<LaunchCase> cases;
   gbm::Desc base = ks_desc(env, img, 0, 0, 3, true, true, 0x71, rng);
   gbm::Desc d = base;
   d.opcode = 0x7F;
@@ -407,20 +392,8 @@ void test_launch_checks(Env& env) {
   d.level = 20;
   cases.push_back({"level 20 against dnum 3 and l_max 23", d, gbm::ST_BAD_PARTITION});
 
-  size_t n = env.records.size();
   uint64_t beats = env.ct.write_beats;
-  for (size_t i = 0; i < cases.size(); i++) {
-    cases[i].d.host_tag = 0x80 + uint32_t(i);
-    env.enqueue(0, cases[i].d);
-  }
-  env.doorbell(0);
-  env.wait_records(n + cases.size());
-  for (size_t i = 0; i < cases.size(); i++) {
-    const gbm::Record& r = env.records[n + i].rec;
-    expect(env, r.status == cases[i].status,
-           std::string("case '") + cases[i].name + "': status " + std::to_string(r.status) +
-               ", spec says " + std::to_string(cases[i].status));
-  }
+  run_launch_cases(env, cases, 0x80, false);
   expect(env, env.csr_read(GB_REG_IRQ_STATUS) & GB_IRQ_ERROR, "ERROR cause not set");
   expect_eq(env, env.ct.write_beats - beats, uint64_t(cases.size()),
             "write beats other than status records");
@@ -476,9 +449,7 @@ void test_ring_full_drain(Env& env) {
 
 // Abort of one queue mid-job while another queue runs
 void test_abort(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 10);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 10);
   gbm::Image img = make_image(env, 12, 4, 2, kSmallKeys, 81);
   load(env, 0, 0, img, 0xB0);
 
@@ -513,9 +484,7 @@ void test_abort(Env& env) {
 
 // Two loads to one slot from two queues while a third queue launches on that slot
 void test_two_loads(Env& env) {
-  env.set_deadline(kQuickBudget);
-  std::mt19937_64 rng(env.seed + 12);
-  standard_setup(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 12);
   gbm::Image img[3];
   uint64_t addr[3];
   for (int i = 0; i < 3; i++) {
@@ -587,28 +556,14 @@ void test_two_loads(Env& env) {
 
 // Use case 1: every level 1..24 and dnum in {1,2,3,4,6} at N = 2^12, K = 12
 void test_uc1_sweep(Env& env) {
-  std::mt19937_64 rng(env.seed + 9);
-  env.set_deadline(kQuickBudget);
-  standard_setup(env, 8, 6);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 9, 8, 6);
   const int nq = 25, np = 12, logn = 12;
-  const int dnums[] = {1, 2, 3, 4, 6};
+  const std::vector<int> dnums = {1, 2, 3, 4, 6};
 
-  // One key set per (dnum, alpha) with l_max = min(dnum*alpha - 1, L)
-  struct Slot {
-    std::vector<KeyDef> keys;
-    gbm::Image img;
-  };
-  std::vector<Slot> slots(1);
-  std::map<std::pair<int, int>, std::pair<int, int>> where;  // (dnum, alpha) -> (slot, key set)
-  for (int dn : dnums) {
-    for (int l = 1; l <= nq - 1; l++) {
-      int alpha = (l + dn) / dn;
-      if (alpha > np || where.count({dn, alpha})) continue;
-      if (slots.back().keys.size() == gbm::kKeySets) slots.emplace_back();
-      where[{dn, alpha}] = {int(slots.size() - 1), int(slots.back().keys.size())};
-      slots.back().keys.push_back({dn, std::min(dn * alpha - 1, nq - 1)});
-    }
-  }
+  // One key set per (dnum, alpha)
+  Uc1Keys table = uc1_keys(nq, np, dnums);
+  std::vector<Uc1Slot>& slots = table.slots;
+  auto& where = table.where;
   for (size_t s = 0; s < slots.size(); s++) {
     progress("building keys for slot %llu (%llu key sets)", s, slots[s].keys.size());
     slots[s].img = make_image(env, logn, nq, np, slots[s].keys, 100 + s);
@@ -682,37 +637,9 @@ constexpr uint64_t kSlotChangeIdle = 1500;
 constexpr uint64_t kUc3DefaultJobs = 200;
 
 // Image variant v of use case 3: its own primes, seeds and keys
-gbm::Image uc3_image(Env& env, int v, const std::vector<KeyDef>& keys, int nq, int np,
-                     bool store_keys = true) {
-  const int logn = 12;
-  gbm::ImageSpec spec;
-  spec.logn = logn;
-  const std::vector<uint64_t>& p = primes(logn);
+gbm::Image uc3_image(Env& env, int v, const std::vector<KeyDef>& keys, int nq, int np) {
   int first = (v * (nq + np)) % (gbm::kBasisMax - nq - np + 1);
-  spec.q_primes.assign(p.begin() + first, p.begin() + first + nq);
-  spec.p_primes.assign(p.begin() + first + nq, p.begin() + first + nq + np);
-  spec.seed_base = 300 + uint64_t(v);
-  uint64_t lb = gbm::limb_bytes(logn);
-  for (const KeyDef& k : keys) {
-    gbm::KeySetEntry e;
-    e.dnum = uint8_t(k.dnum);
-    e.lmax = uint8_t(k.lmax);
-    e.galois = 1;
-    if (k.dnum) e.b_base = env.alloc(uint64_t(k.dnum) * (nq + np) * lb);
-    spec.keysets.push_back(e);
-  }
-  gbm::Image img = gbm::build_image(spec);
-  if (store_keys) {
-    gbm::Rng rng(spec.seed_base * 977 + 5);
-    gbm::IntPoly s = rng.ternary(1 << logn, gbm::kSecretWeight);
-    gbm::IntPoly s2 = rng.ternary(1 << logn, gbm::kSecretWeight);
-    for (size_t e = 0; e < keys.size(); e++) {
-      if (!keys[e].dnum) continue;
-      gbm::store_keyset(env.model_mem, img, int(e), s, s2, rng);
-      env.sync_to_design(img.keyset[e].b_base, uint64_t(keys[e].dnum) * (nq + np) * lb);
-    }
-  }
-  return img;
+  return make_image(env, 12, nq, np, keys, 300 + uint64_t(v), true, first);
 }
 
 }  // namespace

@@ -103,12 +103,12 @@ const std::vector<uint64_t>& primes(int logn) {
 
 // Image with nq Q primes, np P primes and the key sets given, keys stored in both memories
 gbm::Image make_image(Env& env, int logn, int nq, int np, const std::vector<KeyDef>& keys,
-                      uint64_t seed_base, bool store_keys) {
+                      uint64_t seed_base, bool store_keys, int first_prime) {
   gbm::ImageSpec spec;
   spec.logn = logn;
-  const std::vector<uint64_t>& p = primes(logn);
-  spec.q_primes.assign(p.begin(), p.begin() + nq);
-  spec.p_primes.assign(p.begin() + nq, p.begin() + nq + np);
+  auto first = primes(logn).begin() + first_prime;
+  spec.q_primes.assign(first, first + nq);
+  spec.p_primes.assign(first + nq, first + nq + np);
   spec.seed_base = seed_base;
   uint64_t lb = gbm::limb_bytes(logn);
   for (const KeyDef& k : keys) {
@@ -131,6 +131,21 @@ gbm::Image make_image(Env& env, int logn, int nq, int np, const std::vector<KeyD
     }
   }
   return img;
+}
+
+Uc1Keys uc1_keys(int nq, int np, const std::vector<int>& dnums) {
+  Uc1Keys table;
+  table.slots.resize(1);
+  for (int dn : dnums) {
+    for (int l = 1; l <= nq - 1; l++) {
+      int alpha = (l + dn) / dn;
+      if (alpha > np || table.where.count({dn, alpha})) continue;
+      if (table.slots.back().keys.size() == gbm::kKeySets) table.slots.emplace_back();
+      table.where[{dn, alpha}] = {int(table.slots.size() - 1), int(table.slots.back().keys.size())};
+      table.slots.back().keys.push_back({dn, std::min(dn * alpha - 1, nq - 1)});
+    }
+  }
+  return table;
 }
 
 // Random NTT-form polynomial of `limbs` limbs under the image's Q primes
@@ -180,6 +195,13 @@ void standard_setup(Env& env, uint32_t status_log2, uint32_t queue_log2) {
     env.setup_queue(q, queue_log2);
     env.queue_ctrl(q, GB_QCTRL_RUN);
   }
+}
+
+std::mt19937_64 start_test(Env& env, uint64_t deadline, uint64_t seed, uint32_t status_log2,
+                           uint32_t queue_log2) {
+  env.set_deadline(deadline);
+  standard_setup(env, status_log2, queue_log2);
+  return std::mt19937_64(env.seed + seed);
 }
 
 // Load an image and wait for its record
@@ -289,6 +311,29 @@ gbm::Desc rot_desc(Env& env, const gbm::Image& img, int slot, int keyset, int ro
   env.host_write(d.dest, std::vector<uint8_t>(d.stride * std::max(rots, 1), kRotDestFill));
   d.host_tag = tag;
   return d;
+}
+
+void run_launch_cases(Env& env, const std::vector<LaunchCase>& cases, uint32_t first_tag,
+                      bool check_model) {
+  size_t n = env.records.size();
+  for (size_t i = 0; i < cases.size(); i++) {
+    gbm::Desc d = cases[i].d;
+    d.host_tag = first_tag + uint32_t(i);
+    uint32_t index = env.enqueue(0, d);
+    if (check_model) {
+      expect(env, env.expected(0, index).rec.status == cases[i].status,
+             std::string("model disagrees with the launch-check table on '") + cases[i].name +
+                 "'");
+    }
+  }
+  env.doorbell(0);
+  env.wait_records(n + cases.size());
+  for (size_t i = 0; i < cases.size(); i++) {
+    const gbm::Record& r = env.records[n + i].rec;
+    expect(env, r.status == cases[i].status,
+           std::string("case '") + cases[i].name + "': status " + std::to_string(r.status) +
+               ", spec says " + std::to_string(cases[i].status));
+  }
 }
 
 }  // namespace gbtb

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -111,9 +112,22 @@ class CheckerErrors {
 // Primes just under 2^36, shared by every image of a run
 const std::vector<uint64_t>& primes(int logn);
 
-// Image with nq Q primes, np P primes and the key sets given, keys stored in both memories
+// Image with nq Q primes and np P primes taken in order from index first_prime of
+// primes(logn), and the key sets given, keys stored in both memories
 gbm::Image make_image(Env& env, int logn, int nq, int np, const std::vector<KeyDef>& keys,
-                      uint64_t seed_base, bool store_keys = true);
+                      uint64_t seed_base, bool store_keys = true, int first_prime = 0);
+
+// Use case 1's key sets, one per (dnum, alpha) with l_max = min(dnum*alpha - 1, L), in slots of
+// up to 16 key sets whose images the test builds
+struct Uc1Slot {
+  std::vector<KeyDef> keys;
+  gbm::Image img;
+};
+struct Uc1Keys {
+  std::vector<Uc1Slot> slots;
+  std::map<std::pair<int, int>, std::pair<int, int>> where;  // (dnum, alpha) -> (slot, key set)
+};
+Uc1Keys uc1_keys(int nq, int np, const std::vector<int>& dnums);
 
 // Random NTT-form polynomial of `limbs` limbs under the image's Q primes
 uint64_t make_poly(Env& env, const gbm::Image& img, int limbs, std::mt19937_64& rng);
@@ -153,8 +167,24 @@ constexpr uint8_t kRotDestFill = 0x5A;
 gbm::Desc rot_desc(Env& env, const gbm::Image& img, int slot, int keyset, int rots, int l,
                    bool rescale, uint32_t tag, std::mt19937_64& rng);
 
+// Descriptor that a launch check rejects, and the status the register map gives it
+struct LaunchCase {
+  const char* name;
+  gbm::Desc d;
+  uint8_t status;
+};
+
+// Enqueue the cases on queue 0 with host tags from first_tag, ring once and check every
+// record's status. With check_model, the model's status is checked as each case is enqueued
+void run_launch_cases(Env& env, const std::vector<LaunchCase>& cases, uint32_t first_tag,
+                      bool check_model);
+
 // Reset, both ring kinds, every queue running
 void standard_setup(Env& env, uint32_t status_log2 = 6, uint32_t queue_log2 = 4);
+
+// Deadline and standard setup of a test, and its generator seeded from the run seed plus `seed`
+std::mt19937_64 start_test(Env& env, uint64_t deadline, uint64_t seed, uint32_t status_log2 = 6,
+                           uint32_t queue_log2 = 4);
 
 // Load an image and wait for its record
 void load(Env& env, int q, int slot, const gbm::Image& img, uint32_t tag);

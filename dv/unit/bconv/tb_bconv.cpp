@@ -213,12 +213,12 @@ struct Bench : StreamBench<Vgb_bconv, 5> {
       for (int i = 0; i < s; i++) {
         uint64_t prod = 1;
         for (int k = 0; k < s; k++)
-          if (k != i) prod = mulmod(prod, p[k] % p[i], p[i]);
+          if (k != i) prod = mul_mod(prod, p[k] % p[i], p[i]);
         uint64_t ycon = inverse(prod, p[i]);
         c.y[i].clear();
         for (int l = 0; l < lines; l++) {
           Line want(kCoefs);
-          for (int e = 0; e < kCoefs; e++) want[e] = mulmod(c.x[i][l][e], ycon, p[i]);
+          for (int e = 0; e < kCoefs; e++) want[e] = mul_mod(c.x[i][l][e], ycon, p[i]);
           c.y[i].push_back(want);
           const Line got = spad.read(c.y_base + i * lines + l);
           if (got != want) {
@@ -238,7 +238,7 @@ struct Bench : StreamBench<Vgb_bconv, 5> {
       for (int i = 0; i < s; i++) {
         uint64_t prod = 1 % qt;
         for (int k = 0; k < s; k++)
-          if (k != i) prod = mulmod(prod, p[k] % qt, qt);
+          if (k != i) prod = mul_mod(prod, p[k] % qt, qt);
         cst[i] = prod;
       }
       std::vector<Line> limb;
@@ -321,17 +321,11 @@ static Conv modup(ParamSet* set, int pslot, int pimage, int bank, int first, int
 
 int main(int argc, char** argv) {
   Bench b;
-  b.open(argc, argv);
-  uint64_t seed = plusarg_u64("seed", 1);
+  uint64_t seed = b.open(argc, argv);
   std::string suite = plusarg_str("suite", "quick");
   std::string dump_path = plusarg_str("dump", "");
-  b.logn = plusarg_u64("logn", 12);
-  b.lines = 1 << (b.logn - 8);
   b.verbose = plusarg_u64("verbose", 0);
-  b.rng.seed(seed);
-  b.spad.rng.seed(seed * 3 + 1);
   b.prd.rng.seed(seed * 5 + 2);
-  b.cmd.rng.seed(seed * 7 + 3);
   if (!dump_path.empty()) b.dump = fopen(dump_path.c_str(), "w");
   printf("gb_bconv test, suite %s, N = 2^%d, seed %llu\n", suite.c_str(), b.logn, (unsigned long long)seed);
 
