@@ -231,13 +231,22 @@ single timing corner, which is used at both corners.
 Results
 -------
 
-Every unit in the table that was timed meets the 2,778 ps clock at the slow
-corner after pre-placement buffering, with ideal wires and clock. The slack
-is the worst setup slack. The runs of this revision were made with
-``make model-UNIT``, the synthesis, timing and model steps of
-``synth-UNIT`` without its final slack check, or with ``synth-UNIT``, and
-their rows name the commit. The rows marked as an earlier revision were not run
-again on the current RTL.
+Every unit in the table meets the 2,778 ps clock at the slow corner after
+pre-placement buffering, with ideal wires and clock, and so does the
+full-size ``gb_top``. The slack is the worst setup slack. The rows of
+commit de1c067 come from one ``make synth``, which built each model with
+``make model-UNIT`` (the synthesis, timing and model steps of
+``synth-UNIT`` without its final slack check) and then ``gb_top``, and from
+``make synth-spad`` after it. The 24 models took 2 hours 32 minutes, up to
+six at a time on a shared machine, and ``gb_top`` 22 minutes, none above
+2.2 GB. The rows of ``gb_ntt_sched``, ``gb_ntt_lead`` and the 304-row
+bank group name an earlier run, and their RTL has not changed since.
+
+The worst paths of ``gb_top`` run from the ``gb_ntt`` model into the
+scratchpad slices (+209.5 ps), and the worst path inside ``gb_ntt`` has
++319.7 ps. These two pairs hold every one of the 1,000 worst endpoints,
+down to +333.9 ps, so every other pair of units has more slack than that.
+``make synth`` prints the ten worst paths and this pair table.
 
 Runs before commit 30acb31 timed a unit without the port buffers that
 ``syn/sta.tcl`` now inserts ahead of the repair, which leaves a net driven by
@@ -259,64 +268,71 @@ with them (``make sta-auto_obuf`` on 30acb31).
      - slack (ps)
    * - ``gb_modmul``
      - full
-     - ``make model-modmul`` on 03f83ac
+     - ``make model-modmul`` on de1c067
      - 23,737
      - 2,962
      - 1,019
      - 0
-     - 445.7
+     - 419.2
    * - ``gb_cmd``, ``KSR`` = 1
      - full, 4,864 rows
-     - ``make model-cmd`` on c3abc87
+     - ``make model-cmd`` on de1c067
      - 28,569
      - 3,897
      - 4,666
      - 0
-     - 317.0
+     - 263.7
    * - ``gb_param``
      - full
-     - ``make model-param`` on 9eb84b9
+     - ``make model-param`` on de1c067
      - 126,102
      - 130,370
      - 3,877
      - 492
      - 517.1
    * - ``gb_seq``, ``KSR`` = 1
-     - full, 304 rows
-     - ``make synth-seq``
-     - 74,965
-     - 13,876
-     - 10,384
+     - full, 4,864 rows
+     - ``make model-seq`` on de1c067
+     - 76,086
+     - 14,004
+     - 10,512
      - 16
-     - 634.7
+     - 538.5
    * - ``gb_dma``
      - full
-     - ``make synth-dma``
+     - ``make model-dma`` on de1c067
      - 242,342
      - 51,942
      - 55,050
      - 64
-     - 723.1
+     - 668.2
    * - ``gb_auto``
-     - full, flat, earlier revision
-     - ``make synth-auto``
-     - 357,041
-     - 54,287
+     - full, the ``gb_auto_obuf`` and ``gb_auto_lanes`` models
+     - ``make model-auto`` on de1c067
+     - 317,623
+     - 58,853
      - 19,767
      - 201
-     - 840.9
+     - 808.1
    * - ``gb_auto_obuf``
      - full
-     - ``make model-auto_obuf`` on b92b614, slack by ``make sta-auto_obuf``
-       on 30acb31
+     - ``make model-auto_obuf`` on de1c067
      - 3,051
      - 16,970
      - 558
      - 201
      - 873.3
+   * - ``gb_auto_lanes``
+     - full, 256 lanes
+     - ``make model-auto_lanes`` on de1c067
+     - 311,638
+     - 36,447
+     - 18,595
+     - 0
+     - 836.5
    * - ``gb_ntt_bfly``
      - full
-     - ``make model-ntt_bfly`` on 03f83ac
+     - ``make model-ntt_bfly`` on de1c067
      - 25,113
      - 3,435
      - 2,046
@@ -339,41 +355,40 @@ with them (``make sta-auto_obuf`` on 30acb31).
      - 0
      - 555.1
    * - ``gb_xpose``
-     - full, flat, earlier revision
-     - ``make synth-xpose``
-     - 486,755
-     - 272,254
+     - full, 3 ``gb_xpose_slice`` models
+     - ``make model-xpose`` on de1c067
+     - 670,403
+     - 292,704
      - 18,461
      - 144
-     - 1,239.9
+     - 1,164.1
    * - ``gb_xpose_slice``
      - full, 12 bits of every coefficient
-     - ``make model-xpose_slice`` on 9040634
+     - ``make model-xpose_slice`` on de1c067
      - 223,315
      - 94,938
      - 6,144
      - 48
-     - 676.8
+     - 653.9
    * - ``gb_twid``
      - full, 173 ``gb_modmul`` models
-     - ``make model-twid`` on c3abc87
+     - ``make model-twid`` on de1c067
      - 4,279,348
      - 540,614
      - 208,992
      - 0
      - 1,041.8
    * - ``gb_ntt``
-     - full, earlier revision, 128 ``gb_ntt_bfly`` models and the ``gb_xpose``
-       and ``gb_twid`` models, each counted as one cell
-     - ``make synth-ntt``
-     - 25,563
-     - 1,272,282
-     - 4,488
-     - 144 (in ``gb_xpose``)
-     - 954.7
+     - full, 128 ``gb_ntt_bfly`` models and the ``gb_xpose`` and ``gb_twid`` models
+     - ``make model-ntt`` on de1c067
+     - 8,190,089
+     - 1,283,782
+     - 493,829
+     - 144
+     - 926.8
    * - ``gb_bconv_mac_group``
      - full, 8 MAC lanes
-     - ``make model-bconv_mac_group`` on 9eb84b9
+     - ``make model-bconv_mac_group`` on de1c067
      - 73,299
      - 8,981
      - 2,407
@@ -381,7 +396,7 @@ with them (``make sta-auto_obuf`` on 30acb31).
      - 721.1
    * - ``gb_bconv_reduce_group``
      - full, 2 reducers
-     - ``make model-bconv_reduce_group`` on b92b614
+     - ``make model-bconv_reduce_group`` on de1c067
      - 27,231
      - 3,508
      - 1,033
@@ -389,31 +404,31 @@ with them (``make sta-auto_obuf`` on 30acb31).
      - 856.3
    * - ``gb_bconv``
      - full, 64 group models and 1 ``gb_modmul`` model
-     - ``make synth-bconv``
+     - ``make model-bconv`` on de1c067
      - 3,274,277
      - 427,558
      - 117,792
      - 204
-     - 866.3
+     - 839.9
    * - ``gb_kmac_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
-     - ``make synth-kmac_group``
+     - ``make model-kmac_group`` on de1c067
      - 197,942
      - 24,824
      - 8,479
      - 0
-     - 417.5
+     - 391.0
    * - ``gb_kmac``
      - full, 16 group models
-     - ``make synth-kmac``
+     - ``make model-kmac`` on de1c067
      - 3,336,865
      - 491,769
      - 172,442
      - 816
-     - 825.5
+     - 806.0
    * - ``gb_mdown_group``
      - full, 4 lanes, 8 ``gb_modmul`` models
-     - ``make synth-mdown_group``
+     - ``make model-mdown_group`` on de1c067
      - 197,056
      - 24,806
      - 8,732
@@ -421,23 +436,23 @@ with them (``make sta-auto_obuf`` on 30acb31).
      - 455.6
    * - ``gb_mdown``
      - full, 16 group models and 1 ``gb_modmul`` model
-     - ``make synth-mdown``
+     - ``make model-mdown`` on de1c067
      - 3,336,611
      - 459,703
      - 178,331
      - 408
-     - 859.3
+     - 800.2
    * - ``gb_kexp_lane``
      - full
-     - ``make model-kexp_lane`` on c3abc87
+     - ``make model-kexp_lane`` on de1c067
      - 32,660
      - 4,669
      - 4,407
      - 0
-     - 759.3
+     - 710.5
    * - ``gb_kexp``
      - full, 24 lane models
-     - ``make model-kexp`` on 30acb31
+     - ``make model-kexp`` on de1c067
      - 860,812
      - 161,570
      - 108,231
@@ -453,28 +468,36 @@ with them (``make sta-auto_obuf`` on 30acb31).
      - 80.7
    * - ``gb_spad_bank_group``
      - full, 4,864 rows
-     - ``make model-spad_bank_group`` on b92b614, timing not finished
+     - ``make model-spad_bank_group`` on de1c067
      - 331,576
      - 2,125,380
      - 9,221
      - 760
-     - not finished
+     - 1,440.9
    * - ``gb_spad_slice``
      - full
-     - ``make model-spad_slice`` on 30acb31
+     - ``make model-spad_slice`` on de1c067
      - 179,302
      - 18,813
      - 7,200
      - 0
      - 1,483.8
    * - ``gb_spad``
-     - full, 304 rows, 12 bank group and 32 slice models
-     - ``make synth-spad SYN_SPAD_ROWS=304``
-     - 6,469,759
-     - 3,428,191
-     - 341,382
-     - 960
-     - timed inside ``gb_top``, not yet run
+     - full, 4,864 rows, 12 bank group and 32 slice models
+     - ``make synth-spad`` on de1c067, slack from ``make synth``
+     - 9,737,160
+     - 26,428,580
+     - 341,478
+     - 9,120
+     - 209.5, on its paths inside ``gb_top``
+   * - ``gb_top``, ``KSR`` = 1
+     - full, 4,864 rows, every unit as its model and the logic of ``gb_spad`` flat
+     - ``make synth`` on de1c067
+     - 29,526,778
+     - 29,541,306
+     - 1,505,968
+     - 11,609
+     - 209.5
 
 Most of the area of ``gb_param`` is its 492 register-file macros (about
 117,000 µm²), 488 of them in the eight parameter slots. ``gb_dma`` keeps its

@@ -80,7 +80,7 @@ its fix. The release is held back by checks that the requirements set for a
 release and that have not passed here:
 
 - `make pnr` has routed and signed off gb_modmul, the three NTT blocks,
-  gb_auto_remap and gb_dma_key, and gb_cmd with KSR = 0 on an earlier
+  gb_auto_remap, gb_dma_key and gb_param_ctrl, and gb_cmd with KSR = 0 on an earlier
   commit (layout table). The other rows of the layout table have not been
   run on this revision, and the lanes of gb_twid have no layout form.
 - Line and branch coverage on this revision was measured over the twelve
@@ -90,8 +90,8 @@ release and that have not passed here:
 - Several long targets have not completed on this revision (runs table
   below): `test-top-uc1-13` (182 of 212 legal jobs bit-exact when it was
   stopped), `test-top-long`, `test-top-rings`, `test-top-corners`,
-  `test-top-uc3`, `test-top-commit-race`, `test-top-cov-long`, the parts of
-  `test-top-rot-long` other than `top_rot_n16_r8`, and 45 of the 48 seed
+  `test-top-uc3`, `test-top-cov-long`, the parts of
+  `test-top-rot-long` other than `top_rot_n16_r8`, and 41 of the 48 seed
   and build runs of `test-top-rand-long`.
 
 The full-size design is synthesized and timed. `make synth` on commit
@@ -239,46 +239,46 @@ models, as `make syn-table` prints them. A block run that misses only between
 an input and an output port, which a parent's real arrival times replace, is
 marked so.
 
-The rows that name a commit were run on it with `make model-UNIT`, the
-synthesis, timing and model steps of `synth-UNIT` without its final slack
-check. Runs before commit 30acb31 timed the unit without buffers on its
-ports, which changes only paths from an input port with a large fanout
-(Implementation chapter, Results). The other rows come from earlier runs:
-gb_ntt_sched and gb_ntt_lead on commit 1b2b863, gb_seq and gb_param on the
-RTL of commit 140df8a, gb_dma on commit d6936cd, and gb_bconv, gb_mdown,
-gb_kexp and the 304-row gb_spad blocks on commit 624e141, whose RTL has not
-changed since. gb_xpose is now synthesized as three bit slices and gb_auto
-with its line buffer and lane network as models (Implementation chapter,
-Timing models). Their flat rows and that of gb_ntt come from earlier
-revisions.
+Every row but three was run on commit de1c067 by `make synth`, which
+builds each model with `make model-UNIT` (the synthesis, timing and model
+steps of `synth-UNIT` without its final slack check) and then gb_top, and
+the gb_spad row by `make synth-spad` after it. The
+24 models took 2 hours 32 minutes, up to six at a time on the shared
+machine, and gb_top 22 minutes, each in under 2.2 GB. gb_ntt_sched and
+gb_ntt_lead come from commit 1b2b863 and the 304-row bank group from commit
+624e141, whose RTL has not changed since. gb_spad is synthesized with its
+bank group and slice models, and its own logic is timed inside gb_top.
 
 | unit | size | cells | area (µm²) | flops | RAM macros | worst slack | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +419 ps | `synth-modmul` on b75be71 (+446 ps on 03f83ac) |
-| gb_cmd, KSR = 1 | full, 4,864 rows | 28,569 | 3,897 | 4,666 | 0 | +264 ps | `model-cmd` and `synth-cmd` on b75be71 (+317 ps on c3abc87) |
-| gb_param | full | 126,102 | 130,370 | 3,877 | 492 | +517 ps | `model-param` on 9eb84b9 |
-| gb_seq, KSR = 1 | full, 304 rows | 74,965 | 13,876 | 10,384 | 16 | +635 ps | `synth-seq` |
-| gb_dma | full | 242,342 | 51,942 | 55,050 | 64 | +723 ps | `synth-dma` |
-| gb_auto | full, flat, earlier revision | 357,041 | 54,287 | 19,767 | 201 | +841 ps | `synth-auto` |
-| gb_auto_obuf | full | 3,051 | 16,970 | 558 | 201 | +873 ps | `model-auto_obuf` on b92b614, `sta-auto_obuf` on 30acb31 |
-| gb_ntt_bfly | full | 25,113 | 3,435 | 2,046 | 0 | +899 ps | `model-ntt_bfly` on 03f83ac |
+| gb_modmul | full | 23,737 | 2,962 | 1,019 | 0 | +419.2 ps | `model-modmul` on de1c067 |
+| gb_cmd, KSR = 1 | full, 4,864 rows | 28,569 | 3,897 | 4,666 | 0 | +263.7 ps | `model-cmd` on de1c067 |
+| gb_param | full | 126,102 | 130,370 | 3,877 | 492 | +517.1 ps | `model-param` on de1c067 |
+| gb_seq, KSR = 1 | full, 4,864 rows | 76,086 | 14,004 | 10,512 | 16 | +538.5 ps | `model-seq` on de1c067 |
+| gb_dma | full | 242,342 | 51,942 | 55,050 | 64 | +668.2 ps | `model-dma` on de1c067 |
+| gb_auto | full, the gb_auto_obuf and gb_auto_lanes models | 317,623 | 58,853 | 19,767 | 201 | +808.1 ps | `model-auto` on de1c067 |
+| gb_auto_obuf | full | 3,051 | 16,970 | 558 | 201 | +873.3 ps | `model-auto_obuf` on de1c067 |
+| gb_auto_lanes | full, 256 lanes | 311,638 | 36,447 | 18,595 | 0 | +836.5 ps | `model-auto_lanes` on de1c067 |
+| gb_ntt_bfly | full | 25,113 | 3,435 | 2,046 | 0 | +899.4 ps | `model-ntt_bfly` on de1c067 |
 | gb_ntt_sched, gb_ntt_lead | full | 935 / 17,456 | 110 / 2,327 | 66 / 3,008 | 0 | +403 / +555 ps | `syn-ntt-ctrl` |
-| gb_xpose | full, flat, earlier revision | 486,755 | 272,254 | 18,461 | 144 | +1,240 ps | `synth-xpose` |
-| gb_xpose_slice | full, 12 bits of every coefficient | 223,315 | 94,938 | 6,144 | 48 | +677 ps | `model-xpose_slice` on 9040634 |
-| gb_twid | full, 173 multiplier models | 4,279,348 | 540,614 | 208,992 | 0 | +1,042 ps | `model-twid` on c3abc87 |
-| gb_ntt | full, earlier revision, 128 butterfly models and the gb_xpose and gb_twid models, each counted as one cell | 25,563 | 1,272,282 | 4,488 | in gb_xpose | +955 ps | `synth-ntt` |
-| gb_bconv_mac_group, gb_bconv_reduce_group | full (8 MAC lanes, 2 reducers) | 73,299 / 27,231 | 8,981 / 3,508 | 2,407 / 1,033 | 0 | +721 / +856 ps | `model-bconv_mac_group` on 9eb84b9, `model-bconv_reduce_group` on b92b614 |
-| gb_bconv | full, 32 + 32 group models and the constant generator's multiplier model | 3,274,277 | 427,558 | 117,792 | 204 | +866 ps | `synth-bconv` |
-| gb_kmac_group | full (4 lanes), 8 multiplier models | 197,942 | 24,824 | 8,479 | 0 | +418 ps | `synth-kmac_group` on 12fd60e |
-| gb_kmac | full, 16 group models | 3,336,865 | 491,769 | 172,442 | 816 | +826 ps | `synth-kmac` on 12fd60e |
-| gb_mdown_group | full (4 lanes), 8 multiplier models | 197,056 | 24,806 | 8,732 | 0 | +456 ps | `synth-mdown_group` on 12fd60e |
-| gb_mdown | full, 16 group models and the scale multiplier model | 3,336,611 | 459,703 | 178,331 | 408 | +859 ps | `synth-mdown` on 12fd60e |
-| gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +759 ps | `model-kexp_lane` on c3abc87 |
-| gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +245 ps | `model-kexp` on 30acb31 |
+| gb_xpose | full, 3 gb_xpose_slice models | 670,403 | 292,704 | 18,461 | 144 | +1,164.1 ps | `model-xpose` on de1c067 |
+| gb_xpose_slice | full, 12 bits of every coefficient | 223,315 | 94,938 | 6,144 | 48 | +653.9 ps | `model-xpose_slice` on de1c067 |
+| gb_twid | full, 173 multiplier models | 4,279,348 | 540,614 | 208,992 | 0 | +1,041.8 ps | `model-twid` on de1c067 |
+| gb_ntt | full, 128 butterfly models and the gb_xpose and gb_twid models | 8,190,089 | 1,283,782 | 493,829 | 144 | +926.8 ps | `model-ntt` on de1c067 |
+| gb_bconv_mac_group | full (8 MAC lanes) | 73,299 | 8,981 | 2,407 | 0 | +721.1 ps | `model-bconv_mac_group` on de1c067 |
+| gb_bconv_reduce_group | full (2 reducers) | 27,231 | 3,508 | 1,033 | 0 | +856.3 ps | `model-bconv_reduce_group` on de1c067 |
+| gb_bconv | full, 32 + 32 group models and the constant generator's multiplier model | 3,274,277 | 427,558 | 117,792 | 204 | +839.9 ps | `model-bconv` on de1c067 |
+| gb_kmac_group | full (4 lanes), 8 multiplier models | 197,942 | 24,824 | 8,479 | 0 | +391.0 ps | `model-kmac_group` on de1c067 |
+| gb_kmac | full, 16 group models | 3,336,865 | 491,769 | 172,442 | 816 | +806.0 ps | `model-kmac` on de1c067 |
+| gb_mdown_group | full (4 lanes), 8 multiplier models | 197,056 | 24,806 | 8,732 | 0 | +455.6 ps | `model-mdown_group` on de1c067 |
+| gb_mdown | full, 16 group models and the scale multiplier model | 3,336,611 | 459,703 | 178,331 | 408 | +800.2 ps | `model-mdown` on de1c067 |
+| gb_kexp_lane | full | 32,660 | 4,669 | 4,407 | 0 | +710.5 ps | `model-kexp_lane` on de1c067 |
+| gb_kexp | full, 24 lane models | 860,812 | 161,570 | 108,231 | 144 | +244.8 ps | `model-kexp` on de1c067 |
 | gb_spad_bank_group | full, 304 rows | 59,481 | 227,732 | 9,217 | 80 | +81 ps | `synth-spad_bank_group SYN_SPAD_ROWS=304` |
-| gb_spad_slice | full | 179,302 | 18,813 | 7,200 | 0 | +1,484 ps | `model-spad_slice` on 30acb31 |
-| gb_spad_bank_group | full, 4,864 rows | 331,576 | 2,125,380 | 9,221 | 760 | not finished | `model-spad_bank_group` on b92b614 |
-| gb_spad | full coefficients, 304 rows, 12 bank group and 32 slice models | 6,469,759 | 3,428,191 | 341,382 | 960 | not timed: its paths are timed inside gb_top by `make synth`, which has not finished | `synth-spad SYN_SPAD_ROWS=304` |
+| gb_spad_bank_group | full, 4,864 rows | 331,576 | 2,125,380 | 9,221 | 760 | +1,440.9 ps | `model-spad_bank_group` on de1c067 |
+| gb_spad_slice | full | 179,302 | 18,813 | 7,200 | 0 | +1,483.8 ps | `model-spad_slice` on de1c067 |
+| gb_spad | full coefficients, 4,864 rows, 12 bank group and 32 slice models | 9,737,160 | 26,428,580 | 341,478 | 9,120 | +209.5 ps, on its paths inside gb_top | `synth-spad` and `synth` on de1c067 |
+| gb_top, KSR = 1 | full, 4,864 rows, every unit as its model and gb_spad's own logic flat | 29,526,778 | 29,541,306 | 1,505,968 | 11,609 | +209.5 ps | `synth` on de1c067 |
 
 Layout at 2,778 ps with the port budgets of synthesis. Each row names the
 commit that the run was started on. `make pnr-table` prints the rows from the
@@ -294,7 +294,7 @@ revision whose reports were not kept, so its row is copied from that run.
 | gb_ntt_lead | full | 8c177e6 (its RTL unchanged since) | 0 | 0 | +205.3 / +645.8 ps | +59.1 / +39.6 ps | 41 % | 5,781 | 17,533 | `pnr-ntt_lead` |
 | gb_cmd | full, KSR = 0 | 8c177e6 | 0 | 0 | +66.9 / +610.0 ps | +40.9 / +25.3 ps | 43 % | 9,781 | 30,974 | `pnr-cmd` |
 | gb_cmd | full, KSR = 1 | 03f83ac | detailed routing killed by the out-of-memory handler after 35 minutes at 8.1 GB, no setup or hold violation after global routing | | | | | | | `pnr-cmd` |
-| gb_param_ctrl | full | not run |  | | | | | | | `pnr-param_ctrl` |
+| gb_param_ctrl | full | de1c067 | 0 | 0 | +866.4 / +1,006.9 ps | +38.9 / +30.0 ps | 44 % | 1,163 | 4,221 | `pnr-param_ctrl` |
 | gb_param_store | SLOTS = 1 | not run |  | | | | | | | `pnr-param_store` |
 | gb_param_load | full | not run |  | | | | | | | `pnr-param_load` |
 | gb_param_check | full | not run |  | | | | | | | `pnr-param_check` |
@@ -349,9 +349,11 @@ recorded.
 | `test-model-long`, `test-ntt-long`, `test-auto-long`, `test-bconv-long` | de1c067 | pass: 246, 317, 25,549 and 83 checks, 0 failed (CRT error 82 to 208 against the bound of 845; NTT utilization 100.0 % at N = 2^12 and 96.3 % at 2^13) |
 | `test-top-rand-long RAND_BUILDS=ks RAND_LONG_SEEDS="101 102 103"` | de1c067 | 3 of 3 seeds pass (312 descriptors, 153 outputs bit-exact). The other 21 KS seeds and the 24 KSR seeds were not run, and a KSR build was stopped while compiling |
 | `test-top-uc1-13 UC_SHARD=0 UC_SHARDS=2`, `UC_SHARD=1` | de1c067 | stopped after 2 hours at 5.1 and 4.8 million cycles: 182 of 212 legal jobs bit-exact (95 and 87), all 28 rejections as expected (BAD_LEVEL), nothing failed; 30 jobs (rescale 0, dnum 4 and 6) not reached |
-| `mutants.py run-one M31` against `top_long_rot_ranges` | de1c067 | no result: stopped while its copy was compiling. M32 was not run |
 | `make coverage` over the twelve unit tests | ba24486 (the RTL of de1c067) | 12 of 12 pass on their coverage builds, every unit at least 97.8 % of lines and 98.4 % of branches; the top-level coverage builds were stopped unbuilt |
-| `pnr-auto_remap`, `pnr-dma_key` | de1c067 | signed off (layout table) |
+| `pnr-auto_remap`, `pnr-dma_key`, `pnr-param_ctrl` | de1c067 | signed off (layout table) |
+| `test-top-commit-race` | de1c067 | pass (377,649 cycles), `c_acquire_at_commit` hit once |
+| `test-top-rand-long` seeds 104 to 107 on the KS build, each run as the target runs it (`build/top/rand_ks/Vtb_top +seed=N +jobs=100`) | de1c067 | 4 of 4 pass (416 descriptors, 201 outputs bit-exact) |
+| `mutants.py run-one M31` and `M32` against `top_long_rot_ranges` (`--test top-long-rules --make-arg LONG_RULE_TESTS=top_long_rot_ranges`) | de1c067 | both killed: `top_long_rot_ranges` fails at 142,070 cycles under M31 and at 107,104 under M32, and passes unmutated (93,476 cycles) |
 | `test-top-ksr TOP_TESTS=top_rot_key_error,top_rot_mixed,top_rot_errors,top_rot_key_error_ahead,top_rot_abort,top_rot_abort_ahead` | 9d65060 | 6 of 6 pass bit-exactly (545,620 cycles), no job with c0 resident by the plan; `top_rot_abort_ahead` was aborted with the key traffic one pass ahead, as on the full scratchpad |
 | `test-top-resident` (`TOP_SEED=1`) | 9d65060 | 6 of 6 pass bit-exactly (610,448 cycles, about 38 minutes after a 27-minute build); 13 jobs wrote two or more outputs after one read of c0, and no job that the plan made resident read c0 twice (Verification chapter, Rotation jobs with a resident c0). A run of the same binary with `+seed=2` was stopped in its first test, because it got 13 s of CPU time in 12 minutes on the loaded machine, and is no result |
 | `test-top-probe PROBE_BUILDS=ksr`, `TOP_SEED=1,2` | 55a50f8 | 14 of 14 pass on each seed (474,389 and 477,475 cycles) |
@@ -477,7 +479,7 @@ report these without failing CI.
   is given, so these must match the `synth-UNIT` run. A mismatch on gb_cmd
   shows as a CONFIG failure, while gb_modmul has no parameters.
 - Layout: gb_modmul, gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_auto_remap,
-  gb_dma_key and gb_cmd are routed and signed off at both corners (layout
+  gb_dma_key, gb_param_ctrl and gb_cmd are routed and signed off at both corners (layout
   table). gb_cmd was laid out with KSR = 0 on commit 8c177e6, before its
   record arbiter fix and the DRAIN and S_CONS changes of this revision,
   after 3 hours 13 minutes of detailed routing on the shared machine
@@ -486,8 +488,8 @@ report these without failing CI.
   and its detailed routing was killed by the out-of-memory handler after 35
   minutes at 8.1 GB while other work filled the machine, and a second run
   was stopped in detailed routing. Neither is a result. On commit de1c067
-  gb_param_ctrl was in detailed routing when this revision was recorded, and
-  the other forms were not started. gb_seq_ctx (37,759 cells),
+  gb_dma_ct was in its layout when this revision was recorded, and the
+  other forms were not started. gb_seq_ctx (37,759 cells),
   gb_bconv_mac_group (36,718) and the one-lane gb_kmac_group and
   gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each
   run is kept under, because nothing smaller keeps them whole. The seed
@@ -523,9 +525,8 @@ report these without failing CI.
   were killed in `top_rot` and M31 survived all nine. `top_long_rot_ranges` of
   `test-top-long-rules` kills both M31 (after 142,070 cycles, on commit
   e2e805c) and M32 (after 106,755 cycles, on commit 03f83ac). The unmutated
-  test passes on commit de1c067 (93,476 cycles). M31 and M32 were not run
-  against it on this revision: M31's run was stopped while its copy
-  compiled.
+  test passes on commit de1c067 (93,476 cycles) and kills M31 and M32 there
+  again (after 142,070 and 107,104 cycles).
 - The fault behind gb_seq_chk's `a_bconv_hold` (review table, F-4) has a
   directed test, `top_review_abort_pair_sweep`
   (`make test-top-ksr TOP_TESTS=top_review_abort_pair_sweep`, 16 offsets,
@@ -537,7 +538,7 @@ report these without failing CI.
   and no cover point counts it, so the test reaches the case only by the
   spread of its offsets.
 - `test-top-rand-long` (24 seeds of 100 descriptors) has been run only in
-  part. On commit de1c067 KS seeds 101 to 103 passed, and no KSR seed ran.
+  part. On commit de1c067 KS seeds 101 to 107 passed, and no KSR seed ran.
   Earlier, on commit bca6abf's RTL, seeds 101 to 108 on the KS build and
   seeds 101 to 104 on the KSR build passed, and on commit a03b269 seeds 101
   to 114 (KS) and 101 to 110 (KSR). A KS seed takes about 25 minutes at 250
