@@ -756,19 +756,54 @@ cells with the tap cells and without the fill cells.
      - 43 %
      - 9,781
      - 30,974
+   * - ``gb_auto_remap``
+     - whole
+     - de1c067
+     - 0
+     - 0
+     - +861.7 / +991.8
+     - +46.0 / +42.1
+     - 44 %
+     - 505
+     - 1,737
+   * - ``gb_dma_key``
+     - whole
+     - de1c067
+     - 0
+     - 0
+     - +716.3 / +932.5
+     - +62.3 / +44.2
+     - 52 %
+     - 822
+     - 3,323
+   * - ``gb_param_ctrl``
+     - whole
+     - de1c067
+     - 0
+     - 0
+     - +866.4 / +1,006.9
+     - +38.9 / +30.0
+     - 44 %
+     - 1,163
+     - 4,221
 
 
 The ``gb_modmul`` run was made on an earlier revision whose reports were not
 kept. The ``gb_cmd`` row with ``KSR`` = 0 predates the record arbiter, DRAIN
 and S_CONS changes of ``gb_cmd``. The layout forms of this section were
-defined on commit a841a91, and no run of them has finished. The ``KSR`` = 1
+defined on commit a841a91. On commit de1c067 the ``gb_auto_remap``,
+``gb_dma_key`` and ``gb_param_ctrl`` forms were laid out one after another
+beside synthesis and simulations, in 25, 57 and 74 minutes, and the other
+forms were not run. ``gb_dma_key``'s detailed routing spent most of its time
+on 16 to 18 violations around its register-file macros before it cleared
+them. The ``KSR`` = 1
 run of ``gb_cmd`` was started on commit 03f83ac, whose ``gb_cmd`` RTL is
 that of a841a91. It met setup and hold at the slow corner after clock tree
 synthesis and after global routing, without repair. Its detailed routing
 was killed by the out-of-memory handler after 35 minutes at 8.1 GB, while
 other work filled the machine, so the run is no result. A second run,
-resumed from global routing with ``make pnr-cmd``, was still in detailed
-routing when this revision was recorded.
+resumed from global routing with ``make pnr-cmd``, was stopped in detailed
+routing and is no result either.
 
 Too large to route here
 ~~~~~~~~~~~~~~~~~~~~~~~
