@@ -488,7 +488,10 @@ report these without failing CI.
   and its detailed routing was killed by the out-of-memory handler after 35
   minutes at 8.1 GB while other work filled the machine, and a second run
   was stopped in detailed routing. Neither is a result. On commit de1c067
-  gb_dma_ct was in its layout when this revision was recorded, and the
+  the first gb_dma_ct run stopped at pin placement, because its 4,204
+  ports need 404 µm of die edge and the die at 40 % utilization has 249 µm,
+  so gb_dma_ct is now laid out at 12 % and has not been run again.
+  gb_param_store was in its layout when this revision was recorded, and the
   other forms were not started. gb_seq_ctx (37,759 cells),
   gb_bconv_mac_group (36,718) and the one-lane gb_kmac_group and
   gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each
