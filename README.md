@@ -91,7 +91,7 @@ release and that have not passed here:
   below): `test-top-uc1-13` (182 of 212 legal jobs bit-exact when it was
   stopped), `test-top-long`, `test-top-rings`, `test-top-corners`,
   `test-top-uc3`, `test-top-cov-long`, the parts of
-  `test-top-rot-long` other than `top_rot_n16_r8`, and 41 of the 48 seed
+  `test-top-rot-long` other than `top_rot_n16_r8`, and 37 of the 48 seed
   and build runs of `test-top-rand-long`.
 
 The full-size design is synthesized and timed. `make synth` on commit
@@ -225,7 +225,7 @@ state of the design than this revision, the row says so.
 | gate-level checks of the synthesized gb_modmul and gb_cmd netlists, without the bound checkers | unit tests pass on both (24 of 24 cases; 10,682 of 10,682 checks on the default KSR = 1 gb_cmd netlist, with the CONFIG value of its parameters); from unknown state in Icarus gb_cmd's AXI4-Lite slave is idle and irq low during the 16-cycle reset, every control output is known after it, and the first products and register reads after it are correct | every control output known after reset | `gate-modmul`, `gate-cmd` |
 | layout: unrouted nets, router DRC, setup and hold slack at the slow (WC) and fast (BC) corner | see the layout table below | every net routed, no violation, no negative slack | `pnr-UNIT` |
 | KSR top level (304 rows) with synthesized gb_cmd, gb_seq and gb_param netlists in place of their RTL, without their bound checkers | with the netlists of commit de1c067 (gb_cmd 28,606 cells, slack +380.4 ps; gb_seq 75,933 cells and 16 RAM macros, +431.1 ps; gb_param 126,102 cells and 492 RAM macros, +517.1 ps), `top_ks`, `top_rot`, `top_mem_error` and `top_abort` pass bit-exactly (4 of 4), and from unknown state in Icarus every port is idle and irq low during the 16-cycle reset and every control output of the ports, gb_cmd, gb_seq and gb_param is known after it | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` |
-| CI (`bash .ci/run`) in a fresh clone with an empty HOME | 50 minutes on eight cores on commit 2176b24 (315 checks, 0 failed: lint 256, elab 2, test 17 targets, mutants 40), while a layout in detailed routing (about 9.5 GB, three threads) ran beside it; 68 minutes on commit 5237e54 under a load of 15 to 30, and 22.7 minutes on eight cores and 57.6 minutes on two cores (`taskset -c 0,1`) on an earlier revision with less beside it | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
+| CI (`bash .ci/run`) in a fresh clone with an empty HOME | 24 minutes on eight cores on commit 37c9d56 (315 checks, 0 failed: lint 256, elab 2, test 17 targets, mutants 40), with eight random-soak seeds, two mutant builds, a layout and a synthesis beside it at the lowest priority; 50 minutes on commit 2176b24 beside a layout in detailed routing, and 57.6 minutes on two cores (`taskset -c 0,1`) on an earlier revision | about 15 minutes on eight cores, well inside 120 on two | `.ci/run` |
 | CI with coverage (`make test COVERAGE=1`, then `make coverage COV_REUSE=1 COV_POINTS=report`) | not timed in a CI run. Built and run with coverage, `test-kexp` took the same CPU time as without it (94.7 s) and `test-ntt` 4.2 % more (199.6 against 191.7 s), on commit b75be71 with an empty compiler cache, and the report takes 3 s over the unit tests' data. If the top-level tests behave the same, which was not measured, CI grows by about a minute on eight cores and two to three minutes on two | about 15 minutes on eight cores, well inside 120 on two | `test-kexp`, `test-ntt`, `coverage` |
 
 Synthesis at the slow corner against 2,778 ps, after pre-placement
@@ -352,7 +352,8 @@ recorded.
 | `make coverage` over the twelve unit tests | ba24486 (the RTL of de1c067) | 12 of 12 pass on their coverage builds, every unit at least 97.8 % of lines and 98.4 % of branches; the top-level coverage builds were stopped unbuilt |
 | `pnr-auto_remap`, `pnr-dma_key`, `pnr-param_ctrl` | de1c067 | signed off (layout table) |
 | `test-top-commit-race` | de1c067 | pass (377,649 cycles), `c_acquire_at_commit` hit once |
-| `test-top-rand-long` seeds 104 to 107 on the KS build, each run as the target runs it (`build/top/rand_ks/Vtb_top +seed=N +jobs=100`) | de1c067 | 4 of 4 pass (416 descriptors, 201 outputs bit-exact) |
+| `test-top-rand-long` seeds 104 to 111 on the KS build, each run as the target runs it (`build/top/rand_ks/Vtb_top +seed=N +jobs=100`) | de1c067 | 8 of 8 pass (832 descriptors, 429 outputs bit-exact) |
+| `bash .ci/run` | 37c9d56 | 315 passed, 0 failed, 24 minutes on eight cores |
 | `mutants.py run-one M31` and `M32` against `top_long_rot_ranges` (`--test top-long-rules --make-arg LONG_RULE_TESTS=top_long_rot_ranges`) | de1c067 | both killed: `top_long_rot_ranges` fails at 142,070 cycles under M31 and at 107,104 under M32, and passes unmutated (93,476 cycles) |
 | `test-top-ksr TOP_TESTS=top_rot_key_error,top_rot_mixed,top_rot_errors,top_rot_key_error_ahead,top_rot_abort,top_rot_abort_ahead` | 9d65060 | 6 of 6 pass bit-exactly (545,620 cycles), no job with c0 resident by the plan; `top_rot_abort_ahead` was aborted with the key traffic one pass ahead, as on the full scratchpad |
 | `test-top-resident` (`TOP_SEED=1`) | 9d65060 | 6 of 6 pass bit-exactly (610,448 cycles, about 38 minutes after a 27-minute build); 13 jobs wrote two or more outputs after one read of c0, and no job that the plan made resident read c0 twice (Verification chapter, Rotation jobs with a resident c0). A run of the same binary with `+seed=2` was stopped in its first test, because it got 13 s of CPU time in 12 minutes on the loaded machine, and is no result |
@@ -541,7 +542,7 @@ report these without failing CI.
   and no cover point counts it, so the test reaches the case only by the
   spread of its offsets.
 - `test-top-rand-long` (24 seeds of 100 descriptors) has been run only in
-  part. On commit de1c067 KS seeds 101 to 107 passed, and no KSR seed ran.
+  part. On commit de1c067 KS seeds 101 to 111 passed, and no KSR seed ran.
   Earlier, on commit bca6abf's RTL, seeds 101 to 108 on the KS build and
   seeds 101 to 104 on the KSR build passed, and on commit a03b269 seeds 101
   to 114 (KS) and 101 to 110 (KSR). A KS seed takes about 25 minutes at 250
@@ -622,10 +623,11 @@ report these without failing CI.
   the gb_dma tag instead of bit 6 until commit cd8001e, so their hits in runs
   before it, including the `make test` hit of `c_rderr_key1_slverr_kmac`,
   are not valid.
-- CI took 50 minutes on eight cores on commit 2176b24, against an aim of
-  about 15, while a layout in detailed routing ran beside it, 68 minutes on
-  commit 5237e54 under a load of 15 to 30, and 22.7 minutes on an earlier
-  revision with less beside it. Two-core CI was not timed on this revision. The quick top-level suites and the short soak are the
+- CI took 24 minutes on eight cores on commit 37c9d56, against an aim of
+  about 15, with other runs beside it at the lowest priority, 50 minutes on
+  commit 2176b24 beside a layout in detailed routing, and 22.7 minutes on an
+  earlier revision with less beside it. Two-core CI was not timed on this
+  revision. The quick top-level suites and the short soak are the
   longest part (12 to 18 minutes each on a quiet machine, side by side),
   followed by the mutants. On two cores (`taskset`) the previous revision
   took 57.6 minutes; this revision was not timed on two cores.
