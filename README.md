@@ -491,9 +491,13 @@ report these without failing CI.
   was stopped in detailed routing. Neither is a result. On commit de1c067
   the first gb_dma_ct run stopped at pin placement, because its 4,204
   ports need 404 µm of die edge and the die at 40 % utilization has 249 µm,
-  so gb_dma_ct is now laid out at 12 % and has not been run again.
-  gb_param_store was in its layout when this revision was recorded, and the
-  other forms were not started. gb_seq_ctx (37,759 cells),
+  so gb_dma_ct is now laid out at 12 % and has not been run again. The
+  one-slot gb_param_store stopped in clock tree synthesis, where hold repair
+  reached its buffer limit after 4,125 buffers with -229 ps left (1,494
+  endpoints, -298 ps before repair) on the write data pins of its
+  fakeregfile_32x46 macros, which its input ports feed directly in this
+  form. gb_param_load was in its layout when this revision was recorded,
+  and the other forms were not started. gb_seq_ctx (37,759 cells),
   gb_bconv_mac_group (36,718) and the one-lane gb_kmac_group and
   gb_mdown_group (43,279 and 43,468) are above the 35,000 cells that each
   run is kept under, because nothing smaller keeps them whole. The seed
