@@ -91,7 +91,7 @@ release and that have not passed here:
   below): `test-top-uc1-13` (182 of 212 legal jobs bit-exact when it was
   stopped), `test-top-long`, `test-top-rings`, `test-top-corners`,
   `test-top-cov-long`, the parts of
-  `test-top-rot-long` other than `top_rot_n16_r8`, and 19 of the 24 KSR
+  `test-top-rot-long` other than `top_rot_n16_r8`, and 15 of the 24 KSR
   seeds of `test-top-rand-long`.
 
 The full-size design is synthesized and timed. `make synth` on commit
@@ -352,7 +352,7 @@ recorded.
 | `make coverage` over the twelve unit tests | ba24486 (the RTL of de1c067) | 12 of 12 pass on their coverage builds, every unit at least 97.8 % of lines and 98.4 % of branches; the top-level coverage builds were stopped unbuilt |
 | `pnr-auto_remap`, `pnr-dma_key`, `pnr-param_ctrl` | de1c067 | signed off (layout table) |
 | `test-top-commit-race` | de1c067 | pass (377,649 cycles), `c_acquire_at_commit` hit once |
-| `test-top-rand-long` seeds 104 to 124 on the KS build and seeds 103 to 105 on the KSR build, each run as the target runs it (`build/top/rand_BUILD/Vtb_top +seed=N +jobs=100`) | de1c067 | 24 of 24 pass (KS 2,184 descriptors and 1,144 outputs bit-exact, KSR 312 descriptors and 248 outputs bit-exact), so with the row above every one of the 24 KS seeds passes on this revision |
+| `test-top-rand-long` seeds 104 to 124 on the KS build and seeds 103 to 109 on the KSR build, each run as the target runs it (`build/top/rand_BUILD/Vtb_top +seed=N +jobs=100`) | de1c067 | 28 of 28 pass (KS 2,184 descriptors and 1,144 outputs bit-exact, KSR 728 descriptors and 572 outputs bit-exact), so with the rows above every one of the 24 KS seeds and KSR seeds 101 to 109 pass on this revision |
 | `test-top-rand-long RAND_BUILDS=ksr RAND_LONG_SEEDS="101 102"` | de1c067 | 2 of 2 pass (208 descriptors, 172 outputs bit-exact) |
 | `test-top-uc3` | de1c067 | 2 of 2 pass: 200 jobs bit-exact with 29 legal and 4 illegal loads, 34 jobs saw a newer generation than the one committed when they were queued; a slot change adds 8 and 6 idle datapath cycles (limit 1,500) |
 | `bash .ci/run` | 37c9d56 | 315 passed, 0 failed, 24 minutes on eight cores |
@@ -549,7 +549,7 @@ report these without failing CI.
   spread of its offsets.
 - `test-top-rand-long` (24 seeds of 100 descriptors) has been run only in
   part. On commit de1c067 all 24 KS seeds (101 to 124) and KSR seeds 101
-  to 105 passed, and KSR seeds 106 to 124 were not run.
+  to 109 passed, and KSR seeds 110 to 124 were not run.
   Earlier, on commit bca6abf's RTL, seeds 101 to 108 on the KS build and
   seeds 101 to 104 on the KSR build passed, and on commit a03b269 seeds 101
   to 114 (KS) and 101 to 110 (KSR). A KS seed takes about 25 minutes at 250
