@@ -77,12 +77,6 @@ int64_t spec_footprint(bool rot, int l, int dnum, int k) {
   return rot ? n + 2 * alpha + 2 * (n + k) + k + 7 : 3 * n + 2 * alpha + 3 * k + 5;
 }
 
-struct LaunchCase {
-  const char* name;
-  gbm::Desc d;
-  uint8_t status;
-};
-
 // Queue the cases on queue q, then check each status, and that the rejections read nothing but
 // their descriptors and wrote nothing but their records
 void run_rejections(Env& env, int q, std::vector<LaunchCase>& cases) {
