@@ -79,6 +79,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Hold repair after clock tree synthesis and global routing fixes hold with estimated
+# parasitics, and detailed routing then moves a slack by up to about 15 ps (the address
+# pins of gb_xpose_slice's macros ended at -13.6 ps after repair to 0). Repair to 30 ps
+# so that the routed slack stays positive. Units are picoseconds.
+export HOLD_SLACK_MARGIN = 30
+
 # Slow corner for synthesis and repair, both corners for sign-off
 export CORNER = WC
 export CORNERS = WC BC
