@@ -57,7 +57,7 @@ $(TOP_QUICK): test-top-%:
 		$(if $(TOP_TESTS),+tests=$(TOP_TESTS))
 
 # Surviving mutants proved equivalent to the original RTL, by eqy or an sby miter
-MUTANT_PROOFS := M07 M27
+MUTANT_PROOFS := M07 M16 M27
 
 .PHONY: all ci lint test elab mutants mutants-eqy coverage formal clean
 all: lint test elab
