@@ -110,7 +110,7 @@ need only Python's standard library.
 | `make test` | the twelve unit tests, the model's self-checks, the memory model's self-test, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) with key switches at N = 2^14, 2^15 and 2^16, the short directed tests of the test plan (`test-top-ksr-plan`, `test-top-ks-plan`) and two seeds of the random soak on both builds (`test-top-rand`); `COVERAGE=1` runs each on its coverage build |
 | `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets in `COV_LONG`; `COV_REUSE=1` keeps the data of tests already run |
 | `make formal` | the SymbiYosys proofs of gb_param, gb_cmd and gb_spad, each with a wall-clock limit |
-| `make mutants`, `make mutants-eqy` | every row of the mutant table against its unit test or the elaboration check, with the eqy proof of M07; the proofs of M07 and M27 alone |
+| `make mutants`, `make mutants-eqy` | every row of the mutant table against its unit test or the elaboration check, with the proofs of M07 (eqy) and M16 (sby); the proofs of M07, M16 and M27 alone |
 | `make test-top-long` | use case 1 at N = 2^12, the quick suite at 500 cycles of memory latency, one-limb rings and three KSR tests |
 | `make test-top-uc1-13` | use case 1 at N = 2^13 on the full scratchpad, split by `UC_SHARD` and `UC_SHARDS` |
 | `make test-top-rings`, `make test-top-corners` | key switches at N = 2^14 to 2^16 ending with the largest KS job, and the corner cases |
@@ -176,6 +176,7 @@ chapter (Results, Layout).
 | test plan cover points hit by `make test` | 100 of 100 | every point | `test COVERAGE=1`, `coverage COV_REUSE=1` | b532a89 |
 | proofs of gb_param, gb_cmd and gb_spad | 7 of 7 pass, unbounded (k-induction at depth 1 and 4, PDR) and the bounded decode and reach tasks | | `formal` | b532a89 |
 | mutants | 40 rows: 37 killed, M07 proved equivalent, M16 and M27 waived | | `mutants` | b532a89 |
+| mutant M16 | proved equivalent by k-induction at depth 2 in about 40 s on two cores | | `mutants` (kmac rows), `mutants-eqy` (M16) | 705c10c |
 | synthesis of the full-size KSR `gb_top`, 64 MiB scratchpad, worst setup slack at the slow corner | +209.5 ps, 29,526,778 cells, 11,609 RAM macros | no negative slack at 2,778 ps | `synth` | de1c067 |
 | synthesis of each unit and block | every one positive, the least +80.7 ps (304-row bank group) | no negative slack | `synth-UNIT`, `model-UNIT` | de1c067, three rows earlier |
 | layout: unrouted nets, router DRC, setup and hold at both corners | none in the 8 forms signed off and in gb_cmd with `KSR` = 0, the least setup slack +66.9 ps (gb_cmd) | every net routed, no violation, no negative slack | `pnr-UNIT` | 8c177e6 to 18df15c |
@@ -208,7 +209,6 @@ none.
 - RREADY is probed only in part, because the read line buffer cannot be seen at the ports. The probe of a cause set in the cycle of its W1C write times both cycles from `irq`, because neither can be seen at the ports.
 - `test-top-resident` runs with seed 1 only, and no abort with c0 resident and the key traffic two passes ahead was run, because its one abort comes with the key traffic one pass ahead.
 - The F-4 case (a gb_bconv SETUP offer waiting while the other context frees its bank) is reached only by the spread of offsets of `top_review_abort_pair_sweep`, because it cannot be seen at the ports and has no cover point.
-- M16 survives `test-kmac` and is waived as equivalent by argument, because its sby miter was undecided after 25 minutes.
 - M27 survives `test-spad` and is waived in CI, because its proof in `make mutants-eqy` takes 5 to 17 minutes.
 - `.ci/run` runs two test workers on two cores since 181615e, and that form has not been timed on two cores, because the two-core time (74 minutes) was measured on b532a89 with one worker.
 - Legality checks do not test primality, so a composite q that passes the table and root checks is accepted.
