@@ -799,6 +799,26 @@ cells with the tap cells and without the fill cells.
      - 43 %
      - 4,789
      - 15,215
+   * - ``gb_dma_ct``
+     - whole, 12 % utilization
+     - 3e64dc0
+     - 0
+     - 0
+     - +797.4 / +965.1
+     - +53.4 / +32.4
+     - 15 %
+     - 11,231
+     - 13,799
+   * - ``gb_xpose_slice``
+     - ``SLICE_W`` = 1, ``ROW_W`` = 6
+     - 3e64dc0
+     - 0
+     - 0
+     - +373.3 / +742.2
+     - +34.7 / +19.2
+     - 41 %
+     - 35,772
+     - 26,003
 
 
 Each row was measured by ``make pnr-UNIT`` of its unit on the commit named.
@@ -808,6 +828,18 @@ kept, so its cell count is missing. The RTL of ``gb_ntt_bfly``,
 formatting. The ``gb_cmd`` row with ``KSR`` = 0 predates the record arbiter,
 DRAIN and S_CONS changes of ``gb_cmd``, and ``make pnr`` now lays out
 ``gb_cmd`` with ``KSR`` = 1.
+
+The ``gb_xpose_slice`` row was placed on 1b765bb, whose RTL and placement
+settings are those of 3e64dc0, and taken from clock tree synthesis to
+sign-off on 3e64dc0. Its first routing on 8633ce8, after hold repair to
+0 ps, missed hold by 13.6 ps (WC) and 14.9 ps (BC) at the address pins of
+a ``fakeram7_64x256`` macro fed from the input port ``bank_addr``. The
+macros there get their clock about 115 ps after the reference register, and
+detailed routing moved the slack of those paths below the repaired 0 ps.
+``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 30 ps, so that the
+repair after clock tree synthesis and after global routing leaves a margin
+for detailed routing. The rows from ``gb_dma_ct`` on were laid out with that
+margin, the earlier rows without it.
 
 The other forms have not been signed off:
 
@@ -822,9 +854,6 @@ The other forms have not been signed off:
        after global routing, without repair. Detailed routing was killed by
        the out-of-memory handler after 35 minutes at 8.1 GB while other work
        filled the machine, so there is no result.
-   * - ``gb_dma_ct``
-     - Stopped at pin placement on de1c067 at 40 % utilization. Not run
-       again at 12 %.
    * - ``gb_param_store``, ``SLOTS`` = 1
      - Three runs, each stopped in clock tree synthesis. On de1c067 hold
        repair reached its buffer limit after 4,125 buffers with -229 ps left
@@ -842,13 +871,6 @@ The other forms have not been signed off:
        3,555 µm of die edge, and the die at 40 % has 308 µm. No utilization
        gives a layout of this mux block that would mean anything, so it has
        no layout form.
-   * - ``gb_xpose_slice``, ``SLICE_W`` = 1, ``ROW_W`` = 6
-     - Routed on 8633ce8 (resumed after global routing from a run on 1b765bb
-       that was stopped in detailed routing at 10.9 GB): 0 unrouted nets,
-       0 DRC, setup +394.6 / +757.4 ps, but hold -13.6 / -14.9 ps at the
-       address pins of a ``fakeram7_64x256`` macro fed from the input port
-       ``bank_addr``, the same kind of path that ``gb_param_store`` misses.
-       41 %, 35,772 µm², 23,405 cells.
    * - ``gb_param_check``, ``gb_spad_slice``, ``gb_spad_bank_group``,
        ``gb_twid_pow``, ``gb_bconv_reduce_group``, ``gb_kexp_lane``,
        ``gb_bconv_mac_group``, ``gb_seq_ctx``,
