@@ -541,8 +541,9 @@ clock tree synthesis, global and detailed routing and extraction with the
 stock flow, using the configuration and constraints of synthesis and
 ``SPAD_ROWS`` = 304. Nothing is linked as a model, so every block is
 flattened into the unit. The core is square and sized for 40 %
-utilization, except that ``gb_dma_ct`` is sized for 12 % because its 4,204
-ports need 404 µm of die edge and a 40 % die has 249 µm. RAM macros are
+utilization, except that ``gb_dma_ct`` is sized for 12 % and ``gb_dma_rd``
+for 16 %, because their 4,204 and 9,932 ports need 404 µm and 953 µm of die
+edge and their dies at 40 % have 249 µm and 632 µm. RAM macros are
 placed by the flow's macro placer with a 2 µm halo. ``make pnr`` runs
 ``pnr-UNIT`` for each unit in ``PNR_UNITS`` of ``syn/syn.mk`` in turn and
 stops at the first one that fails.
@@ -819,6 +820,26 @@ cells with the tap cells and without the fill cells.
      - 41 %
      - 35,772
      - 26,003
+   * - ``gb_param_check``
+     - whole
+     - 3e64dc0
+     - 0
+     - 0
+     - +48.9 / +804.3
+     - +61.1 / +16.9
+     - 41 %
+     - 12,939
+     - 34,884
+   * - ``gb_dma_wr``
+     - ``BEAT_W`` = 128
+     - 3e64dc0
+     - 0
+     - 0
+     - +935.0 / +1,013.9
+     - +60.6 / +36.3
+     - 43 %
+     - 13,198
+     - 35,452
 
 
 Each row was measured by ``make pnr-UNIT`` of its unit on the commit named.
@@ -871,11 +892,23 @@ The other forms have not been signed off:
        3,555 µm of die edge, and the die at 40 % has 308 µm. No utilization
        gives a layout of this mux block that would mean anything, so it has
        no layout form.
-   * - ``gb_param_check``, ``gb_spad_slice``, ``gb_spad_bank_group``,
+   * - ``gb_seq_ctx``, ``KSR`` = 1, 304 rows
+     - Routed on 3e64dc0 with 0 unrouted nets, 0 DRC and hold met
+       (+52.4 / +25.9 ps), but setup -65.8 ps at the slow corner (+569.6 ps
+       at the fast one) on the path from the input port ``free_lines`` to
+       the output port ``alloc_grains``. That path has no register in the
+       block, so it carries both port budgets (833.4 ps each) and keeps
+       1,111 ps of the cycle. In ``gb_seq`` both ends are inside the unit,
+       and ``synth-seq`` times them at full size with positive slack.
+       37,759 cells in synthesis. One attempt.
+   * - ``gb_dma_rd``
+     - Stopped at pin placement on 3e64dc0: its 9,932 port pins need a die
+       perimeter of 953 µm and the die at 40 % has 632 µm. It is now
+       configured at 16 % and has not run again.
+   * - ``gb_spad_slice``, ``gb_spad_bank_group``,
        ``gb_twid_pow``, ``gb_bconv_reduce_group``, ``gb_kexp_lane``,
-       ``gb_bconv_mac_group``, ``gb_seq_ctx``,
-       ``gb_dma_rd``, ``gb_kmac_group``, ``gb_mdown_group``,
-       ``gb_auto_obuf``, ``gb_auto_lanes``, ``gb_dma_wr``
+       ``gb_bconv_mac_group``, ``gb_kmac_group``, ``gb_mdown_group``,
+       ``gb_auto_obuf``, ``gb_auto_lanes``
      - not run
    * - the lanes of ``gb_twid``
      - no layout form (Too large to route here)

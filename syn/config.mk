@@ -93,8 +93,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
 # A block with more ports than its die edge holds at 40 % gets a lower utilization, so
-# that pin placement finds a slot for every port (gb_dma_ct has 4,204)
+# that pin placement finds a slot for every port (gb_dma_ct has 4,204, gb_dma_rd 9,932)
 GB_UTILIZATION_gb_dma_ct = 12
+GB_UTILIZATION_gb_dma_rd = 16
 export CORE_UTILIZATION ?= $(or $(GB_UTILIZATION_$(GB_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
