@@ -840,6 +840,46 @@ cells with the tap cells and without the fill cells.
      - 43 %
      - 13,198
      - 35,452
+   * - ``gb_cmd``
+     - whole, ``KSR`` = 1
+     - 3e64dc0
+     - 0
+     - 0
+     - +135.7 / +603.7
+     - +48.8 / +33.6
+     - 43 %
+     - 9,723
+     - 30,815
+   * - ``gb_twid_pow``
+     - ``LEAVES`` = 2, ``LEVELS`` = 1
+     - 3e64dc0
+     - 0
+     - 0
+     - +1,034.6 / +1,834.7
+     - +51.4 / +31.3
+     - 41 %
+     - 7,033
+     - 22,711
+   * - ``gb_bconv_reduce_group``
+     - whole
+     - 3e64dc0
+     - 0
+     - 0
+     - +774.6 / +1,846.8
+     - +30.0 / +27.0
+     - 41 %
+     - 8,742
+     - 28,309
+   * - ``gb_spad_slice``
+     - ``SLICE_W`` = 36
+     - 3e64dc0
+     - 0
+     - 0
+     - +1,191.9 / +1,544.1
+     - +69.0 / +42.9
+     - 41 %
+     - 5,732
+     - 22,578
 
 
 Each row was measured by ``make pnr-UNIT`` of its unit on the commit named.
@@ -847,8 +887,8 @@ The ``gb_modmul`` run was made on an earlier revision whose reports were not
 kept, so its cell count is missing. The RTL of ``gb_ntt_bfly``,
 ``gb_ntt_sched`` and ``gb_ntt_lead`` has changed since their runs only in
 formatting. The ``gb_cmd`` row with ``KSR`` = 0 predates the record arbiter,
-DRAIN and S_CONS changes of ``gb_cmd``, and ``make pnr`` now lays out
-``gb_cmd`` with ``KSR`` = 1.
+DRAIN and S_CONS changes of ``gb_cmd``. The row with ``KSR`` = 1 was laid
+out on the RTL of this revision.
 
 The ``gb_xpose_slice`` row was placed on 1b765bb, whose RTL and placement
 settings are those of 3e64dc0, and taken from clock tree synthesis to
@@ -869,12 +909,6 @@ The other forms have not been signed off:
 
    * - form
      - state
-   * - ``gb_cmd``, ``KSR`` = 1
-     - Started on 03f83ac, whose ``gb_cmd`` RTL is that of this revision. It
-       met setup and hold at the slow corner after clock tree synthesis and
-       after global routing, without repair. Detailed routing was killed by
-       the out-of-memory handler after 35 minutes at 8.1 GB while other work
-       filled the machine, so there is no result.
    * - ``gb_param_store``, ``SLOTS`` = 1
      - Three runs, each stopped in clock tree synthesis. On de1c067 hold
        repair reached its buffer limit after 4,125 buffers with -229 ps left
@@ -905,10 +939,11 @@ The other forms have not been signed off:
      - Stopped at pin placement on 3e64dc0: its 9,932 port pins need a die
        perimeter of 953 µm and the die at 40 % has 632 µm. It is now
        configured at 16 % and has not run again.
-   * - ``gb_spad_slice``, ``gb_spad_bank_group``,
-       ``gb_twid_pow``, ``gb_bconv_reduce_group``, ``gb_kexp_lane``,
-       ``gb_bconv_mac_group``, ``gb_kmac_group``, ``gb_mdown_group``,
-       ``gb_auto_obuf``, ``gb_auto_lanes``
+   * - ``gb_kexp_lane``
+     - Stopped in its run on 3e64dc0 to end the session's layout work. No
+       result.
+   * - ``gb_spad_bank_group``, ``gb_bconv_mac_group``, ``gb_kmac_group``,
+       ``gb_mdown_group``, ``gb_auto_obuf``, ``gb_auto_lanes``
      - not run
    * - the lanes of ``gb_twid``
      - no layout form (Too large to route here)
