@@ -936,12 +936,10 @@ The other forms have not been signed off:
        and ``synth-seq`` times them at full size with positive slack.
        37,759 cells in synthesis. One attempt.
    * - ``gb_dma_rd``
-     - Stopped at pin placement on 3e64dc0: its 9,932 port pins need a die
-       perimeter of 953 µm and the die at 40 % has 632 µm. It is now
-       configured at 16 % and has not run again.
+     - Stopped at pin placement on 3e64dc0 at 40 % utilization. Not run
+       again at 16 %.
    * - ``gb_kexp_lane``
-     - Stopped in its run on 3e64dc0 to end the session's layout work. No
-       result.
+     - Stopped unfinished on 3e64dc0, so there is no result.
    * - ``gb_spad_bank_group``, ``gb_bconv_mac_group``, ``gb_kmac_group``,
        ``gb_mdown_group``, ``gb_auto_obuf``, ``gb_auto_lanes``
      - not run
