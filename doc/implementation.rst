@@ -152,7 +152,8 @@ Constraints
 
 Every data port carries separate minimum and maximum delays. The maximum
 delays let the logic beyond a port take 30 % of the cycle, which leaves 70 %
-for the logic between the port and the unit's own flops. The minimum delays
+for the logic between the port and the unit's own flops. Three ports of
+``gb_seq_ctx`` have budgets of their own (Layout). The minimum delays
 model a neighbouring flop at the fast corner.
 
 .. list-table::
@@ -678,6 +679,45 @@ is the smallest ``gb_bconv_mac_group``, and one lane with its two
 They are laid out last. The logic of ``gb_seq`` outside its two contexts
 (the region registers and the request pickers) is not laid out.
 
+Three ports of ``gb_seq_ctx`` take their maximum delays from the logic of
+``gb_seq`` that they meet, in place of the 30 %, because the path from
+``free_lines`` to ``alloc_lines`` and ``alloc_grains`` has no register in the
+block and ends on the region registers of ``gb_seq``. ``parent_budgets`` in
+``syn/constraints.sdc`` holds them by design and port, so synthesis timing,
+layout and sign-off of that design all apply them, and the minimum delays stay
+those of every port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - logic in ``gb_seq``
+     - delay
+     - maximum delay
+   * - ``free_lines`` (input)
+     - region registers, add, compares and multiplexer
+     - 853.7 ps after the edge
+     - 990 ps
+   * - ``alloc_lines`` (output)
+     - compare and multiplexer to ``alloc_base``, load enable of ``base_reg``
+     - 580.9 ps before the edge
+     - 690 ps
+   * - ``alloc_grains`` (output)
+     - load enable of ``region_grains_reg``
+     - 77.7 ps before the edge
+     - 140 ps
+
+The delays were measured once, outside the make targets, at the slow corner
+with ideal wires on a cut of the region logic of ``gb_seq`` with its
+registers (529 cells at 304 rows and 707 at 4,864), synthesized by the flow
+and timed with OpenSTA, taking the worse size and context. The load enable of
+``base_reg`` in the block is counted as the 77.7 ps of ``region_grains_reg``.
+Each budget adds 10 % for the wires of that logic and 50 ps for the wire
+between the block and the region registers, rounded up to 10 ps. The 10 %
+covers the 5.8 % by which the first layout of ``gb_seq_ctx`` was slower from
+``free_lines`` to ``alloc_grains`` than a cut of its own logic with ideal
+wires (1,177.0 ps routed, 1,112.5 ps ideal).
+
 ``SYN_PARAMS`` sets other top parameters, as it does for ``synth-UNIT``,
 for example ``make pnr-kmac_group SYN_PARAMS="LANES 2"``. The run writes
 the commit and the parameters that it was started with to
@@ -934,7 +974,8 @@ The other forms have not been signed off:
        block, so it carries both port budgets (833.4 ps each) and keeps
        1,111 ps of the cycle. In ``gb_seq`` both ends are inside the unit,
        and ``synth-seq`` times them at full size with positive slack.
-       37,759 cells in synthesis. One attempt.
+       37,759 cells in synthesis. One attempt, before the budgets of its
+       allocation ports (Layout).
    * - ``gb_dma_rd``
      - Stopped at pin placement on 3e64dc0 at 40 % utilization. Not run
        again at 16 %.

@@ -10,6 +10,20 @@ set input_delay_min 25
 set output_delay_max [expr {0.3 * $clock_period}]
 set output_delay_min -15
 
+# Budgets from the parent
+# Three ports of gb_seq_ctx take their maximum delays from the logic of gb_seq that
+# they meet, because the path between them has no register in the block and ends on
+# the region registers of gb_seq through a load enable. Each budget is the delay of
+# that logic at the slow corner with ideal wires, plus 10 % and 50 ps for wires
+# (Implementation chapter, Layout).
+set parent_budgets {
+  gb_seq_ctx {
+    free_lines {input 990}
+    alloc_lines {output 690}
+    alloc_grains {output 140}
+  }
+}
+
 create_clock -name core_clock -period $clock_period [get_ports clk]
 
 set data_inputs [all_inputs -no_clocks]
@@ -34,3 +48,16 @@ set_input_delay -max $input_delay_max -clock core_clock {*}$reference_args $data
 set_input_delay -min $input_delay_min -clock core_clock {*}$reference_args $data_inputs
 set_output_delay -max $output_delay_max -clock core_clock {*}$reference_args [all_outputs]
 set_output_delay -min $output_delay_min -clock core_clock {*}$reference_args [all_outputs]
+
+# Replace the maximum delays of the budgeted ports
+set design [current_design]
+if {[dict exists $parent_budgets $design]} {
+  dict for {port budget} [dict get $parent_budgets $design] {
+    lassign $budget direction delay
+    set ports [get_ports -quiet $port]
+    if {[llength $ports] == 0} {
+      error "$design has no port $port"
+    }
+    set_${direction}_delay -max $delay -clock core_clock {*}$reference_args $ports
+  }
+}
