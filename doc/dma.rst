@@ -223,7 +223,7 @@ memory latency of 500 cycles. The memory model leaves a random 2 % of cycles
 idle on R and W and 5 % on the address channels, and the scratchpad grants
 60 % of requests. The rate is the number of beats divided by the cycles from
 the first beat to the last. The model's idle cycles alone cap the rate at
-0.98, against a target of 0.95.
+0.98, against a target of 0.95. The table gives the run of commit 5036ac2.
 
 .. list-table::
    :header-rows: 1
@@ -233,9 +233,9 @@ the first beat to the last. The model's idle cycles alone cap the rate at
    * - ciphertext read
      - 0.980
    * - key 0 read
-     - 0.980
+     - 0.981
    * - key 1 read
-     - 0.979
+     - 0.980
    * - ciphertext write
      - 0.978
 
