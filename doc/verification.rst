@@ -97,8 +97,7 @@ repeat the same jobs.
 Checkpoints
 -----------
 
-A top-level run that is longer than a working session can be saved and
-continued. The build must be made with Verilator's ``--savable`` and with
+A top-level run that takes many hours can be saved and continued. The build must be made with Verilator's ``--savable`` and with
 ``GB_TB_SAVABLE`` defined, as ``make test-top-rot-n16-r8`` does. Its run
 writes a checkpoint once the test has launched its last job, every
 ``+checkpoint_minutes`` and on SIGUSR1, and on SIGTERM it writes one and
