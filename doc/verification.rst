@@ -89,7 +89,7 @@ set with dnum = 2 and l_max = 1, because K = 1 allows only one-limb digits.
 A limb at N = 2^16 is 256 lines, so l = 0 is the only KS job that fits there,
 and it cannot rescale. Every record and output is checked against the model.
 With ``make test-top-ks TOP_TESTS=top_ring_quick_14,top_ring_quick_15,top_ring_quick_16``
-(seed 1) the tests took 56,214, 106,616 and 128,531 cycles. Run one at a time
+(seed 1) on commit 3668ab0 the tests took 56,214, 106,616 and 128,531 cycles. Run one at a time
 with ``+tests=NAME`` on the binary of that target they took 14, 29 and 32
 seconds of CPU time. The KSR build does not list them, because it would
 repeat the same jobs.
