@@ -848,11 +848,8 @@ Results
 The design RTL of this revision is that of commit de1c067. Commit 093d7b3
 differs from it only by the ``BEAT_W`` parameter of gb_dma_wr and the
 ``COEF_W`` parameter of gb_auto_lanes, whose defaults keep each block as it
-was, so its runs hold for this revision. Commit f168d57 is the RTL before
-rotation jobs kept c0 resident (a change of gb_seq only), so its runs hold
-except for a rotation job with two accumulator pairs on the full scratchpad.
-The unit figures that every run of ``make test`` prints are given in the
-chapter of each unit.
+was, so its runs hold for this revision. The unit figures that every run
+of ``make test`` prints are given in the chapter of each unit.
 
 The top-level entries of ``make test`` were run on coverage builds on commit
 bbf5fa6, whose RTL is that of 18df15c, with
