@@ -674,11 +674,11 @@ in ``dv/mutants/waivers.tsv``.
      - killed by ``test-seq``, and outside CI by ``top_long_rot_ranges``
        after 106,755 cycles (93,945 cycles unmutated, pass, commit 03f83ac)
 
-Every other row is killed by its unit test. On commit 1171baf, ``make mutants``
-printed 40 mutants: 37 killed, 1 proved equivalent, 2 waived, and none known,
-surviving or not run. M16 was one of the two waived rows then. On commit
-705c10c, ``mutants.py run kmac`` printed 2 mutants: M15 killed and M16 proved
-equivalent. The whole table has not been run since.
+Every other row is killed by its unit test. In the CI runs of commits
+b532a89 and 181615e, ``make mutants`` passed all 40 rows: 37 killed, M07
+proved equivalent, and M16 and M27 waived, with none known, surviving or not
+run. On commit 705c10c, ``mutants.py run kmac`` printed 2 mutants: M15
+killed and M16 proved equivalent. The whole table has not been run since.
 
 The miter of M16 compares the outputs of gb_kmac and its mutant with the lane
 groups and RAMs as free stubs. While it compared the outputs alone, abc pdr
