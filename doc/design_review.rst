@@ -101,9 +101,9 @@ are named with the make target that runs them.
      - top_rot_key_error in ``make test-top-ksr`` (SLVERR and DECERR in the
        fifth of eight rotations, four outputs exact, the rest untouched,
        ROTS_DONE = 4). ``make synth-seq`` times gb_seq with both pairs and the
-       rotation overlap (+522 ps). Use case 6 (``make test-top-uc6``) runs bit-exact but
-       misses its target at 56.1 % of eight separate key switches, a known
-       issue. The rotation error and abort cases with the key traffic running
+       rotation overlap (+522 ps). Use case 6 (``make test-top-uc6``) runs
+       bit-exact in 54.5 % of the cycles of eight separate key switches on
+       e032b15, within its 55 % target. The rotation error and abort cases with the key traffic running
        ahead (top_rot_key_error_ahead, top_rot_abort_ahead) are in
        ``make test-top-ksr``
    * - DR-7
@@ -146,8 +146,7 @@ are named with the make target that runs them.
      - 24 lanes with one Keccak round per cycle each. The hoisted job is then
        bound by its 608 transforms.
      - test-kexp's rate check (167.91 bytes per cycle over 24 lanes) and
-       ``make test-top-uc6`` (56.1 %, target missed, bound by the key b
-       traffic on the key ports)
+       ``make test-top-uc6`` (54.5 % on e032b15, within the 55 % target)
    * - DR-11
      - A PARAM_LOAD waiting for its image to drain held a job context, so
        other queues could not launch and the datapath idled far beyond 1,500
@@ -535,7 +534,8 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        ``make test-top-ksr`` with TOP_TESTS naming top_rot, top_rot_mixed,
        top_rot_recompute, top_rot_key_error_ahead, top_rot_abort_ahead and
        top_review_wide_recompute passes on seed 1, the last with its job in
-       381,852 cycles, and top_uc6 still takes 326,247 cycles (56.1 %)
+       381,852 cycles, and top_uc6 then took 326,247 cycles (56.1 %), before
+       c0 became resident
    * - R4-2
      - The Rotation jobs section of the Sequencer chapter still offers a key
        b fetch while its key port has fewer than eight of the job's reads in
