@@ -62,8 +62,8 @@ are named with the make target that runs them.
        footprint formula is published. gb_kexp starts no more lanes than the
        a-ring has free limbs.
      - top_ring_16_max in ``make test-top-rings`` runs that job on the RTL,
-       fused, bit-exact (2,409,639 cycles from doorbell to record). A unit check of the footprint
-       against the allocator has not been run
+       fused, bit-exact (2,270,657 cycles on e032b15). A unit check of the
+       footprint against the allocator has not been run
    * - DR-4
      - A rotation at N = 2^16 stored permuted copies of every extended digit
        and kept every digit, over 280 limbs for one rotation, so no rotation
@@ -74,8 +74,8 @@ are named with the make target that runs them.
        The size limits are stated.
      - top_rot_n16_r1 (N = 2^16, l+1 = 48, K = 12, R = 1) and
        top_rot_recompute (a job that cannot keep its digits), both
-       bit-exact in ``make test-top-rot-long``, run part by part on the
-       design before the extended digits were kept across rotations
+       bit-exact in ``make test-top-rot-long`` on e032b15 (2,903,999 and
+       987,864 cycles)
    * - DR-5
      - Use case 1 asks for dnum = 1 at levels 12 to 24 and dnum = 2 at level
        24, where alpha > K = 12, which the legality rules must reject.
@@ -100,11 +100,12 @@ are named with the make target that runs them.
        written whole and later ones untouched, and the record counts them.
      - top_rot_key_error in ``make test-top-ksr`` (SLVERR and DECERR in the
        fifth of eight rotations, four outputs exact, the rest untouched,
-       ROTS_DONE = 4). ``make synth-seq`` times gb_seq with both pairs and the
-       rotation overlap (+522 ps). Use case 6 (``make test-top-uc6``) runs
-       bit-exact in 54.5 % of the cycles of eight separate key switches on
-       e032b15, within its 55 % target. The rotation error and abort cases with the key traffic running
-       ahead (top_rot_key_error_ahead, top_rot_abort_ahead) are in
+       ROTS_DONE = 4). ``make model-seq`` times gb_seq with both pairs and
+       the rotation overlap (+538.5 ps on de1c067). Use case 6
+       (``make test-top-uc6``) runs bit-exact in 54.5 % of the cycles of
+       eight separate key switches on e032b15, within its 55 % target. The
+       rotation error and abort cases with the key traffic running ahead
+       (top_rot_key_error_ahead, top_rot_abort_ahead) are in
        ``make test-top-ksr``
    * - DR-7
      - The four-step INTT ran the column stages first, but Gentleman-Sande
@@ -154,8 +155,9 @@ are named with the make target that runs them.
      - major
      - A load never takes a job context. Only its own queue waits for it.
      - top_uc3_reconfig (200 jobs on four queues with random loads, every
-       job exact under its own generation) and top_uc3_slot_change (at most
-       593 extra idle cycles), both in ``make test-top-uc3``. Idle cycles
+       job exact under its own generation) and top_uc3_slot_change (8 and 6
+       extra idle datapath cycles, limit 1,500), both in
+       ``make test-top-uc3`` on e032b15. Idle cycles
        around a load parked behind references have not been measured
    * - DR-12
      - gb_kmac made seven scratchpad accesses per line through one
@@ -165,7 +167,8 @@ are named with the make target that runs them.
        budget either way.
      - test-kmac measures 5 cycles per line through separate read and
        write requesters. top_uc2_perf (``make test-top-perf``) runs use
-       case 2 at 71,436 cycles per job and 93.7 % utilization, and no cycle
+       case 2 at 71,072 to 71,183 cycles per job and 93.69 to 93.88 %
+       utilization on e032b15 (``TOP_SEED`` 1 to 3), and no cycle
        of an empty NTT engine waits for gb_kmac alone
    * - R2-1
      - A key set with dnum = 3 and l_max = 23 has digits of limbs 0 to 7, 8
@@ -223,10 +226,10 @@ are named with the make target that runs them.
      - TOO_LARGE uses the one-pair footprint, and a job takes a second pair
        and keeps its extended digits only when they fit, so the largest ROT
        job runs.
-     - top_rot_n16_r1 in ``make test-top-rot-long`` (bit-exact, 3,082,768
-       cycles) and the model's footprint self-test at R = 1 and R = 8.
-       top_rot_n16_r8 in ``make test-top-rot-n16-r8`` (bit-exact,
-       23,081,542 cycles, on the RTL before c0 became resident)
+     - top_rot_n16_r1 in ``make test-top-rot-long`` (bit-exact, 2,903,999
+       cycles on e032b15) and the model's footprint self-test at R = 1 and
+       R = 8. top_rot_n16_r8 in ``make test-top-rot-n16-r8`` (bit-exact,
+       23,073,744 cycles from launch to record on e032b15)
 
 Changes made after the review
 -----------------------------
