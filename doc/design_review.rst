@@ -343,7 +343,7 @@ The findings are gaps in the tests and one figure of the NTT chapter.
        (reset with every read line buffer full, then an access of every
        kind in the first cycle after reset).
      - ``make test-dma``, where both pass with read beats held back by a
-       full line buffer for 1,992 to 2,786 cycles per port
+       full line buffer for 1,883 to 2,621 cycles per port on 5036ac2
    * - R3-4
      - The NTT chapter gives 431 cycles per limb beside 96.3 % for
        back-to-back limbs at N = 2^13, while its window plan gives 432. The
