@@ -350,8 +350,8 @@ The findings are gaps in the tests and one figure of the NTT chapter.
        testbench prints ``416 * window / busy`` rounded down, and 416 /
        0.963 is 431.98.
      - minor
-     - The chapter and the README give 432. The testbench still prints the
-       figure rounded down.
+     - The chapter gives 432. The testbench still prints the figure
+       rounded down.
      - ``make test-ntt`` (431 printed with 96.3 %)
 
 Faults found after the review
