@@ -391,8 +391,10 @@ review. Each was fixed in the RTL.
      - The queue holds its own record register until the record stage has
        written it.
      - ``a_load_blocks_launch`` in gb_cmd_chk, the back-to-back load case of
-       ``make test-cmd``, ``make formal-cmd``, and the long-soak seeds KS 204
-       and 207 and KSR 201 and 204
+       ``make test-cmd``, ``make formal-cmd``, and soak seeds KS 204 and 207
+       and KSR 201 and 204 of 80 descriptors, which lie outside the seeds 101
+       to 124 of ``make test-top-rand-long`` and have no recorded run on this
+       revision
    * - F-3
      - gb_xpose's write registers and gb_twid's lane seeds were indexed
        arrays that synthesis inferred as memories above 4,096 bits, and
