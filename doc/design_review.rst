@@ -31,9 +31,9 @@ are named with the make target that runs them.
        active index instead of toggling it. A launch in the commit cycle gets
        the old image, and its reference counts before any load tests that
        image.
-     - top_two_loads (two loads to one slot from two queues while a third
-       queue launches on it, each job exact under the image of its
-       generation), top_corner_commit_race in ``make test-top-commit-race``
+     - top_two_loads in ``make test-top-ks`` (two loads to one slot from
+       two queues while a third queue launches on it, each job exact under
+       the image of its generation), top_corner_commit_race in ``make test-top-commit-race``
        (49 launches swept across commits, each exact under its record's
        generation, the checker's cover point of a launch in the commit cycle
        hit twice), test-param's acquire in the commit cycle, and
@@ -48,8 +48,9 @@ are named with the make target that runs them.
      - The FENCE flag holds a launch until every older job of the queue has
        finished write-back. Write-back and records retire in launch order per
        queue. Unfenced jobs of one queue must not share addresses.
-     - top_fence (a long then a short job, and a fenced job reading its
-       predecessor's output, records in order), test-seq's FENCE cases and
+     - top_fence in ``make test-top-ks`` (a long then a short job, and a
+       fenced job reading its predecessor's output, records in order),
+       test-seq's FENCE cases and
        ``make formal-cmd`` (per-queue record order, nothing lost or
        duplicated, unbounded)
    * - DR-3
@@ -85,10 +86,10 @@ are named with the make target that runs them.
      - Every key set carries l_max. The image check requires
        ceil((l_max+1)/dnum) <= K and a launch rejects l > l_max. The sweep
        runs the legal combinations and tests the others as rejections.
-     - top_uc1_sweep at N = 2^12 and top_uc1_13 at N = 2^13
-       (``make test-top-uc1-13``, 212 legal jobs with and without rescale
-       bit-exact, the 28 others rejected with BAD_LEVEL), and
-       top_param_illegal
+     - top_uc1_sweep at N = 2^12 (``make test-top-long``) and top_uc1_13
+       at N = 2^13 (``make test-top-uc1-13``, 212 legal jobs with and
+       without rescale bit-exact, the 28 others rejected with BAD_LEVEL),
+       and top_param_illegal in ``make test-top-ks``
    * - DR-6
      - A hoisted job with R = 8 held every write-back until every read of the
        job. With one accumulator pair it hung once the key rings filled, and
@@ -179,7 +180,8 @@ are named with the make target that runs them.
      - Launch rejects with BAD_PARTITION when ceil((l+1)/dnum) differs from
        ceil((l_max+1)/dnum). The R key sets of a rotation job must agree in
        dnum and l_max.
-     - top_launch_checks (this case, BAD_PARTITION) and top_uc1_sweep
+     - top_launch_checks in ``make test-top-ks`` (this case,
+       BAD_PARTITION) and top_uc1_sweep in ``make test-top-long``
    * - R2-2
      - After a reset in mid-traffic the interconnect still delivers read
        beats of old bursts and expects the rest of a half-sent write burst,
@@ -189,9 +191,9 @@ are named with the make target that runs them.
      - The far ends of all three masters are reset or isolated with the
        block, so every open transaction is discarded before reset ends. Reset
        is held for at least 16 cycles.
-     - top_reset_traffic (reset with all three masters busy, the memory
-       models discarding open transactions, then a read in the first cycle
-       after reset and an exact job)
+     - top_reset_traffic in ``make test-top-ks`` (reset with all three
+       masters busy, the memory models discarding open transactions, then a
+       read in the first cycle after reset and an exact job)
    * - R2-3
      - A rotation job with R = 8 whose destination equals c0 writes rotation
        0 back after only its own reads, so the later rotations read the
