@@ -499,8 +499,8 @@ to 25 limbs before its rings and 115 with them, above the half of 114.
 The findings are below. The tests named in the last column are in
 ``dv/top/top_review_tests.cpp`` and run outside ``make test``. The 4 MiB
 ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
-``top_review_kept_offsets`` runs on the full-scratchpad build of
-``make test-top-uc6`` (``build/top/ksr_full/Vtb_top +tests=NAME``).
+``top_review_kept_offsets`` runs on the full-scratchpad build in
+``make test-top-rot-long``.
 
 .. list-table::
    :header-rows: 1
@@ -535,9 +535,9 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        offsets (``a_region_size``, ``a_region_offsets``). On a copy of the
        RTL with the ring choices summed in nine bits, ``a_region_offsets``
        stops the test at cycle 198,223, in the dnum = 5 job.
-     - ``build/top/ksr_full/Vtb_top +tests=top_review_kept_offsets`` (built
-       by the first command of ``make test-top-uc6``) passes on seed 1
-       (427,309 cycles, dnum = 4 in 183,575 and dnum = 5 in 229,387).
+     - top_review_kept_offsets passes on seed 1 (427,309 cycles, dnum = 4
+       in 183,575 and dnum = 5 in 229,387), and in
+       ``make test-top-rot-long`` on e032b15 (427,301 cycles).
        ``make test-top-ksr`` with TOP_TESTS naming top_rot, top_rot_mixed,
        top_rot_recompute, top_rot_key_error_ahead, top_rot_abort_ahead and
        top_review_wide_recompute passes on seed 1, the last with its job in
