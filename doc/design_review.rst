@@ -1,11 +1,11 @@
 Design review
 =============
 
-Before design work started, the architecture plan was reviewed by reviewers
-who had not written it and worked only from the requirements and the plan.
-They worked concrete cases through it and reported each fault with its
-failing case. The plan was fixed for every finding below, and a second review
-of the fixed plan added the rows R2-1 to R2-5.
+Before design work started, the architecture plan was reviewed from the
+requirements and the plan alone. Concrete cases were worked through it, and
+each fault was reported with its failing case. The plan was fixed for
+every finding below, and a second review of the fixed plan added the rows
+R2-1 to R2-5.
 
 The last column names the test or run that covers a finding. Top-level tests
 are named with the make target that runs them.
