@@ -1175,7 +1175,10 @@ Synthesis
 clock after pre-placement buffering, with ideal wires and clock. This run
 includes the second accumulator pair and the rotation overlap, but predates
 gb_seq_pass and the key parts that run ahead. No path missed, so no stage was
-added.
+added. On commit de1c067, the RTL of this revision, ``make model-seq`` (the
+same synthesis and timing without the final slack check) gave 76,086 cells,
+14,004 µm², 10,512 flip-flops, the same 16 RAM macros and +538.5 ps
+(Implementation chapter, Results).
 
 .. list-table::
    :header-rows: 1
@@ -1236,5 +1239,6 @@ A ROT job that cannot keep its digits still runs its rotations one after
 another with one pair. Without a resident c0, the bound checker checks the
 write-back against input reads only, so the per-rotation read rule is
 checked end to end by the error cases of ``make test-seq`` and the
-top-level rotation tests. ``make synth-seq`` was not run again after the key
-parts were made to run ahead or after c0 was made resident.
+top-level rotation tests. The table of the Synthesis section predates the
+key parts that run ahead and the resident c0, and the run of this revision
+is the ``make model-seq`` run given in that section.
