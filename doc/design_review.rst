@@ -1,11 +1,11 @@
 Design review
 =============
 
-Before design work started, the architecture plan was reviewed by reviewers
-who had not written it and worked only from the requirements and the plan.
-They worked concrete cases through it and reported each fault with its
-failing case. The plan was fixed for every finding below, and a second review
-of the fixed plan added the rows R2-1 to R2-5.
+Before design work started, the architecture plan was reviewed from the
+requirements and the plan alone. Concrete cases were worked through it, and
+each fault was reported with its failing case. The plan was fixed for
+every finding below, and a second review of the fixed plan added the rows
+R2-1 to R2-5.
 
 The last column names the test or run that covers a finding. Top-level tests
 are named with the make target that runs them.
@@ -31,9 +31,9 @@ are named with the make target that runs them.
        active index instead of toggling it. A launch in the commit cycle gets
        the old image, and its reference counts before any load tests that
        image.
-     - top_two_loads (two loads to one slot from two queues while a third
-       queue launches on it, each job exact under the image of its
-       generation), top_corner_commit_race in ``make test-top-commit-race``
+     - top_two_loads in ``make test-top-ks`` (two loads to one slot from
+       two queues while a third queue launches on it, each job exact under
+       the image of its generation), top_corner_commit_race in ``make test-top-commit-race``
        (49 launches swept across commits, each exact under its record's
        generation, the checker's cover point of a launch in the commit cycle
        hit twice), test-param's acquire in the commit cycle, and
@@ -48,8 +48,9 @@ are named with the make target that runs them.
      - The FENCE flag holds a launch until every older job of the queue has
        finished write-back. Write-back and records retire in launch order per
        queue. Unfenced jobs of one queue must not share addresses.
-     - top_fence (a long then a short job, and a fenced job reading its
-       predecessor's output, records in order), test-seq's FENCE cases and
+     - top_fence in ``make test-top-ks`` (a long then a short job, and a
+       fenced job reading its predecessor's output, records in order),
+       test-seq's FENCE cases and
        ``make formal-cmd`` (per-queue record order, nothing lost or
        duplicated, unbounded)
    * - DR-3
@@ -62,8 +63,8 @@ are named with the make target that runs them.
        footprint formula is published. gb_kexp starts no more lanes than the
        a-ring has free limbs.
      - top_ring_16_max in ``make test-top-rings`` runs that job on the RTL,
-       fused, bit-exact (2,409,639 cycles from doorbell to record). A unit check of the footprint
-       against the allocator has not been run
+       fused, bit-exact (2,270,657 cycles on e032b15). A unit check of the
+       footprint against the allocator has not been run
    * - DR-4
      - A rotation at N = 2^16 stored permuted copies of every extended digit
        and kept every digit, over 280 limbs for one rotation, so no rotation
@@ -74,8 +75,8 @@ are named with the make target that runs them.
        The size limits are stated.
      - top_rot_n16_r1 (N = 2^16, l+1 = 48, K = 12, R = 1) and
        top_rot_recompute (a job that cannot keep its digits), both
-       bit-exact in ``make test-top-rot-long``, run part by part on the
-       design before the extended digits were kept across rotations
+       bit-exact in ``make test-top-rot-long`` on e032b15 (2,903,999 and
+       987,864 cycles)
    * - DR-5
      - Use case 1 asks for dnum = 1 at levels 12 to 24 and dnum = 2 at level
        24, where alpha > K = 12, which the legality rules must reject.
@@ -85,10 +86,10 @@ are named with the make target that runs them.
      - Every key set carries l_max. The image check requires
        ceil((l_max+1)/dnum) <= K and a launch rejects l > l_max. The sweep
        runs the legal combinations and tests the others as rejections.
-     - top_uc1_sweep at N = 2^12 and top_uc1_13 at N = 2^13
-       (``make test-top-uc1-13``, 212 legal jobs with and without rescale
-       bit-exact, the 28 others rejected with BAD_LEVEL), and
-       top_param_illegal
+     - top_uc1_sweep at N = 2^12 (``make test-top-long``) and top_uc1_13
+       at N = 2^13 (``make test-top-uc1-13``, 212 legal jobs with and
+       without rescale bit-exact, the 28 others rejected with BAD_LEVEL),
+       and top_param_illegal in ``make test-top-ks``
    * - DR-6
      - A hoisted job with R = 8 held every write-back until every read of the
        job. With one accumulator pair it hung once the key rings filled, and
@@ -100,11 +101,12 @@ are named with the make target that runs them.
        written whole and later ones untouched, and the record counts them.
      - top_rot_key_error in ``make test-top-ksr`` (SLVERR and DECERR in the
        fifth of eight rotations, four outputs exact, the rest untouched,
-       ROTS_DONE = 4). ``make synth-seq`` times gb_seq with both pairs and the
-       rotation overlap (+522 ps). Use case 6 (``make test-top-uc6``) runs bit-exact but
-       misses its target at 56.1 % of eight separate key switches, a known
-       issue. The rotation error and abort cases with the key traffic running
-       ahead (top_rot_key_error_ahead, top_rot_abort_ahead) are in
+       ROTS_DONE = 4). ``make model-seq`` times gb_seq with both pairs and
+       the rotation overlap (+538.5 ps on de1c067). Use case 6
+       (``make test-top-uc6``) runs bit-exact in 54.5 % of the cycles of
+       eight separate key switches on e032b15, within its 55 % target. The
+       rotation error and abort cases with the key traffic running ahead
+       (top_rot_key_error_ahead, top_rot_abort_ahead) are in
        ``make test-top-ksr``
    * - DR-7
      - The four-step INTT ran the column stages first, but Gentleman-Sande
@@ -146,8 +148,7 @@ are named with the make target that runs them.
      - 24 lanes with one Keccak round per cycle each. The hoisted job is then
        bound by its 608 transforms.
      - test-kexp's rate check (167.91 bytes per cycle over 24 lanes) and
-       ``make test-top-uc6`` (56.1 %, target missed, bound by the key b
-       traffic on the key ports)
+       ``make test-top-uc6`` (54.5 % on e032b15, within the 55 % target)
    * - DR-11
      - A PARAM_LOAD waiting for its image to drain held a job context, so
        other queues could not launch and the datapath idled far beyond 1,500
@@ -155,8 +156,9 @@ are named with the make target that runs them.
      - major
      - A load never takes a job context. Only its own queue waits for it.
      - top_uc3_reconfig (200 jobs on four queues with random loads, every
-       job exact under its own generation) and top_uc3_slot_change (at most
-       593 extra idle cycles), both in ``make test-top-uc3``. Idle cycles
+       job exact under its own generation) and top_uc3_slot_change (8 and 6
+       extra idle datapath cycles, limit 1,500), both in
+       ``make test-top-uc3`` on e032b15. Idle cycles
        around a load parked behind references have not been measured
    * - DR-12
      - gb_kmac made seven scratchpad accesses per line through one
@@ -166,7 +168,8 @@ are named with the make target that runs them.
        budget either way.
      - test-kmac measures 5 cycles per line through separate read and
        write requesters. top_uc2_perf (``make test-top-perf``) runs use
-       case 2 at 71,436 cycles per job and 93.7 % utilization, and no cycle
+       case 2 at 71,072 to 71,183 cycles per job and 93.69 to 93.88 %
+       utilization on e032b15 (``TOP_SEED`` 1 to 3), and no cycle
        of an empty NTT engine waits for gb_kmac alone
    * - R2-1
      - A key set with dnum = 3 and l_max = 23 has digits of limbs 0 to 7, 8
@@ -177,7 +180,8 @@ are named with the make target that runs them.
      - Launch rejects with BAD_PARTITION when ceil((l+1)/dnum) differs from
        ceil((l_max+1)/dnum). The R key sets of a rotation job must agree in
        dnum and l_max.
-     - top_launch_checks (this case, BAD_PARTITION) and top_uc1_sweep
+     - top_launch_checks in ``make test-top-ks`` (this case,
+       BAD_PARTITION) and top_uc1_sweep in ``make test-top-long``
    * - R2-2
      - After a reset in mid-traffic the interconnect still delivers read
        beats of old bursts and expects the rest of a half-sent write burst,
@@ -187,9 +191,9 @@ are named with the make target that runs them.
      - The far ends of all three masters are reset or isolated with the
        block, so every open transaction is discarded before reset ends. Reset
        is held for at least 16 cycles.
-     - top_reset_traffic (reset with all three masters busy, the memory
-       models discarding open transactions, then a read in the first cycle
-       after reset and an exact job)
+     - top_reset_traffic in ``make test-top-ks`` (reset with all three
+       masters busy, the memory models discarding open transactions, then a
+       read in the first cycle after reset and an exact job)
    * - R2-3
      - A rotation job with R = 8 whose destination equals c0 writes rotation
        0 back after only its own reads, so the later rotations read the
@@ -224,10 +228,10 @@ are named with the make target that runs them.
      - TOO_LARGE uses the one-pair footprint, and a job takes a second pair
        and keeps its extended digits only when they fit, so the largest ROT
        job runs.
-     - top_rot_n16_r1 in ``make test-top-rot-long`` (bit-exact, 3,082,768
-       cycles) and the model's footprint self-test at R = 1 and R = 8.
-       top_rot_n16_r8 in ``make test-top-rot-n16-r8`` (bit-exact,
-       23,081,542 cycles, on the RTL before c0 became resident)
+     - top_rot_n16_r1 in ``make test-top-rot-long`` (bit-exact, 2,903,999
+       cycles on e032b15) and the model's footprint self-test at R = 1 and
+       R = 8. top_rot_n16_r8 in ``make test-top-rot-n16-r8`` (bit-exact,
+       23,073,744 cycles from launch to record on e032b15)
 
 Changes made after the review
 -----------------------------
@@ -341,15 +345,15 @@ The findings are gaps in the tests and one figure of the NTT chapter.
        (reset with every read line buffer full, then an access of every
        kind in the first cycle after reset).
      - ``make test-dma``, where both pass with read beats held back by a
-       full line buffer for 1,992 to 2,786 cycles per port
+       full line buffer for 1,883 to 2,621 cycles per port on 5036ac2
    * - R3-4
      - The NTT chapter gives 431 cycles per limb beside 96.3 % for
        back-to-back limbs at N = 2^13, while its window plan gives 432. The
        testbench prints ``416 * window / busy`` rounded down, and 416 /
        0.963 is 431.98.
      - minor
-     - The chapter and the README give 432. The testbench still prints the
-       figure rounded down.
+     - The chapter gives 432. The testbench still prints the figure
+       rounded down.
      - ``make test-ntt`` (431 printed with 96.3 %)
 
 Faults found after the review
@@ -389,8 +393,10 @@ review. Each was fixed in the RTL.
      - The queue holds its own record register until the record stage has
        written it.
      - ``a_load_blocks_launch`` in gb_cmd_chk, the back-to-back load case of
-       ``make test-cmd``, ``make formal-cmd``, and the long-soak seeds KS 204
-       and 207 and KSR 201 and 204
+       ``make test-cmd``, ``make formal-cmd``, and soak seeds KS 204 and 207
+       and KSR 201 and 204 of 80 descriptors, which lie outside the seeds 101
+       to 124 of ``make test-top-rand-long`` and have no recorded run on this
+       revision
    * - F-3
      - gb_xpose's write registers and gb_twid's lane seeds were indexed
        arrays that synthesis inferred as memories above 4,096 bits, and
@@ -493,8 +499,8 @@ to 25 limbs before its rings and 115 with them, above the half of 114.
 The findings are below. The tests named in the last column are in
 ``dv/top/top_review_tests.cpp`` and run outside ``make test``. The 4 MiB
 ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
-``top_review_kept_offsets`` runs on the full-scratchpad build of
-``make test-top-uc6`` (``build/top/ksr_full/Vtb_top +tests=NAME``).
+``top_review_kept_offsets`` runs on the full-scratchpad build in
+``make test-top-rot-long``.
 
 .. list-table::
    :header-rows: 1
@@ -529,13 +535,14 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
        offsets (``a_region_size``, ``a_region_offsets``). On a copy of the
        RTL with the ring choices summed in nine bits, ``a_region_offsets``
        stops the test at cycle 198,223, in the dnum = 5 job.
-     - ``build/top/ksr_full/Vtb_top +tests=top_review_kept_offsets`` (built
-       by the first command of ``make test-top-uc6``) passes on seed 1
-       (427,309 cycles, dnum = 4 in 183,575 and dnum = 5 in 229,387).
+     - top_review_kept_offsets passes on seed 1 (427,309 cycles, dnum = 4
+       in 183,575 and dnum = 5 in 229,387), and in
+       ``make test-top-rot-long`` on e032b15 (427,301 cycles).
        ``make test-top-ksr`` with TOP_TESTS naming top_rot, top_rot_mixed,
        top_rot_recompute, top_rot_key_error_ahead, top_rot_abort_ahead and
        top_review_wide_recompute passes on seed 1, the last with its job in
-       381,852 cycles, and top_uc6 still takes 326,247 cycles (56.1 %)
+       381,852 cycles, and top_uc6 then took 326,247 cycles (56.1 %), before
+       c0 became resident
    * - R4-2
      - The Rotation jobs section of the Sequencer chapter still offers a key
        b fetch while its key port has fewer than eight of the job's reads in

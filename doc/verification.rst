@@ -89,7 +89,7 @@ set with dnum = 2 and l_max = 1, because K = 1 allows only one-limb digits.
 A limb at N = 2^16 is 256 lines, so l = 0 is the only KS job that fits there,
 and it cannot rescale. Every record and output is checked against the model.
 With ``make test-top-ks TOP_TESTS=top_ring_quick_14,top_ring_quick_15,top_ring_quick_16``
-(seed 1) the tests took 56,214, 106,616 and 128,531 cycles. Run one at a time
+(seed 1) on commit 3668ab0 the tests took 56,214, 106,616 and 128,531 cycles. Run one at a time
 with ``+tests=NAME`` on the binary of that target they took 14, 29 and 32
 seconds of CPU time. The KSR build does not list them, because it would
 repeat the same jobs.
@@ -97,8 +97,7 @@ repeat the same jobs.
 Checkpoints
 -----------
 
-A top-level run that is longer than a working session can be saved and
-continued. The build must be made with Verilator's ``--savable`` and with
+A top-level run that takes many hours can be saved and continued. The build must be made with Verilator's ``--savable`` and with
 ``GB_TB_SAVABLE`` defined, as ``make test-top-rot-n16-r8`` does. Its run
 writes a checkpoint once the test has launched its last job, every
 ``+checkpoint_minutes`` and on SIGUSR1, and on SIGTERM it writes one and
@@ -675,11 +674,11 @@ in ``dv/mutants/waivers.tsv``.
      - killed by ``test-seq``, and outside CI by ``top_long_rot_ranges``
        after 106,755 cycles (93,945 cycles unmutated, pass, commit 03f83ac)
 
-Every other row is killed by its unit test. On commit 1171baf, ``make mutants``
-printed 40 mutants: 37 killed, 1 proved equivalent, 2 waived, and none known,
-surviving or not run. M16 was one of the two waived rows then. On commit
-705c10c, ``mutants.py run kmac`` printed 2 mutants: M15 killed and M16 proved
-equivalent. The whole table has not been run since.
+Every other row is killed by its unit test. In the CI runs of commits
+b532a89 and 181615e, ``make mutants`` passed all 40 rows: 37 killed, M07
+proved equivalent, and M16 and M27 waived, with none known, surviving or not
+run. On commit 705c10c, ``mutants.py run kmac`` printed 2 mutants: M15
+killed and M16 proved equivalent. The whole table has not been run since.
 
 The miter of M16 compares the outputs of gb_kmac and its mutant with the lane
 groups and RAMs as free stubs. While it compared the outputs alone, abc pdr
@@ -849,11 +848,8 @@ Results
 The design RTL of this revision is that of commit de1c067. Commit 093d7b3
 differs from it only by the ``BEAT_W`` parameter of gb_dma_wr and the
 ``COEF_W`` parameter of gb_auto_lanes, whose defaults keep each block as it
-was, so its runs hold for this revision. Commit f168d57 is the RTL before
-rotation jobs kept c0 resident (a change of gb_seq only), so its runs hold
-except for a rotation job with two accumulator pairs on the full scratchpad.
-The unit figures that every run of ``make test`` prints are given in the
-chapter of each unit.
+was, so its runs hold for this revision. The unit figures that every run
+of ``make test`` prints are given in the chapter of each unit.
 
 The top-level entries of ``make test`` were run on coverage builds on commit
 bbf5fa6, whose RTL is that of 18df15c, with
@@ -955,9 +951,11 @@ Runs
 ~~~~
 
 The table gives the last run of each target outside CI. The long runs were
-made on commit e032b15, whose later commits add ``top_cov_abort_kmac`` and
-change scripts and documents only, each on a core of its own unless stated.
-The design RTL has not changed since de1c067.
+made on commit e032b15, each on a core of its own unless stated. The later
+commits add ``top_cov_abort_kmac``, move two helpers of the top-level tests
+(the read-write field table of the probes and ``wait_key_beats``) without
+changing what a test does, and change scripts, proof configurations and
+documents. The design RTL has not changed since de1c067.
 
 .. list-table::
    :header-rows: 1
