@@ -92,9 +92,9 @@ unbounded or bounded at a stated depth. In the foreground it runs `make test
 COVERAGE=1`, where every test runs on a build with line and user coverage
 and each top-level model is built once and shared by the entries of its
 build, then `make coverage COV_REUSE=1`, which merges that data without
-building again, and then `make mutants`. The coverage step fails when a unit
-is below 90 % of lines or branches, an exclusion has no reason, a test fails
-or writes no data, or `make test` misses a point of the test plan. A point
+building again, and then `make mutants`. The test step fails when a test fails, and the coverage step fails when a
+unit is below 90 % of lines or branches, an exclusion has no reason, a test
+writes no data, or `make test` misses a point of the test plan. A point
 listed in `dv/coverage/long_points.tsv` with its long target and reason
 would be exempt, and that list is empty. A step that ends without its
 `N passed, N failed` line counts as failed. A test listed in
@@ -111,14 +111,15 @@ need only Python's standard library.
 | `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets in `COV_LONG`; `COV_REUSE=1` keeps the data of tests already run |
 | `make formal` | the SymbiYosys proofs of gb_param, gb_cmd and gb_spad, each with a wall-clock limit |
 | `make mutants`, `make mutants-eqy` | every row of the mutant table against its unit test or the elaboration check, with the proofs of M07 (eqy) and M16 (sby); the proofs of M07, M16 and M27 alone |
-| `make test-top-long` | use case 1 at N = 2^12, the quick suite at 500 cycles of memory latency, one-limb rings and three KSR tests |
+| `make test-top-long` | the long suite of the KS build (use case 1 at N = 2^12, use cases 3 and 5, the corner, long-rule and cover-point tests and the probes), the quick suite at 500 cycles of memory latency, one-limb rings and three KSR tests |
 | `make test-top-uc1-13` | use case 1 at N = 2^13 on the full scratchpad, split by `UC_SHARD` and `UC_SHARDS` |
 | `make test-top-rings`, `make test-top-corners` | key switches at N = 2^14 to 2^16 ending with the largest KS job, and the corner cases |
 | `make test-top-perf`, `make test-top-uc3`, `make test-top-uc45`, `make test-top-uc6` | use case 2, use case 3, use cases 4 and 5, use case 6 |
 | `make test-top-rand-long`, `make test-top-rand-ksr107` | the random soak over seeds 101 to 124 of 100 jobs on both builds, and KSR seed 107 alone |
 | `make test-top-long-rules`, `make test-top-commit-race` | launch limits, rotation output ranges and status-ring rules, and launches swept across a commit on their slot |
 | `make test-top-probe` | the port and register probes of the Verification chapter on every build in `PROBE_BUILDS` |
-| `make test-top-rot-long` | the largest rotation jobs, a job that repeats its ModUp, and rotations with one-limb rings |
+| `make test-top-rot-long` | the largest rotation jobs, a job whose kept digits would pass the nine-bit region offsets, a job that repeats its ModUp, and rotations with one-limb rings |
+| `make test-top-review` | the directed tests of the design review findings on the 4 MiB KSR build |
 | `make test-top-rot-n16-r8` | `top_rot_n16_r8` alone on a savable build with `ROT_THREADS` threads, with checkpoints; `RESUME=1` continues from the latest |
 | `make test-top-resident` | the rotation error and abort tests on the full scratchpad, where their jobs keep c0 resident |
 | `make test-top-cov-long`, `make test-top-cov-rings` | directed tests of cover points, and `top_ring_15` and `top_ring_16` without the largest job |
@@ -140,8 +141,9 @@ The Implementation chapter (Layout) lists the 27 forms.
 Each figure was measured by the make target beside it on the revision named.
 Targets are the requirements' figures. The long runs of this revision were
 made on e032b15. The later commits add one directed test
-(`top_cov_abort_kmac`) and change scripts and documents only, so they hold
-for this revision. The design RTL has not changed since de1c067, so runs on
+(`top_cov_abort_kmac`), move two helpers of the top-level tests without
+changing what a test does, add a make target for the review tests, and change scripts and
+documents, so they hold for this revision. The design RTL has not changed since de1c067, so runs on
 de1c067 hold too. The runs by revision are in the Verification chapter
 (Results), and the synthesis and layout of every unit in the Implementation
 chapter (Results, Layout).
@@ -156,7 +158,7 @@ chapter (Results, Layout).
 | key switches at N = 2^14, 2^15 and 2^16 on the full scratchpad, and the largest KS job (N = 2^16, l+1 = 48, K = 12, fused) | 4 of 4 bit-exact, the largest in 2,270,657 cycles | bit-exact | `test-top-rings` | e032b15 |
 | corner cases: dnum = 1, short last digit, rescale at level 1, every input at q-1 under primes just below 2^36 | 4 of 4 bit-exact | bit-exact | `test-top-corners` | e032b15 |
 | random soak, seeds 101 to 124 of 100 jobs on both builds | 48 of 48 seeds pass (4,992 descriptors), every record and output as the model gives | | `test-top-rand-long` | e032b15 |
-| port and register rules of the Interface chapter | 16 of 16 probes on the KS and on the KSR build with `TOP_SEED` 1, 509,678 cycles each | as specified | `test-top-probe` | e032b15 |
+| port and register rules of the Interface chapter | 16 of 16 probes on the KS and on the KSR build with `TOP_SEED` 1 | as specified | `test-top-probe` | e032b15 |
 | use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory | 71,072 / 71,183 / 71,146 cycles per job and 93.88 / 93.75 / 93.69 % NTT utilization by NTT_BUSY on `TOP_SEED` 1 / 2 / 3, 24 of 24 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` | e032b15 |
 | use case 3, random commits under traffic on four queues | 200 jobs bit-exact under their generations; a slot change adds 8 and 6 idle datapath cycles | at most 1,500 | `test-top-uc3` | e032b15 |
 | use cases 4 and 5, aborts and AXI errors | 9 of 9 as specified, other queues and next jobs bit-exact | | `test-top-uc45` | e032b15 |
@@ -201,7 +203,7 @@ none.
 - gb_seq_ctx misses setup by 65.8 ps at the slow corner in its one layout (3e64dc0, routed, 0 DRC, hold met), because its path from the input port `free_lines` to the output port `alloc_grains` has no register in the block and carries both 833 ps port budgets. In gb_seq both ends are registers of the unit, and `synth-seq` times the path with positive slack.
 - gb_dma_rd has no layout, because its 9,932 ports need a 953 µm die perimeter and the die at 40 % has 632 µm. It is now configured at 16 % and has not run again.
 - gb_dma_spw has no layout form, because its 37,031 port pins need 3,555 µm of die edge and the die at 40 % has 308 µm.
-- The layout forms of gb_seq_ctx, gb_bconv_mac_group, gb_kmac_group and gb_mdown_group are above the 35,000 cells that each run is kept under (37,759 to 43,468 cells), because no smaller form keeps them whole.
+- The layout forms of gb_seq_ctx, gb_bconv_mac_group, gb_kmac_group and gb_mdown_group are above the 35,000 cells that each run is kept under (36,718 to 43,468 cells), because no smaller form keeps them whole.
 - The lanes of gb_twid have no layout form, because no parameter narrows their seed table and lane pick. The bank control of gb_xpose and the logic of gb_auto and gb_seq outside their layout forms are not laid out either.
 - Synthesis timing uses ideal wires and clock, and unit pairs outside the 1,000 worst endpoints of `gb_top` are known only to have more than +333.9 ps, because `make synth` reports no more.
 - The netlist of the whole `gb_top` is not simulated, because it is too large. The release netlist check runs on gb_cmd, gb_seq and gb_param only.
