@@ -47,7 +47,7 @@ WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 # eqy configurations of the mutants that are proved equivalent rather than killed. A survivor
 # named in PROVED counts only when its proof passes again in the same run, within PROOF_TIMEOUT.
 EQY_DIR = os.path.join(ROOT, "dv", "mutants", "eqy")
-PROVED = {"M07", "M16"}
+PROVED = {"M07", "M16", "M27"}
 PROOF_TIMEOUT = 600
 
 CONTROL = re.compile(r"valid|ready|state|count|ptr|busy|done|grant|req|fire|credit|full|empty|abort|error|last|age|pending", re.I)
