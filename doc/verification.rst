@@ -656,9 +656,8 @@ in ``dv/mutants/waivers.tsv``.
        multiplier)
    * - M27
      - gb_spad
-     - survives ``test-spad``, proved equivalent by its sby miter in
-       ``make mutants-eqy`` (k-induction at depth 2, 5 to 17 minutes), and
-       waived in CI
+     - survives ``test-spad``, proved equivalent by its sby miter
+       (k-induction at depth 3, about 25 s) in every ``make mutants`` run
    * - M28
      - gb_spad_arb
      - killed by ``test-spad`` (``waiting_behind_aged`` of gb_spad_chk)
@@ -679,7 +678,9 @@ Every other row is killed by its unit test. On commit 1171baf, ``make mutants``
 printed 40 mutants: 37 killed, 1 proved equivalent, 2 waived, and none known,
 surviving or not run. M16 was one of the two waived rows then. On commit
 705c10c, ``mutants.py run kmac`` printed 2 mutants: M15 killed and M16 proved
-equivalent. The whole table has not been run since.
+equivalent. On commit 9ea4349, ``mutants.py run spad`` printed 4 mutants: M26,
+M28 and M33 killed and M27 proved equivalent, with no row waived. The whole
+table has not been run since.
 
 The miter of M16 compares the outputs of gb_kmac and its mutant with the lane
 groups and RAMs as free stubs. While it compared the outputs alone, abc pdr
@@ -691,6 +692,22 @@ k-induction closes at depth 2. Its only assumptions are reset in the first
 cycle and the scratchpad's fixed read latency, which the miter models by
 returning each granted read four cycles later. The header of
 ``dv/mutants/eqy/M16.sby`` lists the invariants.
+
+The miter of M27 is built the way eqy builds one merged partition, because
+eqy does not finish partitioning gb_spad. The scratchpad has two rows and one
+coefficient per bank. The write-data register of the line slice and the
+access valid and write registers stay in both copies, and every other
+flip-flop is cut, compared and shared. Two further cuts keep the model small.
+Each bank RAM is a stub that registers its port as a RAM uses it (the enable,
+the write flag and address while enabled, and the write data while writing),
+and the miter compares that register, so the read data can be free and the
+same in both copies. The outputs of the slice's requester selects depend on
+shared values only and are cut as well. With the bank words and the
+3,744-bit selects in the model, bitwuzla took 5 to 17 minutes. The three
+uncut registers are loaded from the grant of the cycle before, so
+k-induction closes at depth 2, and the depth is 3 so that the base case
+reaches a RAM write. The fault ``grant_valid & ~grant_write`` on the same
+line fails the base case in step 2 on the write data of a bank RAM.
 
 Some rows no longer sit on the line they were drawn on. M14 followed its
 line into gb_bconv_reduce_group when the lane groups of gb_bconv became
@@ -1058,8 +1075,14 @@ The design RTL has not changed since de1c067.
      - both killed, at 142,070 and 107,104 cycles; the unmutated test passes in
        93,476 cycles
    * - ``mutants.py prove M27``
-     - 1171baf
-     - pass, k-induction at depth 2 in 4.8 minutes
+     - 9ea4349
+     - pass, k-induction at depth 3 with bitwuzla in 24 to 27 s on two cores
+       (three runs); the earlier miter (1171baf), with the bank words and the
+       requester selects in the model, passed at depth 2 in 4.8 minutes
+   * - ``mutants.py run spad``
+     - 9ea4349
+     - M26, M28 and M33 killed by ``test-spad``, M27 survives it and is proved
+       equivalent in 18 s
    * - ``mutants.py prove M16``
      - 705c10c
      - pass, k-induction at depth 2 with yices in 39 to 44 s on two cores
