@@ -824,6 +824,182 @@ void test_rot_abort_ahead(Env& env) {
   run_after_abort(env, shapes, 0x184, 106, rng);
 }
 
+// Key read beats of a pass delivered on both key ports
+[[maybe_unused]] uint64_t key_beats(Env& env, const PassWatch& w) {
+  return env.key0.read_watches[w.beats[0]].beats + env.key1.read_watches[w.beats[1]].beats;
+}
+
+// Abort a rotation job with c0 resident while output r is being written and the key ports
+// already deliver key set r+2. The ciphertext port accepts a write beat in a quarter of the
+// cycles and the key ports answer at once, so the write-back of pass r outlasts the key
+// inner product of pass r+1 and the key b ring fills with pass r+2. The test fails unless the
+// ports show that point at the abort.
+[[maybe_unused]] void test_rot_abort_two_ahead(Env& env) {
+  std::mt19937_64 rng = start_test(env, 5 * kQuickBudget, 24);
+  const AbortShapes shapes = choose_abort_shapes(env);
+  if (!shapes.found) return;
+  const Shape& v = shapes.victim;
+  progress("building eight rotation key sets and a relinearization key");
+  gbm::Image img =
+      rot_image(env, v.logn, v.nq, v.np, v.dnum, v.l, galois_elements(v.logn, 8), 107);
+  load_ok(env, 0, 0, img, 0x190);
+  gbm::Image relin = make_image(env, 12, 4, 2, {{2, 3}}, 108);
+  load_ok(env, 1, 1, relin, 0x191);
+  const uint64_t lb = gbm::limb_bytes(img.logn);
+  const uint64_t out_beats = 2 * uint64_t(v.l) * lb / 64;
+  const uint64_t pass_key_beats = uint64_t(img.keyset[0].dnum) * img.basis() * lb / 64;
+  const int r = 2;
+
+  gbm::Desc victim_desc = rot_desc(env, img, 0, 0, 8, v.l, true, 0x192, rng);
+  const RotPlan plan = rot_plan(env, img, victim_desc);
+  progress("rotation job region %llu limbs with c0 resident, %llu key beats per pass",
+           plan.region, pass_key_beats);
+  expect(env, plan.resident, "the rotation job does not keep c0 resident at this scratchpad depth");
+  if (!plan.resident) return;
+
+  // Watch the passes, c0, both destinations and every ciphertext write
+  size_t n = env.records.size();
+  int resident = 0;
+  uint32_t victim = 0;
+  const uint64_t bell = env.cycle;
+  std::vector<PassWatch> passes = watch_passes(env, img, victim_desc);
+  const size_t c0 = watch_c0(env, img, victim_desc);
+  const size_t span = env.ct.add_watch(victim_desc.dest, victim_desc.dest + 8 * victim_desc.stride);
+  const gbm::Desc ks = ks_desc(env, relin, 1, 0, 3, true, true, 0x193, rng);
+  const size_t ks_dest = env.ct.add_watch(ks.dest, ks.dest + 2 * 4 * gbm::limb_bytes(relin.logn));
+  const uint64_t writes_before = env.ct.write_beats;
+  {
+    // Slow the ciphertext writes and answer the key reads at once
+    MemoryTiming timing(env);
+    timing.port(0).cfg.wready_p = 0.25;
+    for (int p = 1; p < 3; p++) {
+      AxiSlaveConfig& c = timing.port(p).cfg;
+      c.lat_min = 1;
+      c.lat_max = 16;
+      c.arready_p = 1.0;
+      c.rgap_p = 0.0;
+    }
+    progress("ciphertext WREADY in 25 %% of cycles, key latency 1..16 cycles without gaps");
+    victim = env.submit(0, victim_desc);
+    env.expected(0, victim).check_fields = false;
+    env.submit(1, ks);
+
+    // Step until output r has begun and a whole limb of key set r+2 has arrived
+    auto victim_done = [&] {
+      for (size_t i = n; i < env.records.size(); i++)
+        if (env.records[i].rec.queue == 0) return true;
+      return false;
+    };
+    const WatchRange& out_r = env.ct.watch(passes[r].write);
+    const WatchRange& out_next = env.ct.watch(passes[r + 1].write);
+    const uint64_t limb_beats = lb / 64;
+    step_until(env, [&] {
+      return victim_done() || out_r.beats == out_beats || out_next.beats > 0 ||
+             (out_r.beats > 0 && key_beats(env, passes[r + 2]) >= limb_beats);
+    }, 1500000);
+    expect(env, !victim_done(), "the rotation job finished before the abort");
+    env.queue_ctrl(0, GB_QCTRL_ABORT);
+
+    // The ports at the abort's write response
+    const uint64_t now = env.cycle - bell;
+    const uint64_t prev = env.ct.watch(passes[r - 1].write).beats;
+    const uint64_t kb1 = key_beats(env, passes[r + 1]), kb2 = key_beats(env, passes[r + 2]);
+    const uint64_t kb3 = key_beats(env, passes[r + 3]);
+    const uint64_t ahead2 = first_request(env, passes[r + 2]);
+    std::printf("  abort accepted %llu cycles after the doorbell: output %d %llu of %llu beats, "
+                "output %d %llu of %llu (first at %s), output %d %llu\n",
+                (unsigned long long)now, r - 1, (unsigned long long)prev,
+                (unsigned long long)out_beats, r, (unsigned long long)out_r.beats,
+                (unsigned long long)out_beats, at(out_r.beats, out_r.first_cycle, bell).c_str(),
+                r + 1, (unsigned long long)out_next.beats);
+    std::printf("  key beats by then: set %d %llu of %llu, set %d %llu (first requested at %s), "
+                "set %d %llu\n",
+                r + 1, (unsigned long long)kb1, (unsigned long long)pass_key_beats, r + 2,
+                (unsigned long long)kb2, at(ahead2 != 0, ahead2, bell).c_str(), r + 3,
+                (unsigned long long)kb3);
+    std::fflush(stdout);
+    const bool two_ahead = prev == out_beats && out_r.beats > 0 && out_r.beats < out_beats &&
+                           out_next.beats == 0 && kb2 >= limb_beats;
+    expect(env, two_ahead,
+           "the abort did not come with output " + std::to_string(r) + " being written and a limb "
+           "of key set " + std::to_string(r + 2) + " delivered, so the key traffic was not seen "
+           "two passes ahead");
+    if (two_ahead)
+      progress("point reached: output %llu being written, %llu beats of key set %llu delivered",
+               r, kb2, r + 2);
+
+    // The record waits for every key read in flight, prefetched limbs of set r+2 included
+    env.wait_records(n + 2);
+    progress("record %llu cycles after the abort, %llu beats of key set %llu delivered by then",
+             env.cycle - bell - now, key_beats(env, passes[r + 2]), r + 2);
+    expect(env, env.key0.idle() && env.key1.idle(),
+           "key reads were still outstanding when the ABORTED record arrived");
+  }
+
+  // The aborted job: ROTS_DONE counts outputs 0 to r-1, which were whole before the abort
+  for (size_t i = n; i < n + 2; i++) {
+    const gbm::Record& rec = env.records[i].rec;
+    if (rec.queue != 0) continue;
+    std::printf("  aborted job: status %u ROTS_DONE %u DETAIL %#x, START to END %llu cycles\n",
+                rec.status, rec.rots_done, rec.detail,
+                (unsigned long long)(env.records[i].end - env.records[i].start));
+    expect_eq(env, rec.status, gbm::ST_ABORTED, "status of the aborted job");
+    expect_eq(env, rec.host_tag, 0x192, "HOST_TAG of the aborted job");
+    expect_eq(env, rec.rots_done, r, "ROTS_DONE of the aborted job");
+    resident += check_c0(env, img, victim_desc, c0, rec, "aborted job");
+    for (int k = 0; k < 8; k++) {
+      const uint64_t a = victim_desc.dest + k * victim_desc.stride;
+      std::string why;
+      const bool exact = env.compare_range(a, out_beats * 64, &why);
+      std::vector<uint8_t> got(out_beats * 64);
+      env.mem.read(a, got.data(), got.size());
+      const bool fill =
+          std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kRotDestFill; });
+      std::printf("    output %d: %s, %llu write beats\n", k,
+                  exact ? "whole and exact" : fill ? "untouched" : "partly written",
+                  (unsigned long long)env.ct.watch(passes[k].write).beats);
+      if (k < rec.rots_done && !exact)
+        env.fail("output " + std::to_string(k) + " is counted in ROTS_DONE but " + why);
+      if (k >= rec.rots_done && exact)
+        env.fail("output " + std::to_string(k) + " is whole but ROTS_DONE is " +
+                 std::to_string(rec.rots_done));
+    }
+  }
+
+  // No write outside the two destinations and the status records
+  std::string why;
+  expect(env, env.compare_range(victim_desc.input, uint64_t(v.l + 1) * lb, &why),
+         "input of the aborted job changed: " + why);
+  expect(env, env.compare_range(victim_desc.c0, uint64_t(v.l + 1) * lb, &why),
+         "c0 of the aborted job changed: " + why);
+  uint64_t in_outputs = 0;
+  for (const PassWatch& w : passes) in_outputs += env.ct.watch(w.write).beats;
+  const uint64_t in_span = env.ct.watch(span).beats;
+  const uint64_t records = env.records.size() - n;
+  const uint64_t writes = env.ct.write_beats - writes_before;
+  progress("write beats: %llu in the rotation outputs, %llu in the KS destination, %llu records",
+           in_outputs, env.ct.watch(ks_dest).beats, records);
+  expect_eq(env, in_span, in_outputs, "write beats between the rotation outputs");
+  expect_eq(env, writes, in_span + env.ct.watch(ks_dest).beats + records,
+            "write beats outside the destinations and the status ring");
+
+  // Region and references freed, the queue paused
+  expect(env, step_until(env, [&] { return queue_state(env, 0) == GB_QST_PAUSED; }, 200000, 50),
+         "queue 0 did not pause after the abort");
+  expect_eq(env, slot_refs(env, 0), 0, "slot 0 references left after the abort");
+  expect_eq(env, slot_refs(env, 1), 0, "slot 1 references left after the KS job");
+  run_after_abort(env, shapes, 0x194, 109, rng);
+
+  // The aborted queue goes on with the next job
+  env.queue_ctrl(0, GB_QCTRL_RUN);
+  const gbm::Desc next = rot_desc(env, img, 0, 0, 2, v.l, true, 0x19E, rng);
+  const size_t next_c0 = watch_c0(env, img, next);
+  SeenRecord s = run_one(env, 0, next, "R = 2 on queue 0 after the abort");
+  expect_eq(env, s.rec.status, gbm::ST_OK, "status of the next job on queue 0");
+  resident += check_c0(env, img, next, next_c0, s.rec, "the next job on queue 0");
+  expect_resident_seen(env, resident);
+}
+
 // A rotation job that cannot keep its extended digits: N = 2^12, l+1 = 48, K = 12 on the
 // 4 MiB build takes 211 of 228 limbs, and its kept digits would need 192 more
 void test_rot_recompute(Env& env) {
@@ -1152,6 +1328,7 @@ const std::vector<TestDef>& rot_tests() {
       {"top_rot_n16_r1", test_rot_n16_r1, true, true},
       {"top_rot_n16_r8", test_rot_n16_r8, true, true},
       {"top_uc6", test_uc6, true, true},
+      {"top_rot_abort_two_ahead", test_rot_abort_two_ahead, true, true},
 #endif
 #if !GB_TB_KSR
       {"top_rot_unsupported", test_rot_unsupported, false},
