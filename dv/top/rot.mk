@@ -21,9 +21,11 @@ test-top-uc6:
 	@$(call top_each_seed,$(BUILD)/top/ksr_full/Vtb_top,+tests=top_uc6)
 
 # The rotation error and abort tests on the full scratchpad, where their jobs with R > 1 keep
-# c0 resident; with +expect_resident=1 a test fails unless one of its jobs read c0 only once
+# c0 resident; with +expect_resident=1 a test fails unless one of its jobs read c0 only once.
+# top_rot_abort_two_ahead is registered only in this build, because it needs a resident c0
+# and the 32-limb key b ring
 .PHONY: test-top-resident
-RESIDENT_TESTS := top_rot_key_error,top_rot_mixed,top_rot_errors,top_rot_key_error_ahead,top_rot_abort,top_rot_abort_ahead
+RESIDENT_TESTS := top_rot_key_error,top_rot_mixed,top_rot_errors,top_rot_key_error_ahead,top_rot_abort,top_rot_abort_ahead,top_rot_abort_two_ahead
 test-top-resident:
 	$(call top_build,ksr_full,ksr,1,4864,0)
 	@$(call top_each_seed,$(BUILD)/top/ksr_full/Vtb_top,+tests=$(RESIDENT_TESTS) +expect_resident=1)
