@@ -123,8 +123,9 @@ deepest rings, which no job gets on the 4 MiB scratchpad. ``make
 test-top-resident`` therefore runs the rotation error and abort tests on the
 full-scratchpad build (``ksr_full``): ``top_rot_key_error``,
 ``top_rot_mixed``, ``top_rot_errors``, ``top_rot_key_error_ahead``,
-``top_rot_abort`` and ``top_rot_abort_ahead``. On the 4 MiB builds the same
-tests run in ``make test-top-ksr`` without a resident c0.
+``top_rot_abort``, ``top_rot_abort_ahead`` and ``top_rot_abort_two_ahead``.
+On the 4 MiB builds the first six run in ``make test-top-ksr`` without a
+resident c0. The last is registered only in the full-scratchpad build.
 
 Each test works out from the buffer plan of the Sequencer chapter whether a
 job keeps c0 resident, and counts the job's c0 read beats on the ciphertext
@@ -150,45 +151,80 @@ that it was placed, and the N = 2^13 job then runs whole on another queue.
 A test fails when no pair of shapes makes the freed region visible at its
 build's ``SPAD_ROWS``.
 
-``make test-top-resident`` passed on commit 9d65060 with ``TOP_SEED`` = 1,
-all six tests bit-exact in 610,448 cycles. Every job that the plan made
-resident read c0 at most once, and 13 jobs wrote two or more outputs after
-a single read of c0. A run with seed 2 was stopped in its first test for
-lack of CPU time on the shared machine and is no result. The abort in
-``top_rot_abort_ahead`` came at output 2's first write beat with key set 3
-requested and key set 4 not, so the key traffic ran one pass ahead, not two,
-when the resident job was aborted.
+``top_rot_abort_two_ahead`` aborts that rotation job while its key traffic
+runs two passes ahead of its write-back. At this shape a pass reads 96 key b
+limbs, a key b limb is fetched only while fewer than 32 limbs are ahead of
+the completed key inner products, and the front enters pass r+1 only when
+every write of pass r-1 has completed (Sequencer chapter, Rotation jobs). Key
+set r+2 therefore arrives during output r only when the write-back of a pass
+outlasts the key inner product of the next. The test makes the ciphertext
+port accept a write beat in a quarter of the cycles, and the key ports answer
+within 1 to 16 cycles without gaps. It aborts once output 2 has its first
+write beat and the key ports have delivered a whole limb (288 beats) of key
+set 4, and reads the port counts again at the abort's write response. The
+test fails unless output 1 is then complete, output 2 partly written, output
+3 without a beat and a limb of key set 4 delivered. The job must end ABORTED
+with ROTS_DONE = 2 and outputs 0 and 1 exact, and no key read may be
+outstanding when its record arrives. Every ciphertext write beat of the test
+must land in a rotation output, in the destination of the KS job on queue 1
+or in the status ring, and the input and c0 must be unchanged. The largest
+KS job and the N = 2^13 job then run as in the other abort tests, and queue 0
+goes on with an R = 2 job of the same shape, which must be exact and read c0
+once. With the memory timing reversed in a copy of the test (WREADY in every
+cycle, 300 cycles of key latency and gaps in 30 % of the key cycles), the
+abort came after output 2 was written whole, with key set 4 not yet
+requested, and the test failed on that check.
+
+``make test-top-resident`` passed on commit d087d6a with ``TOP_SEED`` = 1, 2
+and 3, each in a run of its own, all seven tests bit-exact in 898,948,
+899,065 and 897,472 cycles. The runs took 404, 479 and 377 s of wall time on
+two cores of the shared machine. Every job that the plan made resident read
+c0 at most once, and on each seed 15 jobs wrote two or more outputs after a
+single read of c0. On every seed the abort in ``top_rot_abort_ahead`` came at
+output 2's first write beat with key set 3 requested and key set 4 not, so
+the key traffic ran one pass ahead there.
+
+In ``top_rot_abort_two_ahead`` the abort was accepted 149,549, 150,210 and
+149,373 cycles after the doorbell. Output 2 then had 2,480, 2,473 and 2,406
+of its 13,248 beats, and 300, 299 and 298 beats of key set 4 had arrived,
+whose first burst was requested 9,294, 9,228 and 9,142 cycles after output
+2's first write beat. Each job ended ABORTED with ROTS_DONE = 2 about 3,000
+cycles after the abort, with 1,152 beats of key set 4 delivered, output 2
+partly written (2,880 beats) and outputs 3 to 7 untouched.
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - cycles
-     - jobs that read c0 once over two or more outputs
+     - cycles, ``TOP_SEED`` 1, 2 and 3
+     - jobs that read c0 once over two or more outputs, on each seed
    * - ``top_rot_key_error``
-     - 84,386
+     - 84,386, 84,437, 84,373
      - 3 of 3 (both key error jobs with ROTS_DONE = 4, and the next job)
    * - ``top_rot_abort``
-     - 141,641
+     - 141,641, 141,801, 141,156
      - 1 (the aborted job, ROTS_DONE = 2)
    * - ``top_rot_mixed``
-     - 100,353
+     - 100,353, 100,357, 100,033
      - 4 of the 5 rotation jobs (the fifth has R = 1 and keeps no c0)
    * - ``top_rot_errors``
-     - 49,379
+     - 49,379, 49,051, 49,148
      - 1 (the next job). The input and c0 read errors end with
        ROTS_DONE = 0 and the write error with ROTS_DONE = 1, which cannot
        show residency.
    * - ``top_rot_key_error_ahead``
-     - 93,026
+     - 93,026, 92,732, 92,940
      - 3 of 3
    * - ``top_rot_abort_ahead``
-     - 141,663
+     - 141,663, 141,720, 141,868
      - 1 (the aborted job, ROTS_DONE = 2)
+   * - ``top_rot_abort_two_ahead``
+     - 288,500, 288,967, 287,954
+     - 2 (the aborted job, ROTS_DONE = 2, and the R = 2 job on queue 0)
 
-In both abort tests the largest KS job was placed 105 and 323 cycles after
-its doorbell, aborted with status ABORTED, and the N = 2^13 job after it
-ended with OK and exact outputs.
+In the three abort tests the largest KS job was placed 105 to 323 cycles
+after its doorbell and aborted with status ABORTED, and the N = 2^13 job
+after it ended with OK and exact outputs.
 
 Port and register probes
 ------------------------
@@ -1011,9 +1047,9 @@ The design RTL has not changed since de1c067.
        from launch to record, the same count as on de1c067. It ran at 4,000 to
        6,900 cycles per second on three cores of its own, and was stopped for
        30 minutes while CI was timed
-   * - ``make test-top-resident``
-     - e032b15
-     - 6 of 6 pass bit-exactly
+   * - ``make test-top-resident``, ``TOP_SEED`` 1, 2 and 3
+     - d087d6a
+     - 7 of 7 pass bit-exactly on each seed
    * - ``make test-top-cov-long``, ``test-top-long-rules``
      - e032b15
      - 8 of 8 and 5 of 5 pass (also in ``make test`` since)
