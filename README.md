@@ -110,7 +110,7 @@ need only Python's standard library.
 | `make test` | the twelve unit tests, the model's self-checks, the memory model's self-test, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) with key switches at N = 2^14, 2^15 and 2^16, the short directed tests of the test plan (`test-top-ksr-plan`, `test-top-ks-plan`) and two seeds of the random soak on both builds (`test-top-rand`); `COVERAGE=1` runs each on its coverage build |
 | `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets in `COV_LONG`; `COV_REUSE=1` keeps the data of tests already run |
 | `make formal` | the SymbiYosys proofs of gb_param, gb_cmd and gb_spad, each with a wall-clock limit |
-| `make mutants`, `make mutants-eqy` | every row of the mutant table against its unit test or the elaboration check, with the proofs of M07 (eqy) and M16 (sby); the proofs of M07, M16 and M27 alone |
+| `make mutants`, `make mutants-eqy` | every row of the mutant table against its unit test or the elaboration check, with the proofs of M07 (eqy), M16 and M27 (sby); the three proofs alone |
 | `make test-top-long` | the long suite of the KS build (use case 1 at N = 2^12, use cases 3 and 5, the corner, long-rule and cover-point tests and the probes), the quick suite at 500 cycles of memory latency, one-limb rings and three KSR tests |
 | `make test-top-uc1-13` | use case 1 at N = 2^13 on the full scratchpad, split by `UC_SHARD` and `UC_SHARDS` |
 | `make test-top-rings`, `make test-top-corners` | key switches at N = 2^14 to 2^16 ending with the largest KS job, and the corner cases |
@@ -165,7 +165,7 @@ chapter (Results, Layout).
 | commit racing a launch on the same slot | pass, `c_commit_race` hit | | `test-top-ks-plan` in `test` | b532a89 |
 | largest rotation job, N = 2^16, l+1 = 48, K = 12, R = 1 | bit-exact, 2,903,999 cycles | runs | `test-top-rot-long` | e032b15 |
 | largest rotation job, R = 8 | bit-exact, ROTS_DONE 8, 23,073,744 cycles from launch to record | | `test-top-rot-n16-r8 ROT_THREADS=3` | e032b15 |
-| rotation error and abort tests with c0 resident | 6 of 6 bit-exact | | `test-top-resident` | e032b15 |
+| rotation error and abort tests with c0 resident, one abort with the key traffic two passes ahead | 7 of 7 bit-exact on each of `TOP_SEED` 1, 2 and 3 | | `test-top-resident` | d087d6a |
 | use case 6, eight hoisted rotations against eight separate KS jobs, 300-cycle memory | 54.5 % on `TOP_SEED` 1 and 2 (316,673 against 581,580 cycles, and 316,972 against 581,655), bit-exact | at most 55 % | `test-top-uc6` | e032b15 |
 | use case 6 with functional unit models | 267,550 cycles, 49.2 % | at most 55 % | `test-seq-perf` | e032b15 |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 / 96.3 % | | `test-ntt-long` | e032b15 |
@@ -178,7 +178,6 @@ chapter (Results, Layout).
 | test plan cover points hit by `make test` | 100 of 100 | every point | `test COVERAGE=1`, `coverage COV_REUSE=1` | b532a89 |
 | proofs of gb_param, gb_cmd and gb_spad | 7 of 7 pass, unbounded (k-induction at depth 1 and 4, PDR) and the bounded decode and reach tasks | | `formal` | b532a89 |
 | mutants | 40 rows: 37 killed, M07 proved equivalent, M16 and M27 waived | | `mutants` | b532a89 |
-| mutant M16 | proved equivalent by k-induction at depth 2 in about 40 s on two cores | | `mutants` (kmac rows), `mutants-eqy` (M16) | 705c10c |
 | synthesis of the full-size KSR `gb_top`, 64 MiB scratchpad, worst setup slack at the slow corner | +209.5 ps, 29,526,778 cells, 11,609 RAM macros | no negative slack at 2,778 ps | `synth` | de1c067 |
 | synthesis of each unit and block | every one positive, the least +80.7 ps (304-row bank group) | no negative slack | `synth-UNIT`, `model-UNIT` | de1c067, three rows earlier |
 | layout: unrouted nets, router DRC, setup and hold at both corners | none in the 16 forms signed off, the least setup slack +48.9 ps (gb_param_check) | every net routed, no violation, no negative slack | `pnr-UNIT` | 8c177e6 to 3e64dc0 |
@@ -208,9 +207,7 @@ none.
 - Synthesis timing uses ideal wires and clock, and unit pairs outside the 1,000 worst endpoints of `gb_top` are known only to have more than +333.9 ps, because `make synth` reports no more.
 - The netlist of the whole `gb_top` is not simulated, because it is too large. The release netlist check runs on gb_cmd, gb_seq and gb_param only.
 - RREADY is probed only in part, because the read line buffer cannot be seen at the ports. The probe of a cause set in the cycle of its W1C write times both cycles from `irq`, because neither can be seen at the ports.
-- `test-top-resident` runs with seed 1 only, and no abort with c0 resident and the key traffic two passes ahead was run, because its one abort comes with the key traffic one pass ahead.
 - The F-4 case (a gb_bconv SETUP offer waiting while the other context frees its bank) is reached only by the spread of offsets of `top_review_abort_pair_sweep`, because it cannot be seen at the ports and has no cover point.
-- M27 survives `test-spad` and is waived in CI, because its proof in `make mutants-eqy` takes 5 to 17 minutes.
 - `.ci/run` runs two test workers on two cores since 181615e, and that form has not been timed on two cores, because the two-core time (74 minutes) was measured on b532a89 with one worker.
 - Legality checks do not test primality, so a composite q that passes the table and root checks is accepted.
 
