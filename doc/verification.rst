@@ -1065,6 +1065,13 @@ documents. The design RTL has not changed since de1c067.
    * - ``make test-top-resident``, ``TOP_SEED`` 1, 2 and 3
      - d087d6a
      - 7 of 7 pass bit-exactly on each seed
+   * - ``make test-top-review``, ``TOP_SEED`` 1
+     - 42aa378
+     - 5 of 5 pass: ``top_review_abort_pair_sweep`` (361,862 cycles),
+       ``top_review_launch_ahead`` (74,862), ``top_review_reset_ahead``
+       (69,264), ``top_review_wide_recompute`` (388,757) and
+       ``top_review_wide_dnum6`` (657,116), on two cores shared with other
+       work
    * - ``make test-top-cov-long``, ``test-top-long-rules``
      - e032b15
      - 8 of 8 and 5 of 5 pass (also in ``make test`` since)
