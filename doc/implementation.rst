@@ -544,8 +544,10 @@ stock flow, using the configuration and constraints of synthesis and
 flattened into the unit. The core is square and sized for 40 %
 utilization, except that ``gb_dma_ct`` is sized for 12 % and ``gb_dma_rd``
 for 16 %, because their 4,204 and 9,932 ports need 404 µm and 953 µm of die
-edge and their dies at 40 % have 249 µm and 632 µm. RAM macros are
-placed by the flow's macro placer with a 2 µm halo. ``make pnr`` runs
+edge and their dies at 40 % have 249 µm and 632 µm. ``gb_auto_obuf`` is
+sized for 20 %, because at 40 % its 201 RAM macros with their halos take
+81 % of the core and the macro placer finds no legal spot for them. RAM
+macros are placed by the flow's macro placer with a 2 µm halo. ``make pnr`` runs
 ``pnr-UNIT`` for each unit in ``PNR_UNITS`` of ``syn/syn.mk`` in turn and
 stops at the first one that fails.
 
@@ -920,7 +922,16 @@ cells with the tap cells and without the fill cells.
      - 41 %
      - 5,732
      - 22,578
-
+   * - ``gb_seq_ctx``
+     - ``KSR`` = 1, 304 rows
+     - 87bc043
+     - 0
+     - 0
+     - +37.7 / +537.2
+     - +50.0 / +32.1
+     - 42 %
+     - 17,661
+     - 42,658
 
 Each row was measured by ``make pnr-UNIT`` of its unit on the commit named.
 The ``gb_modmul`` run was made on an earlier revision whose reports were not
@@ -941,6 +952,14 @@ detailed routing moved the slack of those paths below the repaired 0 ps.
 repair after clock tree synthesis and after global routing leaves a margin
 for detailed routing. The rows from ``gb_dma_ct`` on were laid out with that
 margin, the earlier rows without it.
+
+The ``gb_seq_ctx`` row was laid out with the budgets of its allocation
+ports given above. Its first run on 3e64dc0, with 30 % budgets on every
+port, routed with 0 DRC and hold met but missed setup by 65.8 ps at the slow
+corner (+569.6 ps at the fast one) on the path from ``free_lines`` to
+``alloc_grains``, which has no register in the block and so carried both
+833.4 ps budgets. With the budgets its worst path runs from ``free_lines``
+to ``alloc_lines``.
 
 The other forms have not been signed off:
 
@@ -966,19 +985,12 @@ The other forms have not been signed off:
        3,555 µm of die edge, and the die at 40 % has 308 µm. No utilization
        gives a layout of this mux block that would mean anything, so it has
        no layout form.
-   * - ``gb_seq_ctx``, ``KSR`` = 1, 304 rows
-     - Routed on 3e64dc0 with 0 unrouted nets, 0 DRC and hold met
-       (+52.4 / +25.9 ps), but setup -65.8 ps at the slow corner (+569.6 ps
-       at the fast one) on the path from the input port ``free_lines`` to
-       the output port ``alloc_grains``. That path has no register in the
-       block, so it carries both port budgets (833.4 ps each) and keeps
-       1,111 ps of the cycle. In ``gb_seq`` both ends are inside the unit,
-       and ``synth-seq`` times them at full size with positive slack.
-       37,759 cells in synthesis. One attempt, before the budgets of its
-       allocation ports (Layout).
    * - ``gb_dma_rd``
-     - Stopped at pin placement on 3e64dc0 at 40 % utilization. Not run
-       again at 16 %.
+     - Two runs. On 3e64dc0 at 40 % utilization pin placement found no slot
+       for every port. On 5036ac2 at 16 % global routing ended with 860
+       overflows (507 of them on M6), gathered near the die edge beside its
+       16 RAM macros, with 18 % of the routing resources used, so detailed
+       routing did not start. 49,211 nets.
    * - ``gb_kexp_lane``
      - Stopped unfinished on 3e64dc0, so there is no result.
    * - ``gb_spad_bank_group``, ``gb_bconv_mac_group``, ``gb_kmac_group``,
