@@ -682,9 +682,9 @@ They are laid out last. The logic of ``gb_seq`` outside its two contexts
 (the region registers and the request pickers) is not laid out.
 
 Three ports of ``gb_seq_ctx`` take their maximum delays from the logic of
-``gb_seq`` that they meet, in place of the 30 %, because the path from
-``free_lines`` to ``alloc_lines`` and ``alloc_grains`` has no register in the
-block and ends on the region registers of ``gb_seq``. ``parent_budgets`` in
+``gb_seq`` that they meet, in place of the 30 %, because the paths from
+``free_lines`` to ``alloc_lines`` and ``alloc_grains`` have no register in
+the block and end on registers through ``gb_seq``. ``parent_budgets`` in
 ``syn/constraints.sdc`` holds them by design and port, so synthesis timing,
 layout and sign-off of that design all apply them, and the minimum delays stay
 those of every port.
@@ -693,32 +693,44 @@ those of every port.
    :header-rows: 1
 
    * - port
-     - logic in ``gb_seq``
+     - logic beyond the port
      - delay
      - maximum delay
    * - ``free_lines`` (input)
-     - region registers, add, compares and multiplexer
+     - region registers of ``gb_seq``, add, compares and multiplexer
      - 853.7 ps after the edge
      - 990 ps
    * - ``alloc_lines`` (output)
-     - compare and multiplexer to ``alloc_base``, load enable of ``base_reg``
-     - 580.9 ps before the edge
-     - 690 ps
+     - compare and multiplexer of ``gb_seq`` to ``alloc_base`` (503.2 ps),
+       then the block's own path from ``alloc_base`` to ``base_reg``
+       (123.9 ps with setup)
+     - 627.1 ps before the edge
+     - 740 ps
    * - ``alloc_grains`` (output)
-     - load enable of ``region_grains_reg``
+     - load enable of ``region_grains_reg`` in ``gb_seq``
      - 77.7 ps before the edge
      - 140 ps
 
 The delays were measured once, outside the make targets, at the slow corner
-with ideal wires on a cut of the region logic of ``gb_seq`` with its
-registers (529 cells at 304 rows and 707 at 4,864), synthesized by the flow
-and timed with OpenSTA, taking the worse size and context. The load enable of
-``base_reg`` in the block is counted as the 77.7 ps of ``region_grains_reg``.
-Each budget adds 10 % for the wires of that logic and 50 ps for the wire
-between the block and the region registers, rounded up to 10 ps. The 10 %
-covers the 5.8 % by which the first layout of ``gb_seq_ctx`` was slower from
-``free_lines`` to ``alloc_grains`` than a cut of its own logic with ideal
-wires (1,177.0 ps routed, 1,112.5 ps ideal).
+with ideal wires, on a cut of the region logic of ``gb_seq`` with its
+registers (529 cells at 304 rows and 707 at 4,864) and, for the path from
+``alloc_base``, on the synthesized netlist of the form, each synthesized by
+the flow and timed with OpenSTA, taking the worse size and context. Each
+budget adds 10 % for the wires of that logic and 50 ps for the wire between
+the block and ``gb_seq``, rounded up to 10 ps. The 10 % covers the 5.8 % by
+which the first layout of ``gb_seq_ctx`` was slower from ``free_lines`` to
+``alloc_grains`` than a cut of its own logic with ideal wires (1,177.0 ps
+routed, 1,112.5 ps ideal).
+
+``alloc_req`` also depends on ``free_lines`` and comes back as
+``alloc_grant`` through one gate of ``gb_seq`` with a registered operand.
+It keeps the 30 % budget of 833.4 ps, which covers that gate and the block's
+own path from ``alloc_grant`` to its registers (421.1 ps with setup at ideal
+wires) with the same margins. The block's paths from ``alloc_base`` and
+``alloc_grant`` are timed against the 30 % input budgets in the layout, so
+the share that they really have is checked only through the budgets of
+``alloc_lines`` and ``alloc_req`` above, and whole only by ``synth-seq`` with
+ideal wires.
 
 ``SYN_PARAMS`` sets other top parameters, as it does for ``synth-UNIT``,
 for example ``make pnr-kmac_group SYN_PARAMS="LANES 2"``. The run writes
@@ -922,16 +934,6 @@ cells with the tap cells and without the fill cells.
      - 41 %
      - 5,732
      - 22,578
-   * - ``gb_seq_ctx``
-     - ``KSR`` = 1, 304 rows
-     - 87bc043
-     - 0
-     - 0
-     - +37.7 / +537.2
-     - +50.0 / +32.1
-     - 42 %
-     - 17,661
-     - 42,658
 
 Each row was measured by ``make pnr-UNIT`` of its unit on the commit named.
 The ``gb_modmul`` run was made on an earlier revision whose reports were not
@@ -953,13 +955,6 @@ repair after clock tree synthesis and after global routing leaves a margin
 for detailed routing. The rows from ``gb_dma_ct`` on were laid out with that
 margin, the earlier rows without it.
 
-The ``gb_seq_ctx`` row was laid out with the budgets of its allocation
-ports given above. Its first run on 3e64dc0, with 30 % budgets on every
-port, routed with 0 DRC and hold met but missed setup by 65.8 ps at the slow
-corner (+569.6 ps at the fast one) on the path from ``free_lines`` to
-``alloc_grains``, which has no register in the block and so carried both
-833.4 ps budgets. With the budgets its worst path runs from ``free_lines``
-to ``alloc_lines``.
 
 The other forms have not been signed off:
 
@@ -985,6 +980,17 @@ The other forms have not been signed off:
        3,555 µm of die edge, and the die at 40 % has 308 µm. No utilization
        gives a layout of this mux block that would mean anything, so it has
        no layout form.
+   * - ``gb_seq_ctx``, ``KSR`` = 1, 304 rows
+     - Two runs. On 3e64dc0, with 30 % budgets on every port, it routed
+       with 0 DRC and hold met but missed setup by 65.8 ps at the slow
+       corner (+569.6 ps at the fast one) on the path from ``free_lines``
+       to ``alloc_grains``, which has no register in the block and so
+       carried both 833.4 ps budgets. On 87bc043, with ``alloc_lines`` at
+       690 ps, it signed off (setup +37.7 / +537.2 ps, hold +50.0 /
+       +32.1 ps, 42,658 cells), but that budget counted the block's own
+       path from ``alloc_base`` as 77.7 ps in place of 123.9 ps. At the
+       740 ps above, its worst path (``free_lines`` to ``alloc_lines``)
+       would have -12.3 ps, so it is laid out again with that budget.
    * - ``gb_dma_rd``
      - Two runs. On 3e64dc0 at 40 % utilization pin placement found no slot
        for every port. On 5036ac2 at 16 % global routing ended with 860

@@ -11,15 +11,15 @@ set output_delay_max [expr {0.3 * $clock_period}]
 set output_delay_min -15
 
 # Budgets from the parent
-# Three ports of gb_seq_ctx take their maximum delays from the logic of gb_seq that
-# they meet, because the path between them has no register in the block and ends on
-# the region registers of gb_seq through a load enable. Each budget is the delay of
-# that logic at the slow corner with ideal wires, plus 10 % and 50 ps for wires
-# (Implementation chapter, Layout).
+# Three ports of gb_seq_ctx take their maximum delays from the logic beyond them,
+# because the paths between them have no register in the block and end on registers
+# through the logic of gb_seq. Each budget is the delay of that logic at the slow
+# corner with ideal wires, plus 10 % and 50 ps for wires (Implementation chapter,
+# Layout).
 set parent_budgets {
   gb_seq_ctx {
     free_lines {input 990}
-    alloc_lines {output 690}
+    alloc_lines {output 740}
     alloc_grains {output 140}
   }
 }
