@@ -545,8 +545,10 @@ flattened into the unit. The core is square and sized for 40 %
 utilization, except that ``gb_dma_ct`` is sized for 12 % and ``gb_dma_rd``
 for 16 %, because their 4,204 and 9,932 ports need 404 µm and 953 µm of die
 edge and their dies at 40 % have 249 µm and 632 µm. ``gb_auto_obuf`` is
-sized for 20 %, because at 40 % its 201 RAM macros with their halos take
-81 % of the core and the macro placer finds no legal spot for them. RAM
+sized for 10 %, because at 40 % its 201 RAM macros with their halos take
+81 % of the core and the macro placer finds no legal spot for them, and at
+20 % its 18,502 ports need a 1,776 µm perimeter where the die has
+1,310 µm. RAM
 macros are placed by the flow's macro placer with a 2 µm halo. ``make pnr`` runs
 ``pnr-UNIT`` for each unit in ``PNR_UNITS`` of ``syn/syn.mk`` in turn and
 stops at the first one that fails.

@@ -96,9 +96,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # that pin placement finds a slot for every port (gb_dma_ct has 4,204, gb_dma_rd 9,932)
 GB_UTILIZATION_gb_dma_ct = 12
 GB_UTILIZATION_gb_dma_rd = 16
-# The 201 macros of gb_auto_obuf take 81 % of the core at 40 % with their halos, and the
-# macro placer finds no legal spot for them there
-GB_UTILIZATION_gb_auto_obuf = 20
+# gb_auto_obuf needs both: its 201 macros take 81 % of the core at 40 % with their
+# halos, and its 18,502 ports need a 1,776 um perimeter, which the die at 20 % lacks
+GB_UTILIZATION_gb_auto_obuf = 10
 export CORE_UTILIZATION ?= $(or $(GB_UTILIZATION_$(GB_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
