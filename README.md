@@ -140,10 +140,11 @@ The Implementation chapter (Layout) lists the 27 forms.
 
 Each figure was measured by the make target beside it on the revision named.
 Targets are the requirements' figures. The long runs of this revision were
-made on e032b15. The later commits add one directed test
-(`top_cov_abort_kmac`), move two helpers of the top-level tests without
-changing what a test does, add a make target for the review tests, and change scripts and
-documents, so they hold for this revision. The design RTL has not changed since de1c067, so runs on
+made on e032b15. The later commits add two directed tests
+(`top_cov_abort_kmac`, `top_rot_abort_two_ahead`), move two helpers of the
+top-level tests without changing what a test does, add a make target for the
+review tests, and change scripts, proofs and documents, so those runs hold
+for this revision. The design RTL has not changed since de1c067, so runs on
 de1c067 hold too. The runs by revision are in the Verification chapter
 (Results), and the synthesis and layout of every unit in the Implementation
 chapter (Results, Layout).
