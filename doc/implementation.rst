@@ -1334,10 +1334,8 @@ Not yet run
 - ``gb_ntt_sched``, ``gb_ntt_lead`` and the 304-row ``gb_spad_bank_group``
   on this revision. Their RTL has changed since their rows were run only in
   formatting.
-- ``make pnr`` as a whole. Of its forms only ``gb_modmul``,
-  ``gb_ntt_bfly``, ``gb_ntt_sched``, ``gb_ntt_lead``, ``gb_auto_remap``,
-  ``gb_dma_key``, ``gb_param_ctrl`` and ``gb_cmd`` (``KSR`` = 0, earlier
-  commit) have been signed off (Layout).
+- ``make pnr`` as a whole. The forms that have been signed off and those
+  that have not are listed in Layout.
 - A top-level test on the netlist of the whole ``gb_top``, which is too large
   to simulate here. Apart from ``gb_cmd``, ``gb_seq`` and ``gb_param`` in
   ``gate-top`` and ``gb_modmul`` in ``gate-modmul``, no unit has been
