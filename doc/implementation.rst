@@ -1001,8 +1001,12 @@ The other forms have not been signed off:
        routing did not start. 49,211 nets.
    * - ``gb_kexp_lane``
      - Stopped unfinished on 3e64dc0, so there is no result.
+   * - ``gb_auto_obuf``
+     - Two runs on 42aa378. At 40 % utilization the macro placer found no
+       legal spot for its 201 macros, and at 20 % pin placement found no
+       slot for every one of its 18,502 ports. Now sized for 10 %.
    * - ``gb_spad_bank_group``, ``gb_bconv_mac_group``, ``gb_kmac_group``,
-       ``gb_mdown_group``, ``gb_auto_obuf``, ``gb_auto_lanes``
+       ``gb_mdown_group``, ``gb_auto_lanes``
      - not run
    * - the lanes of ``gb_twid``
      - no layout form (Too large to route here)
