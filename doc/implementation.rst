@@ -1002,7 +1002,7 @@ The other forms have not been signed off:
    * - ``gb_kexp_lane``
      - Stopped unfinished on 3e64dc0, so there is no result.
    * - ``gb_auto_obuf``
-     - Two runs. On 5036ac2 at 40 % utilization the macro placer found no
+     - Two runs. On 87bc043 at 40 % utilization the macro placer found no
        legal spot for its 201 macros, and on 42aa378 at 20 % pin placement found no
        slot for every one of its 18,502 ports. Now sized for 10 %.
    * - ``gb_spad_bank_group``, ``gb_bconv_mac_group``, ``gb_kmac_group``,
