@@ -564,6 +564,15 @@ suite, which also runs KS jobs.
      - four KS jobs on four queues with a two-cycle memory and no
        backpressure, so that both contexts press on the scratchpad
      - ``c_grant_aged``
+   * - ``top_cov_bank_release``
+     - 15 pairs of KS jobs at N = 2^12, l+1 = 8, K = 2, dnum = 4 with a
+       24-cycle memory and no backpressure. Queue 0's job is aborted in its
+       first ModUp digit, and queue 1's job starts 1,110 to 1,250 cycles
+       later in steps of 10, so that context 0 frees its constant bank around
+       the SETUP of the other job's second digit. Queue 1's job is aborted
+       once the first record is written, and an exact job runs on each queue
+       after the sweep.
+     - ``c_bconv_bank_freed``
 
 The read-error tests place each error where the command order of the
 Sequencer guide puts the failing read in the wanted phase. The port of a key
@@ -571,6 +580,10 @@ b limb is the design's choice, so each key error is placed on both key
 ports and two neighbouring limbs in key order are used to reach both.
 ``top_cov_abort_launch`` fails unless at least one job is ABORTED before it
 requests any read.
+The delays of ``top_cov_bank_release`` fit the present timing of the
+ModUp pipeline with that memory. A change that moves the SETUP's wait out of
+the sweep leaves ``c_bconv_bank_freed`` unhit, and ``make coverage`` then
+reports it as missed.
 
 Each target named in ``COV_LONG`` is built with coverage and run, and its
 data is merged for the cover points only, so that the line and branch figures
@@ -815,6 +828,7 @@ and ``c_ring_15`` and ``c_ring_16`` are hit by ``top_ring_quick_15`` and
    "``c_wrerr_slverr``", "a write-back returns SLVERR", "use case 5, the job fails with status", "gb_cov_seq (gb_seq)", "``test``"
    "``c_wrerr_decerr``", "a write-back returns DECERR", "use case 5, the job fails with status", "gb_cov_seq (gb_seq)", "``test``"
    "``c_slot_change``", "a job launches beside a running job of another slot", "use case 3, a slot change between back-to-back jobs", "gb_cov_seq (gb_seq)", "``test``"
+   "``c_bconv_bank_freed``", "a gb_bconv SETUP offer waits while the other context's job ends and frees its constant bank, and a fresh bank choice would differ from the offered one", "handshakes carry concurrent assertions (an offered command holds until taken)", "gb_cov_seq (gb_seq)", "``test``"
    "``c_dnum_1``", "a job with a key set of dnum = 1 passes the launch checks", "use case 1, dnum in {1,2,3,4,6} and corner case dnum=1", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-long-rules``, ``test-top-corners``"
    "``c_dnum_2``", "a job with a key set of dnum = 2 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
    "``c_dnum_3``", "a job with a key set of dnum = 3 passes the launch checks", "use case 1, dnum in {1,2,3,4,6}", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"

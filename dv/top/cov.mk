@@ -3,7 +3,7 @@
 
 COV_TOP_TESTS := top_cov_errors_modup top_cov_errors_kmac top_cov_errors_moddown \
 	top_cov_special_counts top_cov_param_read top_cov_abort_launch top_cov_abort_kmac \
-	top_cov_rot_six_seven top_cov_spad_contention
+	top_cov_rot_six_seven top_cov_spad_contention top_cov_bank_release
 
 # Every test on the 4 MiB KSR build of the quick suite, which also runs KS jobs
 test-top-cov-long:

@@ -467,6 +467,72 @@ void test_cov_spad_contention(Env& env) {
   }
 }
 
+// Context 0's job is aborted in its first ModUp digit, and context 1's job starts a swept delay
+// after the abort, so that context 0 ends and frees its constant bank at points around the SETUP
+// of context 1's second digit. With fixed memory latency the SETUP waits for gb_bconv as context
+// 0 frees its bank at delays of about 1,160 to 1,210 cycles, and the sweep runs from 1,110 to
+// 1,250.
+void test_cov_bank_release(Env& env) {
+  std::mt19937_64 rng = start_test(env, 4000000, 69);
+  MemoryTiming timing(env);
+  timing.repeatable(24);
+  gbm::Image img = make_image(env, 12, 8, 2, {{4, 7}}, 691);
+  load(env, 0, 0, img, 0x9700);
+
+  uint32_t tag = 0x9710;
+  for (uint64_t delay = 1110; delay <= 1250; delay += 10) {
+    uint32_t victim = env.enqueue(0, ks_desc(env, img, 0, 0, 7, true, true, tag++, rng));
+    Expected& ve = env.expected(0, victim);
+    ve.rec.status = gbm::ST_ABORTED;
+    ve.out_ranges.clear();
+    uint32_t other = env.enqueue(1, ks_desc(env, img, 0, 0, 7, false, true, tag++, rng));
+    Expected& oe = env.expected(1, other);
+    oe.rec.status = gbm::ST_ABORTED;
+    oe.out_ranges.clear();
+
+    // Abort queue 0's job in its ModUp, then start queue 1's job in the other context
+    const size_t n = env.records.size();
+    auto key_beats = [&] { return env.key0.read_beats + env.key1.read_beats; };
+    const uint64_t beats = key_beats();
+    env.doorbell(0);
+    expect(env, step_until(env, [&] { return key_beats() >= beats + 100; }, 400000),
+           "no key traffic before the abort");
+    env.queue_ctrl(0, GB_QCTRL_ABORT);
+    const uint64_t abort_cycle = env.cycle;
+    while (env.cycle - abort_cycle < delay) env.step();
+    env.doorbell(1);
+    env.wait_records(n + 1);
+    const uint64_t freed = env.cycle - abort_cycle;
+    env.queue_ctrl(1, GB_QCTRL_ABORT);
+    env.wait_records(n + 2);
+
+    const SeenRecord& a = env.records[n];
+    const SeenRecord& b = env.records[n + 1];
+    std::printf("    delay %4llu: ABORTED record %llu cycles after the abort, queue %u status %u\n",
+                (unsigned long long)delay, (unsigned long long)freed, unsigned(b.rec.queue),
+                unsigned(b.rec.status));
+    std::fflush(stdout);
+    expect_eq(env, a.rec.desc_index, victim, "index of the first record");
+    expect_eq(env, a.rec.status, gbm::ST_ABORTED, "status of the aborted job");
+    expect_eq(env, b.rec.desc_index, other, "index of the second record");
+    expect_eq(env, b.rec.status, gbm::ST_ABORTED, "status of the job beside the abort");
+    for (int q = 0; q < 2; q++) {
+      expect(env, step_until(env, [&] { return queue_state(env, q) == GB_QST_PAUSED; }, 20000, 8),
+             "queue did not pause after its abort");
+      env.queue_ctrl(q, GB_QCTRL_RUN);
+    }
+    expect_eq(env, slot_refs(env, 0), 0, "slot references after the pair");
+  }
+
+  // One exact job in each context after the sweep
+  const size_t n = env.records.size();
+  env.submit(0, ks_desc(env, img, 0, 0, 7, true, true, tag++, rng));
+  env.submit(1, ks_desc(env, img, 0, 0, 7, false, true, tag++, rng));
+  env.wait_records(n + 2);
+  for (size_t i = n; i < env.records.size(); i++)
+    expect_eq(env, env.records[i].rec.status, gbm::ST_OK, "status of a job after the sweep");
+}
+
 }  // namespace
 
 const std::vector<TestDef>& cov_tests() {
@@ -480,6 +546,7 @@ const std::vector<TestDef>& cov_tests() {
       {"top_cov_abort_kmac", test_cov_abort_kmac, true},
       {"top_cov_rot_six_seven", test_cov_rot_six_seven, true, true},
       {"top_cov_spad_contention", test_cov_spad_contention, true},
+      {"top_cov_bank_release", test_cov_bank_release, true},
   };
   return tests;
 }

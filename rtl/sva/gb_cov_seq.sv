@@ -30,6 +30,9 @@ module gb_cov_seq (
     input logic [           1:0] bconv_op,
     input logic [           3:0] bconv_src_count,
     input logic                  bconv_extra_en,
+    input logic [           1:0] bank_held,
+    input logic [           1:0] bank_of,
+    input logic                  bank_last,
     input logic                  kmac_cmd_valid,
     input logic                  kmac_cmd_ready,
     input logic [ `GB_TAG_W-1:0] kmac_tag,
@@ -213,6 +216,14 @@ module gb_cov_seq (
                       ((opcode_reg[0] == `GB_OP_KS) || (opcode_reg[0] == `GB_OP_ROT)));
   wire job_launch = (job_opcode == `GB_OP_KS) || (job_opcode == `GB_OP_ROT);
 
+  // SETUP offer waiting as the other context frees its bank
+  // The offer took the inverse of the other context's bank. Once that bank is freed, a fresh
+  // choice takes the inverse of the last issued bank, so only offers where the two differ count.
+  wire bconv_ctx = bconv_tag[TagCtx];
+  wire setup_wait = bconv_cmd_valid && !bconv_cmd_ready && (bconv_op == `GB_BCOP_SETUP);
+  wire other_freed = bconv_ctx ? (bank_held[0] && !busy[0]) : (bank_held[1] && !busy[1]);
+  wire other_bank = bconv_ctx ? bank_of[0] : bank_of[1];
+
   // Ring degrees of finished jobs
   c_ring_12 :
   cover property (@(posedge clk) disable iff (!rst_n) rec_ok && rec_job && (rec_logn == 5'd12));
@@ -329,6 +340,11 @@ module gb_cov_seq (
   c_slot_change :
   cover property (@(posedge clk) disable iff (!rst_n) slot_change && job_launch);
 
+  // SETUP offer held across the other context's bank release
+  c_bconv_bank_freed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    setup_wait && other_freed && (bank_last != other_bank));
+
 endmodule
 
 bind gb_seq gb_cov_seq u_gb_cov_seq (
@@ -360,6 +376,9 @@ bind gb_seq gb_cov_seq u_gb_cov_seq (
     .bconv_op       (bconv_cmd_data[`GB_BCC_OP]),
     .bconv_src_count(bconv_cmd_data[`GB_BCC_SRC_COUNT]),
     .bconv_extra_en (bconv_cmd_data[`GB_BCC_EXTRA_EN]),
+    .bank_held      (bank_held_reg),
+    .bank_of        (bank_of_reg),
+    .bank_last      (bank_last_reg),
     .kmac_cmd_valid (kmac_cmd_valid),
     .kmac_cmd_ready (kmac_cmd_ready),
     .kmac_tag       (kmac_cmd_data[`GB_KMC_TAG]),
