@@ -419,8 +419,11 @@ review. Each was fixed in the RTL.
      - ``a_bconv_hold`` in every simulation. The case was reproduced with an
        earlier revision of the soak (KSR seed 103, 120 descriptors) before
        and after the fix; that revision is not kept, and the present soak
-       does not reach it. ``top_review_abort_pair_sweep`` now aborts such a
-       pair over 48 offsets (next section, R4-4)
+       does not reach it. ``top_review_abort_pair_sweep`` aborts such a
+       pair over 48 offsets (next section, R4-4), but on 42aa378 with
+       ``TOP_SEED`` 1 it did not reach the case. The cover point
+       ``c_bconv_bank_freed`` marks it, and ``top_cov_bank_release``
+       (``test-top-ksr-plan`` in ``make test``) reaches it
    * - F-5
      - In the random soak (KSR seed 107, 100 descriptors), queue 3 wrote the
        record of a PARAM_LOAD and then never wrote the DESC_ERROR record of

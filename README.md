@@ -208,7 +208,7 @@ none.
 - Synthesis timing uses ideal wires and clock, and unit pairs outside the 1,000 worst endpoints of `gb_top` are known only to have more than +333.9 ps, because `make synth` reports no more.
 - The netlist of the whole `gb_top` is not simulated, because it is too large. The release netlist check runs on gb_cmd, gb_seq and gb_param only.
 - RREADY is probed only in part, because the read line buffer cannot be seen at the ports. The probe of a cause set in the cycle of its W1C write times both cycles from `irq`, because neither can be seen at the ports.
-- The F-4 case (a gb_bconv SETUP offer waiting while the other context frees its bank) is reached only by the spread of offsets of `top_review_abort_pair_sweep`, because it cannot be seen at the ports and has no cover point.
+- The F-4 case (a gb_bconv SETUP offer waiting while the other context frees its bank) is reached by one directed test, `top_cov_bank_release` of `make test`, whose abort delays are set for the present ModUp timing with a fixed 24-cycle memory, so a timing change can leave its cover point `c_bconv_bank_freed` unhit, which `make coverage` then reports.
 - `.ci/run` runs two test workers on two cores since 181615e, and that form has not been timed on two cores, because the two-core time (74 minutes) was measured on b532a89 with one worker.
 - Legality checks do not test primality, so a composite q that passes the table and root checks is accepted.
 
