@@ -829,11 +829,48 @@ void test_rot_abort_ahead(Env& env) {
   return env.key0.read_watches[w.beats[0]].beats + env.key1.read_watches[w.beats[1]].beats;
 }
 
+// Read watches on every key b limb of a key set, one per limb and key port
+struct LimbWatch {
+  size_t first[2];
+  int limbs;
+};
+
+[[maybe_unused]] LimbWatch watch_key_limbs(Env& env, const gbm::Image& img, int keyset) {
+  const gbm::KeySetEntry& e = img.keyset[keyset];
+  const uint64_t lb = gbm::limb_bytes(img.logn);
+  AxiSlave* keys[2] = {&env.key0, &env.key1};
+  LimbWatch w;
+  w.limbs = int(e.dnum) * int(img.basis());
+  for (int p = 0; p < 2; p++) {
+    w.first[p] = keys[p]->read_watches.size();
+    for (int i = 0; i < w.limbs; i++)
+      keys[p]->add_read_watch(e.b_base + uint64_t(i) * lb, e.b_base + uint64_t(i + 1) * lb);
+  }
+  return w;
+}
+
+// The limb of a key set with the most beats delivered on a single port
+struct LimbBeats {
+  int limb = -1, port = -1;
+  uint64_t beats = 0;
+};
+
+[[maybe_unused]] LimbBeats fullest_limb(Env& env, const LimbWatch& w) {
+  AxiSlave* keys[2] = {&env.key0, &env.key1};
+  LimbBeats best;
+  for (int p = 0; p < 2; p++)
+    for (int i = 0; i < w.limbs; i++) {
+      const uint64_t beats = keys[p]->read_watches[w.first[p] + i].beats;
+      if (beats > best.beats) best = {i, p, beats};
+    }
+  return best;
+}
+
 // Abort a rotation job with c0 resident while output r is being written and the key ports
 // already deliver key set r+2. The ciphertext port accepts a write beat in a quarter of the
-// cycles and the key ports answer at once, so the write-back of pass r outlasts the key
-// inner product of pass r+1 and the key b ring fills with pass r+2. The test fails unless the
-// ports show that point at the abort.
+// cycles and the key ports answer within 1 to 16 cycles without gaps, so the write-back of
+// pass r outlasts the key inner product of pass r+1 and the key b ring fills with pass r+2.
+// The test fails unless the ports show that point at the abort.
 [[maybe_unused]] void test_rot_abort_two_ahead(Env& env) {
   std::mt19937_64 rng = start_test(env, 5 * kQuickBudget, 24);
   const AbortShapes shapes = choose_abort_shapes(env);
@@ -866,10 +903,14 @@ void test_rot_abort_ahead(Env& env) {
   const size_t c0 = watch_c0(env, img, victim_desc);
   const size_t span = env.ct.add_watch(victim_desc.dest, victim_desc.dest + 8 * victim_desc.stride);
   const gbm::Desc ks = ks_desc(env, relin, 1, 0, 3, true, true, 0x193, rng);
-  const size_t ks_dest = env.ct.add_watch(ks.dest, ks.dest + 2 * 4 * gbm::limb_bytes(relin.logn));
+  // Watch only the limbs that the KS job writes, so a write beside them fails
+  const uint64_t ks_limbs = 2 * uint64_t(ks.rescale ? ks.level : ks.level + 1);
+  const size_t ks_dest =
+      env.ct.add_watch(ks.dest, ks.dest + ks_limbs * gbm::limb_bytes(relin.logn));
+  const LimbWatch ahead_limbs = watch_key_limbs(env, img, victim_desc.keyset + r + 2);
   const uint64_t writes_before = env.ct.write_beats;
   {
-    // Slow the ciphertext writes and answer the key reads at once
+    // Slow the ciphertext writes and answer the key reads within 16 cycles
     MemoryTiming timing(env);
     timing.port(0).cfg.wready_p = 0.25;
     for (int p = 1; p < 3; p++) {
@@ -884,7 +925,7 @@ void test_rot_abort_ahead(Env& env) {
     env.expected(0, victim).check_fields = false;
     env.submit(1, ks);
 
-    // Step until output r has begun and a whole limb of key set r+2 has arrived
+    // Step until output r has begun and one port has delivered a whole limb of key set r+2
     auto victim_done = [&] {
       for (size_t i = n; i < env.records.size(); i++)
         if (env.records[i].rec.queue == 0) return true;
@@ -895,7 +936,7 @@ void test_rot_abort_ahead(Env& env) {
     const uint64_t limb_beats = lb / 64;
     step_until(env, [&] {
       return victim_done() || out_r.beats == out_beats || out_next.beats > 0 ||
-             (out_r.beats > 0 && key_beats(env, passes[r + 2]) >= limb_beats);
+             (out_r.beats > 0 && fullest_limb(env, ahead_limbs).beats >= limb_beats);
     }, 1500000);
     expect(env, !victim_done(), "the rotation job finished before the abort");
     env.queue_ctrl(0, GB_QCTRL_ABORT);
@@ -906,6 +947,7 @@ void test_rot_abort_ahead(Env& env) {
     const uint64_t kb1 = key_beats(env, passes[r + 1]), kb2 = key_beats(env, passes[r + 2]);
     const uint64_t kb3 = key_beats(env, passes[r + 3]);
     const uint64_t ahead2 = first_request(env, passes[r + 2]);
+    const LimbBeats fullest = fullest_limb(env, ahead_limbs);
     std::printf("  abort accepted %llu cycles after the doorbell: output %d %llu of %llu beats, "
                 "output %d %llu of %llu (first at %s), output %d %llu\n",
                 (unsigned long long)now, r - 1, (unsigned long long)prev,
@@ -917,23 +959,36 @@ void test_rot_abort_ahead(Env& env) {
                 r + 1, (unsigned long long)kb1, (unsigned long long)pass_key_beats, r + 2,
                 (unsigned long long)kb2, at(ahead2 != 0, ahead2, bell).c_str(), r + 3,
                 (unsigned long long)kb3);
+    if (fullest.beats)
+      std::printf("  fullest limb of key set %d: limb %d (digit %d, basis limb %d) on key port %d, "
+                  "%llu of %llu beats\n",
+                  r + 2, fullest.limb, fullest.limb / int(img.basis()),
+                  fullest.limb % int(img.basis()), fullest.port,
+                  (unsigned long long)fullest.beats, (unsigned long long)limb_beats);
     std::fflush(stdout);
     const bool two_ahead = prev == out_beats && out_r.beats > 0 && out_r.beats < out_beats &&
-                           out_next.beats == 0 && kb2 >= limb_beats;
+                           out_next.beats == 0 && fullest.beats >= limb_beats;
     expect(env, two_ahead,
-           "the abort did not come with output " + std::to_string(r) + " being written and a limb "
-           "of key set " + std::to_string(r + 2) + " delivered, so the key traffic was not seen "
-           "two passes ahead");
+           "the abort did not come with output " + std::to_string(r) + " being written and a "
+           "whole limb of key set " + std::to_string(r + 2) + " delivered on one key port, so "
+           "the key traffic was not seen two passes ahead");
     if (two_ahead)
-      progress("point reached: output %llu being written, %llu beats of key set %llu delivered",
-               r, kb2, r + 2);
+      std::printf("  point reached: output %d being written, limb %d of key set %d whole on key "
+                  "port %d\n", r, fullest.limb, r + 2, fullest.port);
 
-    // The record waits for every key read in flight, prefetched limbs of set r+2 included
+    // Check the key ports at the aborted job's own record, which waits for every key read in
+    // flight, prefetched limbs of set r+2 included
+    expect(env, step_until(env, victim_done, 1500000),
+           "no record of the aborted job within 1,500,000 cycles of the abort");
+    const bool keys_idle = env.key0.idle() && env.key1.idle();
+    const bool ks_first = env.records.size() > n && env.records[n].rec.queue != 0;
+    std::printf("  ABORTED record %llu cycles after the abort, %s the KS record, %llu beats of "
+                "key set %d delivered by then\n",
+                (unsigned long long)(env.cycle - bell - now), ks_first ? "after" : "before",
+                (unsigned long long)key_beats(env, passes[r + 2]), r + 2);
+    std::fflush(stdout);
+    expect(env, keys_idle, "key reads were still outstanding when the ABORTED record arrived");
     env.wait_records(n + 2);
-    progress("record %llu cycles after the abort, %llu beats of key set %llu delivered by then",
-             env.cycle - bell - now, key_beats(env, passes[r + 2]), r + 2);
-    expect(env, env.key0.idle() && env.key1.idle(),
-           "key reads were still outstanding when the ABORTED record arrived");
   }
 
   // The aborted job: ROTS_DONE counts outputs 0 to r-1, which were whole before the abort
