@@ -152,44 +152,56 @@ build's ``SPAD_ROWS``.
 
 ``top_rot_abort_two_ahead`` aborts that rotation job while its key traffic
 runs two passes ahead of its write-back. At this shape a pass reads 96 key b
-limbs, a key b limb is fetched only while fewer than 32 limbs are ahead of
-the completed key inner products, and the front enters pass r+1 only when
-every write of pass r-1 has completed (Sequencer chapter, Rotation jobs). Key
-set r+2 therefore arrives during output r only when the write-back of a pass
-outlasts the key inner product of the next. The test makes the ciphertext
-port accept a write beat in a quarter of the cycles, and the key ports answer
-within 1 to 16 cycles without gaps. It aborts once output 2 has its first
-write beat and the key ports have delivered a whole limb (288 beats) of key
-set 4, and reads the port counts again at the abort's write response. The
-test fails unless output 1 is then complete, output 2 partly written, output
-3 without a beat and a limb of key set 4 delivered. The job must end ABORTED
-with ROTS_DONE = 2 and outputs 0 and 1 exact, and no key read may be
-outstanding when its record arrives. Every ciphertext write beat of the test
-must land in a rotation output, in the destination of the KS job on queue 1
-or in the status ring, and the input and c0 must be unchanged. The largest
+limbs, a key b limb is fetched only while fewer than 32 limbs are ahead of the
+completed key inner products, and the front enters pass r+1 only when every
+write of pass r-1 has completed (Sequencer chapter, Rotation jobs). Key set
+r+2 therefore arrives during output r only when the write-back of a pass
+outlasts the key inner product of the next. The test makes the ciphertext port
+accept a write beat in a quarter of the cycles, and the key ports answer
+within 1 to 16 cycles without gaps. The key read beats of key set 4 are
+counted by address, limb by limb and on each key port separately. The test
+aborts once output 2 has its first write beat and one key port has delivered
+all 288 beats of one key b limb of key set 4, and reads the port counts again
+at the abort's write response. It fails unless output 1 is then complete,
+output 2 partly written, output 3 without a beat and a limb of key set 4 whole
+on one key port. The job must end ABORTED with ROTS_DONE = 2 and outputs 0 and
+1 exact. The key ports are checked in the cycle in which the aborted job's own
+record is seen, whether it comes before or after the record of the KS job on
+queue 1, and no key read may then be outstanding. Every ciphertext write beat
+of the test must land in a rotation output, in the limbs that the KS job
+writes or in the status ring, and the input and c0 must be unchanged. The KS
+job has l = 3 with rescale, so it writes six limbs of its eight-limb
+destination buffer, and a write into the other two fails the test. The largest
 KS job and the N = 2^13 job then run as in the other abort tests, and queue 0
 goes on with an R = 2 job of the same shape, which must be exact and read c0
 once. With the memory timing reversed in a copy of the test (WREADY in every
 cycle, 300 cycles of key latency and gaps in 30 % of the key cycles), the
-abort came after output 2 was written whole, with key set 4 not yet
-requested, and the test failed on that check.
+abort came after output 2 was written whole, with key set 4 not yet requested,
+and the test failed on that check. With one stray write beat into the last
+limb of the KS job's destination buffer, injected by a temporary change of the
+ciphertext memory model (``TOP_SEED`` = 1, the test alone), the test failed on
+the count of write beats outside the destinations and the status ring, and on
+nothing else.
 
-``make test-top-resident`` passed on commit d087d6a with ``TOP_SEED`` = 1, 2
-and 3, each in a run of its own, all seven tests bit-exact in 898,948,
-899,065 and 897,472 cycles. The runs took 404, 479 and 377 s of wall time on
+``make test-top-resident`` passed on commit ce62ce4 with ``TOP_SEED`` = 1, 2
+and 3, each in a run of its own, all seven tests bit-exact in 898,883,
+899,205 and 898,204 cycles. The runs took 347, 280 and 304 s of wall time on
 two cores of the shared machine. Every job that the plan made resident read
 c0 at most once, and on each seed 15 jobs wrote two or more outputs after a
 single read of c0. On every seed the abort in ``top_rot_abort_ahead`` came at
 output 2's first write beat with key set 3 requested and key set 4 not, so
 the key traffic ran one pass ahead there.
 
-In ``top_rot_abort_two_ahead`` the abort was accepted 149,549, 150,210 and
-149,373 cycles after the doorbell. Output 2 then had 2,480, 2,473 and 2,406
-of its 13,248 beats, and 300, 299 and 298 beats of key set 4 had arrived,
-whose first burst was requested 9,294, 9,228 and 9,142 cycles after output
-2's first write beat. Each job ended ABORTED with ROTS_DONE = 2 about 3,000
-cycles after the abort, with 1,152 beats of key set 4 delivered, output 2
-partly written (2,880 beats) and outputs 3 to 7 untouched.
+In ``top_rot_abort_two_ahead`` the abort was accepted 149,657, 150,310 and
+149,475 cycles after the doorbell. Output 2 then had 2,509, 2,494 and 2,429
+of its 13,248 beats, and 516, 499 and 502 beats of key set 4 had arrived over
+both key ports, with limb 0 of digit 0 whole on key port 0. The first burst
+of key set 4 was requested 9,294, 9,228 and 9,142 cycles after output 2's
+first write beat. Each job ended ABORTED with ROTS_DONE = 2 about 3,000
+cycles after the abort, its record after that of the KS job, with 1,152
+beats of key set 4 delivered, no key read outstanding, output 2 partly
+written (2,880 beats) and outputs 3 to 7 untouched. The KS job wrote 1,728
+beats, which are its six limbs.
 
 .. list-table::
    :header-rows: 1
@@ -218,7 +230,7 @@ partly written (2,880 beats) and outputs 3 to 7 untouched.
      - 141,663, 141,720, 141,868
      - 1 (the aborted job, ROTS_DONE = 2)
    * - ``top_rot_abort_two_ahead``
-     - 288,500, 288,967, 287,954
+     - 288,435, 289,107, 288,686
      - 2 (the aborted job, ROTS_DONE = 2, and the R = 2 job on queue 0)
 
 In the three abort tests the largest KS job was placed 105 to 323 cycles
@@ -1063,7 +1075,7 @@ documents. The design RTL has not changed since de1c067.
        6,900 cycles per second on three cores of its own, and was stopped for
        30 minutes while CI was timed
    * - ``make test-top-resident``, ``TOP_SEED`` 1, 2 and 3
-     - d087d6a
+     - ce62ce4
      - 7 of 7 pass bit-exactly on each seed
    * - ``make test-top-review``, ``TOP_SEED`` 1
      - 42aa378
