@@ -167,7 +167,7 @@ chapter (Results, Layout).
 | largest rotation job, N = 2^16, l+1 = 48, K = 12, R = 1 | bit-exact, 2,903,999 cycles | runs | `test-top-rot-long` | e032b15 |
 | largest rotation job, R = 8 | bit-exact, ROTS_DONE 8, 23,073,744 cycles from launch to record | | `test-top-rot-n16-r8 ROT_THREADS=3` | e032b15 |
 | directed tests of the design review findings on the 4 MiB KSR build | 5 of 5 pass | | `test-top-review` | 42aa378 |
-| rotation error and abort tests with c0 resident, one abort with the key traffic two passes ahead | 7 of 7 bit-exact on each of `TOP_SEED` 1, 2 and 3 | | `test-top-resident` | d087d6a |
+| rotation error and abort tests with c0 resident, one abort with the key traffic two passes ahead | 7 of 7 bit-exact on each of `TOP_SEED` 1, 2 and 3 | | `test-top-resident` | ce62ce4 |
 | use case 6, eight hoisted rotations against eight separate KS jobs, 300-cycle memory | 54.5 % on `TOP_SEED` 1 and 2 (316,673 against 581,580 cycles, and 316,972 against 581,655), bit-exact | at most 55 % | `test-top-uc6` | e032b15 |
 | use case 6 with functional unit models | 267,550 cycles, 49.2 % | at most 55 % | `test-seq-perf` | e032b15 |
 | NTT butterfly utilization, back-to-back limbs, N = 2^12 / 2^13 | 100.0 / 96.3 % | | `test-ntt-long` | e032b15 |
