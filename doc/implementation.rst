@@ -544,7 +544,9 @@ stock flow, using the configuration and constraints of synthesis and
 flattened into the unit. The core is square and sized for 40 %
 utilization, except that ``gb_dma_ct`` is sized for 12 % and ``gb_dma_rd``
 for 16 %, because their 4,204 and 9,932 ports need 404 µm and 953 µm of die
-edge and their dies at 40 % have 249 µm and 632 µm. ``gb_auto_obuf`` is
+edge and their dies at 40 % have 249 µm and 632 µm. The 64-row
+``gb_spad_bank_group`` is sized for 34 %, because its 18,442 ports need
+1,770 µm of die edge and its die at 40 % has 1,658 µm. ``gb_auto_obuf`` is
 sized for 10 %, because at 40 % its 201 RAM macros with their halos take
 81 % of the core and the macro placer finds no legal spot for them, and at
 20 % its 18,502 ports need a 1,776 µm perimeter where the die has
@@ -1005,8 +1007,11 @@ The other forms have not been signed off:
      - Two runs. On 87bc043 at 40 % utilization the macro placer found no
        legal spot for its 201 macros, and on 42aa378 at 20 % pin placement found no
        slot for every one of its 18,502 ports. Now sized for 10 %.
-   * - ``gb_spad_bank_group``, ``gb_bconv_mac_group``, ``gb_kmac_group``,
-       ``gb_mdown_group``, ``gb_auto_lanes``
+   * - ``gb_spad_bank_group``, 64 rows
+     - Stopped at pin placement on aaecae9 at 40 % utilization. Now sized
+       for 34 %.
+   * - ``gb_bconv_mac_group``, ``gb_kmac_group``, ``gb_mdown_group``,
+       ``gb_auto_lanes``
      - not run
    * - the lanes of ``gb_twid``
      - no layout form (Too large to route here)
