@@ -1008,7 +1008,7 @@ The other forms have not been signed off:
        legal spot for its 201 macros, and on 42aa378 at 20 % pin placement found no
        slot for every one of its 18,502 ports. Now sized for 10 %.
    * - ``gb_spad_bank_group``, 64 rows
-     - Stopped at pin placement on aaecae9 at 40 % utilization. Now sized
+     - Stopped at pin placement on 42aa378 at 40 % utilization. Now sized
        for 34 %.
    * - ``gb_bconv_mac_group``, ``gb_kmac_group``, ``gb_mdown_group``,
        ``gb_auto_lanes``
