@@ -740,7 +740,9 @@ proved equivalent, and M16 and M27 waived, with none known, surviving or not
 run. On commit 705c10c, ``mutants.py run kmac`` printed 2 mutants: M15
 killed and M16 proved equivalent. On commit 9ea4349, ``mutants.py run spad``
 printed 4 mutants: M26, M28 and M33 killed and M27 proved equivalent, with
-no row waived. The whole table has not been run since.
+no row waived. In the CI run of commit 04f0158, ``make mutants`` passed all
+40 rows: 37 killed and M07, M16 and M27 proved equivalent, with none
+waived, known, surviving or not run.
 
 The miter of M16 compares the outputs of gb_kmac and its mutant with the lane
 groups and RAMs as free stubs. While it compared the outputs alone, abc pdr
@@ -1168,6 +1170,15 @@ documents. The design RTL has not changed since de1c067.
      - 181615e
      - on eight cores with nothing else running: 450 passed, 0 failed in 23
        minutes, with the same coverage figures and 100 of 100 points
+   * - ``bash .ci/run`` in a fresh clone with an empty HOME
+     - 04f0158
+     - on eight cores with nothing else running: 451 passed, 0 failed (lint
+       256, elab 2, formal 7, test 19 entries, coverage 127, mutants 40) in
+       21 minutes. The top-level entries took 536 s (``test-top-ks``), 790 s
+       (``test-top-ksr``), 943 s (``test-top-ksr-plan``), 579 s
+       (``test-top-rand``) and 158 s (``test-top-ks-plan``). Coverage as
+       above, 101 of 101 points, ``c_bconv_bank_freed`` hit 10 times.
+       Mutants: 37 killed, M07, M16 and M27 proved equivalent, none waived
 
 Proofs
 ~~~~~~

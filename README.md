@@ -151,7 +151,7 @@ chapter (Results, Layout).
 
 | figure | measured | target | make target | revision |
 | --- | --- | --- | --- | --- |
-| quick top-level suites, the short directed tests of the test plan and the short soak, on coverage builds | every entry passes; on two cores `test-top-ks` 891 s, `test-top-ksr` 813 s, `test-top-ksr-plan` 600 s, `test-top-rand` 443 s | | `test COVERAGE=1` | b532a89 |
+| quick top-level suites, the short directed tests of the test plan and the short soak, on coverage builds | every entry passes; in CI on eight cores `test-top-ks` 536 s, `test-top-ksr` 790 s, `test-top-ksr-plan` 943 s, `test-top-rand` 579 s | | `test COVERAGE=1` | 04f0158 |
 | key switches at N = 2^14, 2^15 and 2^16 on the 4 MiB scratchpad | 56,214 / 106,616 / 128,531 cycles, bit-exact, and l = 1 at 2^16 refused with TOO_LARGE | bit-exact | `test-top-ks` | 3668ab0 |
 | use case 1 at N = 2^12, every legal level 1..24 and dnum in {1,2,3,4,6} | 106 legal pairs bit-exact and the 14 with alpha > K rejected (6,137,349 cycles) | all legal pairs bit-exact | `test-top-long` | e032b15 |
 | use case 1 at N = 2^13, with and without rescale | 212 legal jobs bit-exact and the 28 with alpha > K rejected, in two shards of 6,161,200 and 6,216,902 cycles | all legal pairs bit-exact | `test-top-uc1-13 UC_SHARDS=2` | e032b15 |
@@ -176,16 +176,16 @@ chapter (Results, Layout).
 | key expansion rate, 24 lanes busy | 167.91 bytes per cycle | 168 | `test-kexp` | b532a89 |
 | automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` | b532a89 |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` | b532a89 |
-| line and branch coverage per unit over `make test` | at least 98.5 % of lines (gb_seq) and 98.4 % of branches (gb_param) in every unit | 90 % | `test COVERAGE=1`, `coverage COV_REUSE=1` | b532a89 |
-| test plan cover points hit by `make test` | 100 of 100 | every point | `test COVERAGE=1`, `coverage COV_REUSE=1` | b532a89 |
-| proofs of gb_param, gb_cmd and gb_spad | 7 of 7 pass, unbounded (k-induction at depth 1 and 4, PDR) and the bounded decode and reach tasks | | `formal` | b532a89 |
-| mutants | 40 rows: 37 killed, M07 proved equivalent, M16 and M27 waived | | `mutants` | b532a89 |
+| line and branch coverage per unit over `make test` | at least 98.5 % of lines (gb_seq) and 98.4 % of branches (gb_param) in every unit | 90 % | `test COVERAGE=1`, `coverage COV_REUSE=1` | 04f0158 |
+| test plan cover points hit by `make test` | 101 of 101 | every point | `test COVERAGE=1`, `coverage COV_REUSE=1` | 04f0158 |
+| proofs of gb_param, gb_cmd and gb_spad | 7 of 7 pass, unbounded (k-induction at depth 1 and 4, PDR) and the bounded decode and reach tasks | | `formal` | 04f0158 |
+| mutants | 40 rows: 37 killed, M07, M16 and M27 proved equivalent, none waived | at most two waived | `mutants` | 04f0158 |
 | synthesis of the full-size KSR `gb_top`, 64 MiB scratchpad, worst setup slack at the slow corner | +209.5 ps, 29,526,778 cells, 11,609 RAM macros | no negative slack at 2,778 ps | `synth` | de1c067 |
 | synthesis of each unit and block | every one positive, the least +80.7 ps (304-row bank group) | no negative slack | `synth-UNIT`, `model-UNIT` | de1c067, three rows earlier |
 | layout: unrouted nets, router DRC, setup and hold at both corners | none in the 16 forms signed off, the least setup slack +48.9 ps (gb_param_check) | every net routed, no violation, no negative slack | `pnr-UNIT` | gb_modmul on an earlier revision, the others 8c177e6 to 3e64dc0 |
 | unit tests on the gb_modmul and gb_cmd netlists, reset from unknown state | 24 of 24 cases and 10,682 of 10,682 checks pass, every control output known after reset | every control output known after reset | `gate-modmul`, `gate-cmd` | 80fde5a |
 | KSR top level with the gb_cmd, gb_seq and gb_param netlists | `top_ks`, `top_rot`, `top_mem_error` and `top_abort` bit-exact, every control output known after reset | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` | de1c067 |
-| CI in a fresh clone with an empty HOME | 23 minutes on eight cores with nothing else running (181615e), and 74 minutes on two cores (`taskset -c 0,1`, b532a89, one test worker, long runs on the other six cores); 450 passed, 0 failed in each | about half an hour on eight cores, well inside 120 minutes on two | `.ci/run` | 181615e, b532a89 |
+| CI in a fresh clone with an empty HOME | 21 minutes on eight cores with nothing else running, 451 passed, 0 failed (04f0158), and 74 minutes on two cores with one test worker, 450 passed (`taskset -c 0,1`, b532a89, long runs on the other six cores) | about half an hour on eight cores, well inside 120 minutes on two | `.ci/run` | 04f0158, b532a89 |
 
 Outside CI, `make synth` ran whole on de1c067, `make pnr` has signed off 16
 of its 27 forms, and every long target above ran whole on this RTL.
