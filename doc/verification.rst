@@ -1,8 +1,8 @@
 Verification
 ============
 
-Goby-FHE is verified against one transaction-level reference model, written
-from the interface specification in C++ (``dv/model``). Every expected value
+The testbenches check Goby-FHE against one transaction-level reference
+model, written from the interface specification in C++ (``dv/model``). Every expected value
 in a test comes from that model or from an independent implementation:
 Python integers for the CRT checks of the arithmetic, ``hashlib.shake_128``
 for key expansion and ``zlib.crc32`` for the parameter-image CRC. No expected
@@ -1119,7 +1119,7 @@ documents. The design RTL has not changed since de1c067.
    * - ``make test-seq-perf``, ``test-dma-seeds``
      - e032b15
      - 5 of 5 cases pass: use case 2 with unit models at 68,024 cycles per job,
-       use case 6 in 267,550 cycles (49.2 %); 12 of 12 DMA seeds pass
+       use case 6 in 267,550 cycles (49.2 %), and 12 of 12 DMA seeds pass
    * - ``make synth``
      - de1c067
      - pass: the 24 unit and block models and ``gb_top`` meet 2,778 ps,
@@ -1129,9 +1129,9 @@ documents. The design RTL has not changed since de1c067.
      - de1c067
      - netlists of ``gb_cmd`` (28,606 cells, +380.4 ps), ``gb_seq`` (75,933
        cells, 16 RAM macros, +431.1 ps) and ``gb_param`` (126,102 cells, 492
-       RAM macros, +517.1 ps); the reset check passes; ``top_ks`` (20,094
-       cycles), ``top_mem_error`` (14,042), ``top_abort`` (22,010) and
-       ``top_rot`` (154,487) pass bit-exactly
+       RAM macros, +517.1 ps). The reset check passes, and ``top_ks``
+       (20,094 cycles), ``top_mem_error`` (14,042), ``top_abort`` (22,010)
+       and ``top_rot`` (154,487) pass bit-exactly
    * - ``make gate-modmul``, ``gate-cmd``
      - 80fde5a (the RTL of b75be71)
      - 24 of 24 cases and 10,682 of 10,682 checks pass on the netlists, and the
@@ -1141,12 +1141,12 @@ documents. The design RTL has not changed since de1c067.
      - signed off (Implementation chapter, Layout)
    * - ``mutants.py run-one`` M31 and M32 against ``top_long_rot_ranges``
      - de1c067
-     - both killed, at 142,070 and 107,104 cycles; the unmutated test passes in
-       93,476 cycles
+     - both killed, at 142,070 and 107,104 cycles. The unmutated test passes
+       in 93,476 cycles
    * - ``mutants.py prove M27``
      - 9ea4349
      - pass, k-induction at depth 3 with bitwuzla in 24 to 27 s on two cores
-       (three runs); the earlier miter (1171baf), with the bank words and the
+       (three runs). The earlier miter (1171baf), with the bank words and the
        requester selects in the model, passed at depth 2 in 4.8 minutes
    * - ``mutants.py run spad``
      - 9ea4349
@@ -1155,7 +1155,7 @@ documents. The design RTL has not changed since de1c067.
    * - ``mutants.py prove M16``
      - 705c10c
      - pass, k-induction at depth 2 with yices in 39 to 44 s on two cores
-       (the induction step 22 s); abc pdr on the earlier miter (e1b0218),
+       (the induction step 22 s). abc pdr on the earlier miter (e1b0218),
        which compared the outputs alone, was undecided after 25 minutes at
        frame 52
    * - ``mutants.py run kmac``
