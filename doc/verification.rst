@@ -1033,10 +1033,12 @@ Runs
 
 The table gives the last run of each target outside CI. The long runs were
 made on commit e032b15, each on a core of its own unless stated. The later
-commits add ``top_cov_abort_kmac`` and ``top_rot_abort_two_ahead``, move two helpers of the top-level tests
-(the read-write field table of the probes and ``wait_key_beats``) without
-changing what a test does, and change scripts, proof configurations and
-documents. The design RTL has not changed since de1c067.
+commits add ``top_cov_abort_kmac``, ``top_rot_abort_two_ahead`` and
+``top_cov_bank_release``, add the cover point ``c_bconv_bank_freed`` to the
+coverage checker of gb_seq, move two helpers of the top-level tests (the
+read-write field table of the probes and ``wait_key_beats``) without
+changing what a test does, and change scripts, proof configurations, layout
+settings and documents. The design RTL has not changed since de1c067.
 
 .. list-table::
    :header-rows: 1
