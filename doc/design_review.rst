@@ -418,12 +418,14 @@ review. Each was fixed in the RTL.
        that was issued.
      - ``a_bconv_hold`` in every simulation. The case was reproduced with an
        earlier revision of the soak (KSR seed 103, 120 descriptors) before
-       and after the fix; that revision is not kept, and the present soak
+       and after the fix. That revision is not kept, and the present soak
        does not reach it. ``top_review_abort_pair_sweep`` aborts such a
-       pair over 48 offsets (next section, R4-4), but on 42aa378 with
+       pair over 16 offsets by default, and over 48 in the two runs of R4-4
+       (next section), but on 42aa378 with
        ``TOP_SEED`` 1 it did not reach the case. The cover point
        ``c_bconv_bank_freed`` marks it, and ``top_cov_bank_release``
-       (``test-top-ksr-plan`` in ``make test``) reaches it
+       (``test-top-ksr-plan`` in ``make test``) reaches it, 10 times in the
+       CI run of 04f0158
    * - F-5
      - In the random soak (KSR seed 107, 100 descriptors), queue 3 wrote the
        record of a PARAM_LOAD and then never wrote the DESC_ERROR record of
@@ -500,10 +502,13 @@ can take them, because even the smallest one (l = 0, K = 1, dnum = 1) comes
 to 25 limbs before its rings and 115 with them, above the half of 114.
 
 The findings are below. The tests named in the last column are in
-``dv/top/top_review_tests.cpp`` and run outside ``make test``. The 4 MiB
-ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
-``top_review_kept_offsets`` runs on the full-scratchpad build in
-``make test-top-rot-long``.
+``dv/top/top_review_tests.cpp`` and run outside ``make test``. The five
+4 MiB ones run together in ``make test-top-review``, or one at a time with
+``make test-top-ksr TOP_TESTS=NAME``, and ``top_review_kept_offsets`` runs
+on the full-scratchpad build in ``make test-top-rot-long``. The cycle counts
+in the last column were taken before c0 became resident, except where a
+commit is named. On 42aa378, ``make test-top-review`` with ``TOP_SEED`` 1
+passed all five (Verification chapter, Runs).
 
 .. list-table::
    :header-rows: 1
@@ -557,7 +562,7 @@ ones run with ``make test-top-ksr TOP_TESTS=NAME``, and
      - minor
      - Fixed. The Rotation jobs section gives the limit of two
        (``GB_SEQ_RD_OPEN``).
-     - none needed; the limit of two is the one that ``make test-top-ksr``
+     - None needed. The limit of two is the one that ``make test-top-ksr``
        and ``make test-top-uc6`` run
    * - R4-3
      - A ROT job at N = 2^12 on the 4 MiB scratchpad with l+1 = 48, K = 12,
