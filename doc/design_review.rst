@@ -421,8 +421,9 @@ review. Each was fixed in the RTL.
        and after the fix. That revision is not kept, and the present soak
        does not reach it. ``top_review_abort_pair_sweep`` aborts such a
        pair over 16 offsets by default, and over 48 in the two runs of R4-4
-       (next section), but on 42aa378 with
-       ``TOP_SEED`` 1 it did not reach the case. The cover point
+       (next section), but with 16 offsets and ``TOP_SEED`` 1 on 87bc043,
+       with a print of the cover condition added for that run, it did not
+       reach the case. The cover point
        ``c_bconv_bank_freed`` marks it, and ``top_cov_bank_release``
        (``test-top-ksr-plan`` in ``make test``) reaches it, 10 times in the
        CI run of 04f0158
