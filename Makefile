@@ -91,7 +91,7 @@ coverage:
 	@COV_WORKERS=$(COV_WORKERS) COV_TOP_WORKERS=$(COV_TOP_WORKERS) COV_LONG="$(COV_LONG)" \
 		$(PYTHON) dv/scripts/coverage.py $(UNIT_TESTS)
 
-# Every proof of FORMAL_TARGETS, each as NAME:FILE:TASK:SECONDS with its wall-clock limit
+# Every proof of FORMAL_PROOFS, each as NAME:FILE:TASK:SECONDS with its wall-clock limit
 formal:
 	@$(PYTHON) dv/scripts/formal.py $(FORMAL_PROOFS)
 

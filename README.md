@@ -75,7 +75,8 @@ Every feature above is in both builds, no data corruption or hang is known,
 and the faults found by the design reviews and the random soak are fixed
 (Design review chapter). The design RTL is that of commit de1c067, and no
 later commit changes it. CI measures coverage and runs the proofs, and the
-long targets ran whole on this RTL (Measured results). The release is held
+long targets of Measured results ran on this RTL, with `top_rot_n16_r8` run
+alone by its own target. The release is held
 back by the layout, which has signed off 16 of the 27 layout forms (Known
 issues).
 
@@ -83,9 +84,9 @@ issues).
 
 `bash .ci/run` is the CI entry point and the test command. It installs make,
 g++, python3, coreutils, util-linux and ccache where they are missing, and
-fails unless the image's Verilator (5.05 to 5.09) with verilator_coverage,
-slang, Yosys with yosys-abc, eqy, sby with yosys-smtbmc, Yices and Boolector,
-Verible, stdbuf and flock are on the path. In the background it runs
+fails unless the image's Verilator (5.050 to 5.099) with verilator_coverage,
+slang, Yosys with yosys-abc, eqy, sby with yosys-smtbmc, Yices, Boolector and
+Bitwuzla, Verible, stdbuf and flock are on the path. In the background it runs
 `make lint`, `make elab` and `make formal`, whose seven SymbiYosys proofs
 each have a wall-clock limit and print their engine and whether they are
 unbounded or bounded at a stated depth. In the foreground it runs `make test
@@ -107,10 +108,10 @@ need only Python's standard library.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every unit and on every build in `BUILDS` (default `ks ksr`), the Verible format check of every RTL, checker and include file, and a compile check of `sw/gb_regs.h` |
 | `make elab` | Yosys elaboration of every build at `SPAD_ROWS` = 304 and of every module that no build reads; fails on a latch, a logic loop, or an undriven or multiply driven net |
-| `make test` | the twelve unit tests, the model's self-checks, the memory model's self-test, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) with key switches at N = 2^14, 2^15 and 2^16, the short directed tests of the test plan (`test-top-ksr-plan`, `test-top-ks-plan`) and two seeds of the random soak on both builds (`test-top-rand`); `COVERAGE=1` runs each on its coverage build |
-| `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets in `COV_LONG`; `COV_REUSE=1` keeps the data of tests already run |
+| `make test` | the twelve unit tests, the model's self-checks, the memory model's self-test, the quick top-level suite on every build (`test-top-ks`, `test-top-ksr`) with key switches at N = 2^14, 2^15 and 2^16, the short directed tests of the test plan (`test-top-ksr-plan`, `test-top-ks-plan`) and two seeds of the random soak on both builds (`test-top-rand`), and with `COVERAGE=1` each on its coverage build |
+| `make coverage` | line and branch coverage per unit of `make test` against 90 %, and the hits of the test plan's cover points over `make test` and the long targets in `COV_LONG`, keeping the data of tests already run with `COV_REUSE=1` |
 | `make formal` | the SymbiYosys proofs of gb_param, gb_cmd and gb_spad, each with a wall-clock limit |
-| `make mutants`, `make mutants-eqy` | every row of the mutant table against its unit test or the elaboration check, with the proofs of M07 (eqy), M16 and M27 (sby); the three proofs alone |
+| `make mutants`, `make mutants-eqy` | every row of the mutant table against its unit test or the elaboration check, with the proofs of M07 (eqy), M16 and M27 (sby), and the three proofs alone |
 | `make test-top-long` | the long suite of the KS build (use case 1 at N = 2^12, use cases 3 and 5, the corner, long-rule and cover-point tests and the probes), the quick suite at 500 cycles of memory latency, one-limb rings and three KSR tests |
 | `make test-top-uc1-13` | use case 1 at N = 2^13 on the full scratchpad, split by `UC_SHARD` and `UC_SHARDS` |
 | `make test-top-rings`, `make test-top-corners` | key switches at N = 2^14 to 2^16 ending with the largest KS job, and the corner cases |
@@ -120,9 +121,10 @@ need only Python's standard library.
 | `make test-top-probe` | the port and register probes of the Verification chapter on every build in `PROBE_BUILDS` |
 | `make test-top-rot-long` | the largest rotation jobs, a job whose kept digits would pass the nine-bit region offsets, a job that repeats its ModUp, and rotations with one-limb rings |
 | `make test-top-review` | the directed tests of the design review findings on the 4 MiB KSR build |
-| `make test-top-rot-n16-r8` | `top_rot_n16_r8` alone on a savable build with `ROT_THREADS` threads, with checkpoints; `RESUME=1` continues from the latest |
+| `make test-top-rot-n16-r8` | `top_rot_n16_r8` alone on a savable build with `ROT_THREADS` threads, with checkpoints, continued from the latest with `RESUME=1` |
 | `make test-top-resident` | the rotation error and abort tests on the full scratchpad, where their jobs keep c0 resident |
 | `make test-top-cov-long`, `make test-top-cov-rings` | directed tests of cover points, and `top_ring_15` and `top_ring_16` without the largest job |
+| `make test-UNIT`, `make model-UNIT` | one unit test (for example `test-dma`, `test-kexp`), and the synthesis model of one unit |
 | `make test-model-long`, `make test-ntt-long`, `make test-auto-long`, `make test-bconv-long`, `make test-dma-seeds`, `make test-seq-perf` | longer model and unit runs |
 | `make synth-UNIT`, `make synth`, `make syn-table` | synthesis and slow-corner timing of one unit or of the full-size KSR `gb_top`, and the synthesis rows |
 | `make pnr-UNIT`, `make pnr`, `make pnr-table` | layout of one form or of every form, through routing and sign-off at both corners, and the layout rows |
@@ -140,11 +142,12 @@ The Implementation chapter (Layout) lists the 27 forms.
 
 Each figure was measured by the make target beside it on the revision named.
 Targets are the requirements' figures. The long runs of this revision were
-made on e032b15. The later commits add two directed tests
-(`top_cov_abort_kmac`, `top_rot_abort_two_ahead`), move two helpers of the
-top-level tests without changing what a test does, add a make target for the
-review tests, and change scripts, proofs and documents, so those runs hold
-for this revision. The design RTL has not changed since de1c067, so runs on
+made on e032b15. The later commits add three directed tests
+(`top_cov_abort_kmac`, `top_rot_abort_two_ahead`, `top_cov_bank_release`)
+and the cover point `c_bconv_bank_freed`, move two helpers of the top-level
+tests without changing what a test does, add a make target for the review
+tests, and change scripts, proofs, layout settings and documents, so those
+runs hold for this revision. The design RTL has not changed since de1c067, so runs on
 de1c067 hold too. The runs by revision are in the Verification chapter
 (Results), and the synthesis and layout of every unit in the Implementation
 chapter (Results, Layout).
@@ -181,14 +184,14 @@ chapter (Results, Layout).
 | proofs of gb_param, gb_cmd and gb_spad | 7 of 7 pass, unbounded (k-induction at depth 1 and 4, PDR) and the bounded decode and reach tasks | | `formal` | 04f0158 |
 | mutants | 40 rows: 37 killed, M07, M16 and M27 proved equivalent, none waived | at most two waived | `mutants` | 04f0158 |
 | synthesis of the full-size KSR `gb_top`, 64 MiB scratchpad, worst setup slack at the slow corner | +209.5 ps, 29,526,778 cells, 11,609 RAM macros | no negative slack at 2,778 ps | `synth` | de1c067 |
-| synthesis of each unit and block | every one positive, the least +80.7 ps (304-row bank group) | no negative slack | `synth-UNIT`, `model-UNIT` | de1c067, three rows earlier |
+| synthesis of each unit and block | every one positive, the least +80.7 ps (304-row bank group) | no negative slack | `synth-UNIT`, `model-UNIT`, and `synth-spad_bank_group SYN_SPAD_ROWS=304` for the least | de1c067, except gb_ntt_sched and gb_ntt_lead (1b2b863) and the 304-row bank group (624e141) |
 | layout: unrouted nets, router DRC, setup and hold at both corners | none in the 16 forms signed off, the least setup slack +48.9 ps (gb_param_check) | every net routed, no violation, no negative slack | `pnr-UNIT` | gb_modmul on an earlier revision, the others 8c177e6 to 3e64dc0 |
 | unit tests on the gb_modmul and gb_cmd netlists, reset from unknown state | 24 of 24 cases and 10,682 of 10,682 checks pass, every control output known after reset | every control output known after reset | `gate-modmul`, `gate-cmd` | 80fde5a |
 | KSR top level with the gb_cmd, gb_seq and gb_param netlists | `top_ks`, `top_rot`, `top_mem_error` and `top_abort` bit-exact, every control output known after reset | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` | de1c067 |
 | CI in a fresh clone with an empty HOME | 21 minutes on eight cores with nothing else running, 451 passed, 0 failed (04f0158), and 74 minutes on two cores with one test worker, 450 passed (`taskset -c 0,1`, b532a89, long runs on the other six cores) | about half an hour on eight cores, well inside 120 minutes on two | `.ci/run` | 04f0158, b532a89 |
 
 Outside CI, `make synth` ran whole on de1c067, `make pnr` has signed off 16
-of its 27 forms, and every long target above ran whole on this RTL.
+of its 27 forms, and every long target above ran on this RTL.
 
 ## Known issues
 
@@ -202,13 +205,16 @@ none.
 - gb_param_store (`SLOTS` = 1) has no layout after three attempts, because its input ports feed the write-data pins of its RAM macros, which miss hold by up to 335 ps before repair for a reason not found. The best figure is -229 ps left after 4,125 hold buffers (de1c067).
 - gb_seq_ctx is not signed off. With the budgets of its allocation ports it routed with no violation (87bc043), but the budget of `alloc_lines` was found 50 ps short of its own rule, under which its worst path would have -12.3 ps at the slow corner. It has not been laid out again with the corrected budget.
 - gb_dma_rd has no layout after two runs, because at 40 % utilization its 9,932 ports found no slot on the die edge, and at 16 % global routing ended with 860 overflows near the die edge beside its RAM macros (5036ac2).
-- gb_dma_spw has no layout form, because its 37,031 port pins need 3,555 µm of die edge and the die at 40 % has 308 µm.
+- gb_dma_spw, one of the 27 forms, has no layout, because its 37,031 port pins need 3,555 µm of die edge and the die at 40 % has 308 µm. `make pnr` stops at the first form that fails, so it cannot run whole as configured.
 - The layout forms of gb_seq_ctx, gb_bconv_mac_group, gb_kmac_group and gb_mdown_group are above the 35,000 cells that each run is kept under (36,718 to 43,468 cells), because no smaller form keeps them whole.
 - The lanes of gb_twid have no layout form, because no parameter narrows their seed table and lane pick. The bank control of gb_xpose and the logic of gb_auto and gb_seq outside their layout forms are not laid out either.
 - Synthesis timing uses ideal wires and clock, and unit pairs outside the 1,000 worst endpoints of `gb_top` are known only to have more than +333.9 ps, because `make synth` reports no more.
+- A resident c0 runs only in `test-seq-perf`, `test-top-uc6` and `test-top-resident`, none of which is in CI, because no rotation job on the 4 MiB scratchpad of `make test` and the soak has room for it.
+- gb_ntt_sched, gb_ntt_lead and the 304-row gb_spad_bank_group were not synthesized again on the present RTL, because their RTL has changed since their runs only in formatting.
+- Some checks of the Design review, Verification and Implementation chapters have no run on this revision and are listed there as not run: the footprint check of DR-3, the idle cycles of DR-11, the soak seeds of F-2, the bound checkers at gate level, and `test-top-uc6` beyond seeds 1 and 2.
 - The netlist of the whole `gb_top` is not simulated, because it is too large. The release netlist check runs on gb_cmd, gb_seq and gb_param only.
 - RREADY is probed only in part, because the read line buffer cannot be seen at the ports. The probe of a cause set in the cycle of its W1C write times both cycles from `irq`, because neither can be seen at the ports.
-- The F-4 case (a gb_bconv SETUP offer waiting while the other context frees its bank) is reached by one directed test, `top_cov_bank_release` of `make test`, whose abort delays are set for the present ModUp timing with a fixed 24-cycle memory, so a timing change can leave its cover point `c_bconv_bank_freed` unhit, which `make coverage` then reports.
+- The F-4 case (a gb_bconv SETUP offer waiting while the other context frees its bank) is reached by one directed test, `top_cov_bank_release` of `make test`, whose abort delays are set for the present ModUp timing with a fixed 24-cycle memory, so a timing change can leave its cover point `c_bconv_bank_freed` unhit, and `make coverage` then fails.
 - `.ci/run` runs two test workers on two cores since 181615e, and that form has not been timed on two cores, because the two-core time (74 minutes) was measured on b532a89 with one worker.
 - Legality checks do not test primality, so a composite q that passes the table and root checks is accepted.
 
