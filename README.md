@@ -204,6 +204,7 @@ none.
 - `make pnr` has not run whole. It signed off gb_modmul (on an earlier revision whose reports were not kept), gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_auto_remap, gb_dma_key, gb_param_ctrl, gb_param_load, gb_dma_ct, gb_xpose_slice, gb_param_check, gb_dma_wr, gb_cmd with `KSR` = 1, gb_twid_pow, gb_bconv_reduce_group and gb_spad_slice. gb_kexp_lane was stopped unfinished (no result). gb_auto_obuf stopped at macro placement at 40 % utilization and at pin placement at 20 %, and is now configured at 10 %. The 64-row gb_spad_bank_group stopped at pin placement at 40 % and is now configured at 34 %. gb_bconv_mac_group, gb_kmac_group, gb_mdown_group and gb_auto_lanes were not run for lack of machine time.
 - gb_param_store (`SLOTS` = 1) has no layout after three attempts, because its input ports feed the write-data pins of its RAM macros, which miss hold by up to 335 ps before repair for a reason not found. The best figure is -229 ps left after 4,125 hold buffers (de1c067).
 - gb_seq_ctx is not signed off. With the budgets of its allocation ports it routed with no violation (87bc043), but the budget of `alloc_lines` was found 50 ps short of its own rule, under which its worst path would have -12.3 ps at the slow corner. It has not been laid out again with the corrected budget.
+- The paths that leave gb_seq_ctx and return through gb_seq (`alloc_lines` to `alloc_base`, `alloc_req` to `alloc_grant`) are timed in its layout only through port budgets taken from ideal-wire figures, and whole only by `synth-seq` with ideal wires, because a block layout cuts them at its ports.
 - gb_dma_rd has no layout after two runs, because at 40 % utilization its 9,932 ports found no slot on the die edge, and at 16 % global routing ended with 860 overflows near the die edge beside its RAM macros (5036ac2).
 - gb_dma_spw, one of the 27 forms, has no layout, because its 37,031 port pins need 3,555 µm of die edge and the die at 40 % has 308 µm. `make pnr` stops at the first form that fails, so it cannot run whole as configured.
 - The layout forms of gb_seq_ctx, gb_bconv_mac_group, gb_kmac_group and gb_mdown_group are above the 35,000 cells that each run is kept under (36,718 to 43,468 cells), because no smaller form keeps them whole.
@@ -211,7 +212,7 @@ none.
 - Synthesis timing uses ideal wires and clock, and unit pairs outside the 1,000 worst endpoints of `gb_top` are known only to have more than +333.9 ps, because `make synth` reports no more.
 - A resident c0 runs only in `test-seq-perf`, `test-top-uc6` and `test-top-resident`, none of which is in CI, because no rotation job on the 4 MiB scratchpad of `make test` and the soak has room for it.
 - gb_ntt_sched, gb_ntt_lead and the 304-row gb_spad_bank_group were not synthesized again on the present RTL, because their RTL has changed since their runs only in formatting.
-- Some checks of the Design review, Verification and Implementation chapters have no run on this revision and are listed there as not run: the footprint check of DR-3, the idle cycles of DR-11, the soak seeds of F-2, the bound checkers at gate level, and `test-top-uc6` beyond seeds 1 and 2.
+- Some checks of the Design review, Verification and Implementation chapters have no run on this revision, each for the reason its chapter gives: the footprint check of DR-3, the idle cycles of DR-11, the soak seeds of F-2, the bound checkers at gate level, and `test-top-uc6` beyond seeds 1 and 2.
 - The netlist of the whole `gb_top` is not simulated, because it is too large. The release netlist check runs on gb_cmd, gb_seq and gb_param only.
 - RREADY is probed only in part, because the read line buffer cannot be seen at the ports. The probe of a cause set in the cycle of its W1C write times both cycles from `irq`, because neither can be seen at the ports.
 - The F-4 case (a gb_bconv SETUP offer waiting while the other context frees its bank) is reached by one directed test, `top_cov_bank_release` of `make test`, whose abort delays are set for the present ModUp timing with a fixed 24-cycle memory, so a timing change can leave its cover point `c_bconv_bank_freed` unhit, and `make coverage` then fails.
