@@ -938,6 +938,16 @@ cells with the tap cells and without the fill cells.
      - 41 %
      - 5,732
      - 22,578
+   * - ``gb_seq_ctx``
+     - ``KSR`` = 1, 304 rows
+     - 7f6d867
+     - 0
+     - 0
+     - +13.5 / +542.5
+     - +46.9 / +26.7
+     - 42 %
+     - 17,661
+     - 42,242
 
 Each row was measured by ``make pnr-UNIT`` of its unit on the commit named.
 The ``gb_modmul`` run was made on an earlier revision whose reports were not
@@ -958,6 +968,17 @@ detailed routing moved the slack of those paths below the repaired 0 ps.
 repair after clock tree synthesis and after global routing leaves a margin
 for detailed routing. The rows from ``gb_dma_ct`` on were laid out with that
 margin, the earlier rows without it.
+
+The ``gb_seq_ctx`` row is its third run and the first with the budgets of
+its allocation ports given above. On 3e64dc0, with 30 % budgets on every
+port, it routed with 0 DRC and hold met but missed setup by 65.8 ps at the
+slow corner (+569.6 ps at the fast one) on the path from ``free_lines`` to
+``alloc_grains``, which has no register in the block and so carried both
+833.4 ps budgets. On 87bc043 it signed off with ``alloc_lines`` at 690 ps
+(setup +37.7 / +537.2 ps), but that budget counted the block's own path
+from ``alloc_base`` as 77.7 ps in place of 123.9 ps, so the run was set
+aside and repeated at 740 ps. Its worst path runs from ``free_lines`` to
+``alloc_lines``.
 
 
 The other forms have not been signed off:
@@ -984,17 +1005,6 @@ The other forms have not been signed off:
        3,555 µm of die edge, and the die at 40 % has 308 µm. No utilization
        gives a layout of this mux block that would mean anything, so it has
        no layout form.
-   * - ``gb_seq_ctx``, ``KSR`` = 1, 304 rows
-     - Two runs. On 3e64dc0, with 30 % budgets on every port, it routed
-       with 0 DRC and hold met but missed setup by 65.8 ps at the slow
-       corner (+569.6 ps at the fast one) on the path from ``free_lines``
-       to ``alloc_grains``, which has no register in the block and so
-       carried both 833.4 ps budgets. On 87bc043, with ``alloc_lines`` at
-       690 ps, it signed off (setup +37.7 / +537.2 ps, hold +50.0 /
-       +32.1 ps, 42,658 cells), but that budget counted the block's own
-       path from ``alloc_base`` as 77.7 ps in place of 123.9 ps. At the
-       740 ps above, its worst path (``free_lines`` to ``alloc_lines``)
-       would have -12.3 ps, so it is laid out again with that budget.
    * - ``gb_dma_rd``
      - Two runs. On 3e64dc0 at 40 % utilization pin placement found no slot
        for every port. On 5036ac2 at 16 % global routing ended with 860

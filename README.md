@@ -77,7 +77,7 @@ and the faults found by the design reviews and the random soak are fixed
 later commit changes it. CI measures coverage and runs the proofs, and the
 long targets of Measured results ran on this RTL, with `top_rot_n16_r8` run
 alone by its own target. The release is held
-back by the layout, which has signed off 16 of the 27 layout forms (Known
+back by the layout, which has signed off 17 of the 27 layout forms (Known
 issues).
 
 ## Running the tests
@@ -185,12 +185,12 @@ chapter (Results, Layout).
 | mutants | 40 rows: 37 killed, M07, M16 and M27 proved equivalent, none waived | at most two waived | `mutants` | 04f0158 |
 | synthesis of the full-size KSR `gb_top`, 64 MiB scratchpad, worst setup slack at the slow corner | +209.5 ps, 29,526,778 cells, 11,609 RAM macros | no negative slack at 2,778 ps | `synth` | de1c067 |
 | synthesis of each unit and block | every one positive, the least +80.7 ps (304-row bank group) | no negative slack | `synth-UNIT`, `model-UNIT`, and `synth-spad_bank_group SYN_SPAD_ROWS=304` for the least | de1c067, except gb_ntt_sched and gb_ntt_lead (1b2b863) and the 304-row bank group (624e141) |
-| layout: unrouted nets, router DRC, setup and hold at both corners | none in the 16 forms signed off, the least setup slack +48.9 ps (gb_param_check) | every net routed, no violation, no negative slack | `pnr-UNIT` | gb_modmul on an earlier revision, the others 8c177e6 to 3e64dc0 |
+| layout: unrouted nets, router DRC, setup and hold at both corners | none in the 17 forms signed off, the least setup slack +13.5 ps (gb_seq_ctx) | every net routed, no violation, no negative slack | `pnr-UNIT` | gb_modmul on an earlier revision, the others 8c177e6 to 7f6d867 |
 | unit tests on the gb_modmul and gb_cmd netlists, reset from unknown state | 24 of 24 cases and 10,682 of 10,682 checks pass, every control output known after reset | every control output known after reset | `gate-modmul`, `gate-cmd` | 80fde5a |
 | KSR top level with the gb_cmd, gb_seq and gb_param netlists | `top_ks`, `top_rot`, `top_mem_error` and `top_abort` bit-exact, every control output known after reset | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` | de1c067 |
 | CI in a fresh clone with an empty HOME | 21 minutes on eight cores with nothing else running, 451 passed, 0 failed (04f0158), and 74 minutes on two cores with one test worker, 450 passed (`taskset -c 0,1`, b532a89, long runs on the other six cores) | about half an hour on eight cores, well inside 120 minutes on two | `.ci/run` | 04f0158, b532a89 |
 
-Outside CI, `make synth` ran whole on de1c067, `make pnr` has signed off 16
+Outside CI, `make synth` ran whole on de1c067, `make pnr` has signed off 17
 of its 27 forms, and every long target above ran on this RTL.
 
 ## Known issues
@@ -201,9 +201,8 @@ reported without failing CI. No test is known to fail, and that file lists
 none.
 
 - Key expansion runs at 167.91 bytes per cycle against 168, because a lane is offered one cycle after it goes idle and loses a round when two lanes finish in the same cycle. `test-kexp` accepts this with a stated tolerance.
-- `make pnr` has not run whole. It signed off gb_modmul (on an earlier revision whose reports were not kept), gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_auto_remap, gb_dma_key, gb_param_ctrl, gb_param_load, gb_dma_ct, gb_xpose_slice, gb_param_check, gb_dma_wr, gb_cmd with `KSR` = 1, gb_twid_pow, gb_bconv_reduce_group and gb_spad_slice. gb_kexp_lane was stopped unfinished (no result). gb_auto_obuf stopped at macro placement at 40 % utilization and at pin placement at 20 %, and is now configured at 10 %. The 64-row gb_spad_bank_group stopped at pin placement at 40 % and is now configured at 34 %. gb_bconv_mac_group, gb_kmac_group, gb_mdown_group and gb_auto_lanes were not run for lack of machine time.
+- `make pnr` has not run whole. It signed off gb_modmul (on an earlier revision whose reports were not kept), gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_auto_remap, gb_dma_key, gb_param_ctrl, gb_param_load, gb_dma_ct, gb_xpose_slice, gb_param_check, gb_dma_wr, gb_cmd with `KSR` = 1, gb_twid_pow, gb_bconv_reduce_group, gb_spad_slice and gb_seq_ctx (with port budgets taken from gb_seq). gb_kexp_lane was stopped unfinished (no result). gb_auto_obuf stopped at macro placement at 40 % utilization and at pin placement at 20 %, and is now configured at 10 %. The 64-row gb_spad_bank_group stopped at pin placement at 40 % and is now configured at 34 %. gb_bconv_mac_group, gb_kmac_group, gb_mdown_group and gb_auto_lanes were not run for lack of machine time.
 - gb_param_store (`SLOTS` = 1) has no layout after three attempts, because its input ports feed the write-data pins of its RAM macros, which miss hold by up to 335 ps before repair for a reason not found. The best figure is -229 ps left after 4,125 hold buffers (de1c067).
-- gb_seq_ctx is not signed off. With the budgets of its allocation ports it routed with no violation (87bc043), but the budget of `alloc_lines` was found 50 ps short of its own rule, under which its worst path would have -12.3 ps at the slow corner. It has not been laid out again with the corrected budget.
 - The paths that leave gb_seq_ctx and return through gb_seq (`alloc_lines` to `alloc_base`, `alloc_req` to `alloc_grant`) are timed in its layout only through port budgets taken from ideal-wire figures, and whole only by `synth-seq` with ideal wires, because a block layout cuts them at its ports.
 - gb_dma_rd has no layout after two runs, because at 40 % utilization its 9,932 ports found no slot on the die edge, and at 16 % global routing ended with 860 overflows near the die edge beside its RAM macros (5036ac2).
 - gb_dma_spw, one of the 27 forms, has no layout, because its 37,031 port pins need 3,555 µm of die edge and the die at 40 % has 308 µm. `make pnr` stops at the first form that fails, so it cannot run whole as configured.
