@@ -1018,8 +1018,10 @@ The other forms have not been signed off:
        legal spot for its 201 macros, and on 42aa378 at 20 % pin placement found no
        slot for every one of its 18,502 ports. Now sized for 10 %.
    * - ``gb_spad_bank_group``, 64 rows
-     - Stopped at pin placement on 42aa378 at 40 % utilization. Now sized
-       for 34 %.
+     - Two runs. On 42aa378 at 40 % utilization pin placement found no
+       slot for every port. On 7f6d867 at 34 % detailed placement found no
+       site for 54 of the buffers that repair had put on long wires, so
+       clock tree synthesis did not start.
    * - ``gb_bconv_mac_group``, ``gb_kmac_group``, ``gb_mdown_group``,
        ``gb_auto_lanes``
      - not run
