@@ -482,13 +482,9 @@ void test_cov_bank_release(Env& env) {
   uint32_t tag = 0x9710;
   for (uint64_t delay = 1110; delay <= 1250; delay += 10) {
     uint32_t victim = env.enqueue(0, ks_desc(env, img, 0, 0, 7, true, true, tag++, rng));
-    Expected& ve = env.expected(0, victim);
-    ve.rec.status = gbm::ST_ABORTED;
-    ve.out_ranges.clear();
+    expect_aborted(env, 0, victim);
     uint32_t other = env.enqueue(1, ks_desc(env, img, 0, 0, 7, false, true, tag++, rng));
-    Expected& oe = env.expected(1, other);
-    oe.rec.status = gbm::ST_ABORTED;
-    oe.out_ranges.clear();
+    expect_aborted(env, 1, other);
 
     // Abort queue 0's job in its ModUp, then start queue 1's job in the other context
     const size_t n = env.records.size();

@@ -57,13 +57,6 @@ bool wait_key_traffic(Env& env, uint64_t beats) {
   return step_until(env, [&] { return key_beats(env) >= base + beats; }, 300000);
 }
 
-void expect_aborted(Env& env, int q, uint32_t index) {
-  Expected& e = env.expected(q, index);
-  e.rec.status = gbm::ST_ABORTED;
-  e.out_ranges.clear();
-  e.watches.clear();
-}
-
 // Address map: mapped registers with their reset values; counters are checked apart
 struct Reg {
   uint32_t addr;

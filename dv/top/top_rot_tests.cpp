@@ -152,6 +152,34 @@ std::vector<PassWatch> watch_passes(Env& env, const gbm::Image& img, const gbm::
   return passes;
 }
 
+// Check the eight outputs of an aborted rotation job. Each is whole and exact, untouched, or
+// partly written, and ROTS_DONE counts exactly the whole ones.
+void check_abort_outputs(Env& env, const gbm::Desc& d, const std::vector<PassWatch>& passes,
+                         const gbm::Record& rec, uint64_t out_bytes) {
+  int whole = 0, partial = 0;
+  for (int k = 0; k < 8; k++) {
+    const uint64_t a = d.dest + k * d.stride;
+    std::string why;
+    const bool exact = env.compare_range(a, out_bytes, &why);
+    std::vector<uint8_t> got(out_bytes);
+    env.mem.read(a, got.data(), out_bytes);
+    const bool fill =
+        std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kRotDestFill; });
+    const char* state = exact ? "whole and exact" : fill ? "untouched" : "partly written";
+    std::printf("    output %d: %s, %llu write beats\n", k, state,
+                (unsigned long long)env.ct.watch(passes[k].write).beats);
+    if (exact) whole++;
+    if (!exact && !fill) partial++;
+    if (k < rec.rots_done && !exact)
+      env.fail("output " + std::to_string(k) + " is counted in ROTS_DONE but " + why);
+    if (k >= rec.rots_done && exact)
+      env.fail("output " + std::to_string(k) + " is whole but ROTS_DONE is " +
+               std::to_string(rec.rots_done));
+  }
+  progress("%llu outputs whole, %llu partly written (the destination of an aborted job is "
+           "undefined)", whole, partial);
+}
+
 // Cycle relative to the origin, or a dash when nothing was seen
 std::string at(uint64_t beats, uint64_t cycle, uint64_t origin) {
   return beats ? std::to_string(int64_t(cycle) - int64_t(origin)) : std::string("-");
@@ -791,29 +819,7 @@ void test_rot_abort_ahead(Env& env) {
     expect_eq(env, rec.host_tag, 0x182, "HOST_TAG of the aborted job");
     resident += check_c0(env, img, victim_desc, c0, rec, "aborted job");
 
-    // Every output is whole and exact, untouched, or partly written; ROTS_DONE counts the whole
-    const uint64_t out_bytes = 2 * uint64_t(v.l) * lb;
-    int whole = 0, partial = 0;
-    for (int k = 0; k < 8; k++) {
-      const uint64_t a = victim_desc.dest + k * victim_desc.stride;
-      std::string why;
-      bool exact = env.compare_range(a, out_bytes, &why);
-      std::vector<uint8_t> got(out_bytes);
-      env.mem.read(a, got.data(), out_bytes);
-      bool fill = std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kRotDestFill; });
-      const char* state = exact ? "whole and exact" : fill ? "untouched" : "partly written";
-      std::printf("    output %d: %s, %llu write beats\n", k, state,
-                  (unsigned long long)env.ct.watch(passes[k].write).beats);
-      if (exact) whole++;
-      if (!exact && !fill) partial++;
-      if (k < rec.rots_done && !exact)
-        env.fail("output " + std::to_string(k) + " is counted in ROTS_DONE but " + why);
-      if (k >= rec.rots_done && exact)
-        env.fail("output " + std::to_string(k) + " is whole but ROTS_DONE is " +
-                 std::to_string(rec.rots_done));
-    }
-    progress("%llu outputs whole, %llu partly written (the destination of an aborted job is "
-             "undefined)", whole, partial);
+    check_abort_outputs(env, victim_desc, passes, rec, 2 * uint64_t(v.l) * lb);
   }
   expect(env, step_until(env, [&] { return queue_state(env, 0) == GB_QST_PAUSED; }, 200000, 50),
          "queue 0 did not pause after the abort");
@@ -1002,23 +1008,7 @@ struct LimbBeats {
     expect_eq(env, rec.host_tag, 0x192, "HOST_TAG of the aborted job");
     expect_eq(env, rec.rots_done, r, "ROTS_DONE of the aborted job");
     resident += check_c0(env, img, victim_desc, c0, rec, "aborted job");
-    for (int k = 0; k < 8; k++) {
-      const uint64_t a = victim_desc.dest + k * victim_desc.stride;
-      std::string why;
-      const bool exact = env.compare_range(a, out_beats * 64, &why);
-      std::vector<uint8_t> got(out_beats * 64);
-      env.mem.read(a, got.data(), got.size());
-      const bool fill =
-          std::all_of(got.begin(), got.end(), [](uint8_t b) { return b == kRotDestFill; });
-      std::printf("    output %d: %s, %llu write beats\n", k,
-                  exact ? "whole and exact" : fill ? "untouched" : "partly written",
-                  (unsigned long long)env.ct.watch(passes[k].write).beats);
-      if (k < rec.rots_done && !exact)
-        env.fail("output " + std::to_string(k) + " is counted in ROTS_DONE but " + why);
-      if (k >= rec.rots_done && exact)
-        env.fail("output " + std::to_string(k) + " is whole but ROTS_DONE is " +
-                 std::to_string(rec.rots_done));
-    }
+    check_abort_outputs(env, victim_desc, passes, rec, out_beats * 64);
   }
 
   // No write outside the two destinations and the status records

@@ -59,14 +59,6 @@ void expect_stopped(Env& env, int q, const std::string& what) {
   env.csr_write(GB_REG_IRQ_STATUS, GB_IRQ_STOPPED);
 }
 
-// Mark a descriptor's expected record ABORTED, destination undefined
-void expect_aborted(Env& env, int q, uint32_t index) {
-  Expected& e = env.expected(q, index);
-  e.rec.status = gbm::ST_ABORTED;
-  e.out_ranges.clear();
-  e.watches.clear();
-}
-
 // Polynomial of `limbs` limbs with every coefficient at q_i - 1
 uint64_t make_poly_max(Env& env, const gbm::Image& img, int limbs) {
   uint64_t lb = limb_bytes_of(img);

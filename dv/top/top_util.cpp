@@ -92,6 +92,13 @@ void expect_eq(Env& env, uint64_t got, uint64_t want, const std::string& what) {
   }
 }
 
+void expect_aborted(Env& env, int q, uint32_t index) {
+  Expected& e = env.expected(q, index);
+  e.rec.status = gbm::ST_ABORTED;
+  e.out_ranges.clear();
+  e.watches.clear();
+}
+
 void progress(const char* fmt, uint64_t a, uint64_t b, uint64_t c) {
   std::printf("  ");
   std::printf(fmt, (unsigned long long)a, (unsigned long long)b, (unsigned long long)c);

@@ -88,6 +88,9 @@ bool wait_key_beats(Env& env, uint64_t lo, uint64_t hi, uint64_t beats, uint64_t
 
 void expect(Env& env, bool cond, const std::string& what);
 void expect_eq(Env& env, uint64_t got, uint64_t want, const std::string& what);
+
+// Mark a descriptor's expected record ABORTED, destination undefined
+void expect_aborted(Env& env, int q, uint32_t index);
 void progress(const char* fmt, uint64_t a = 0, uint64_t b = 0, uint64_t c = 0);
 
 // Hexadecimal text of a value, for failure messages
