@@ -1014,9 +1014,11 @@ The other forms have not been signed off:
    * - ``gb_kexp_lane``
      - Stopped unfinished on 3e64dc0, so there is no result.
    * - ``gb_auto_obuf``
-     - Two runs. On 87bc043 at 40 % utilization the macro placer found no
+     - Three runs. On 87bc043 at 40 % utilization the macro placer found no
        legal spot for its 201 macros, and on 42aa378 at 20 % pin placement found no
-       slot for every one of its 18,502 ports. Now sized for 10 %.
+       slot for every one of its 18,502 ports. On 7f6d867 at 10 % detailed
+       placement found no site for 5 of the buffers that repair had put on
+       long wires, as for ``gb_spad_bank_group``.
    * - ``gb_spad_bank_group``, 64 rows
      - Two runs. On 42aa378 at 40 % utilization pin placement found no
        slot for every port. On 7f6d867 at 34 % detailed placement found no

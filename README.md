@@ -201,7 +201,7 @@ reported without failing CI. No test is known to fail, and that file lists
 none.
 
 - Key expansion runs at 167.91 bytes per cycle against 168, because a lane is offered one cycle after it goes idle and loses a round when two lanes finish in the same cycle. `test-kexp` accepts this with a stated tolerance.
-- `make pnr` has not run whole. It signed off gb_modmul (on an earlier revision whose reports were not kept), gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_auto_remap, gb_dma_key, gb_param_ctrl, gb_param_load, gb_dma_ct, gb_xpose_slice, gb_param_check, gb_dma_wr, gb_cmd with `KSR` = 1, gb_twid_pow, gb_bconv_reduce_group, gb_spad_slice and gb_seq_ctx (with port budgets taken from gb_seq). gb_kexp_lane was stopped unfinished (no result). gb_auto_obuf stopped at macro placement at 40 % utilization and at pin placement at 20 %, and is now configured at 10 %. The 64-row gb_spad_bank_group has no layout after two runs, because at 40 % its 18,442 ports found no slot on the die edge, and at 34 % (7f6d867) detailed placement found no site for 54 buffers on long wires. gb_bconv_mac_group, gb_kmac_group, gb_mdown_group and gb_auto_lanes were not run for lack of machine time.
+- `make pnr` has not run whole. It signed off gb_modmul (on an earlier revision whose reports were not kept), gb_ntt_bfly, gb_ntt_sched, gb_ntt_lead, gb_auto_remap, gb_dma_key, gb_param_ctrl, gb_param_load, gb_dma_ct, gb_xpose_slice, gb_param_check, gb_dma_wr, gb_cmd with `KSR` = 1, gb_twid_pow, gb_bconv_reduce_group, gb_spad_slice and gb_seq_ctx (with port budgets taken from gb_seq). gb_kexp_lane was stopped unfinished (no result). gb_auto_obuf has no layout after three runs: it stopped at macro placement at 40 % utilization, at pin placement at 20 %, and at 10 % (7f6d867) where detailed placement found no site for 5 buffers on long wires. The 64-row gb_spad_bank_group has no layout after two runs, because at 40 % its 18,442 ports found no slot on the die edge, and at 34 % (7f6d867) detailed placement found no site for 54 buffers on long wires. gb_bconv_mac_group, gb_kmac_group, gb_mdown_group and gb_auto_lanes were not run for lack of machine time.
 - gb_param_store (`SLOTS` = 1) has no layout after three attempts, because its input ports feed the write-data pins of its RAM macros, which miss hold by up to 335 ps before repair for a reason not found. The best figure is -229 ps left after 4,125 hold buffers (de1c067).
 - The paths that leave gb_seq_ctx and return through gb_seq (`alloc_lines` to `alloc_base`, `alloc_req` to `alloc_grant`) are timed in its layout only through port budgets taken from ideal-wire figures, and whole only by `synth-seq` with ideal wires, because a block layout cuts them at its ports.
 - gb_dma_rd has no layout after two runs, because at 40 % utilization its 9,932 ports found no slot on the die edge, and at 16 % global routing ended with 860 overflows near the die edge beside its RAM macros (5036ac2).
