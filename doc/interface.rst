@@ -217,7 +217,8 @@ and ignore writes. Access types are RO (read only), RW (read and write), W1C
      - IDLE_LO, IDLE_HI
      - RO
      - 0
-     - cycles in which the datapath had no work, 64 bits
+     - cycles in which the NTT engine had no transform queued or running,
+       also while a job in flight waits, 64 bits
    * - 0x038
      - JOBS
      - RO
@@ -401,8 +402,10 @@ A command from any other state is ignored. After reset every queue is PAUSED.
 
 A doorbell during a drain is kept. The drain still stops at the target it
 latched, and the descriptors above the target wait for RUN. A doorbell during
-an abort is kept as well. Nothing is fetched while the queue is ABORTING, and
-the new descriptors wait for RUN after the abort has ended in PAUSED.
+an abort is kept as well. While the queue is ABORTING, at most one
+descriptor fetch of it, requested before the abort took effect, can still
+appear on the port, and its response is discarded. The new descriptors wait
+for RUN after the abort has ended in PAUSED.
 
 During an abort, a job whose record was already determined (its write-back
 had completed) keeps its own status. A job that finishes in the same cycle as
@@ -422,9 +425,15 @@ written. Other queues are not affected.
 An abort stops the issue of the queue's work at once. The ABORTED records
 become ready when the commands already issued for those jobs have finished
 (each unit command is bounded by one limb of work) and every burst that the
-jobs had outstanding has returned its last response. The abort therefore
-takes at most a few limb times plus the memory latency, and never waits for
-a job to run to its end.
+jobs had outstanding has returned its last response. The longest unit
+command is the expansion of one key-a limb on one SHAKE128 lane, and a
+command offered before the abort can still start when a lane frees, so the
+abort takes at most two such expansions one after the other, plus the return
+of the reads in flight and the record write. One expansion takes about 0.72N
+cycles for primes near 2^36 and about 1.45N cycles for primes just above
+2^35, because of rejection sampling, so with a memory latency of T cycles an
+abort ends within about 3N + 2T + 512 cycles. It never waits for a job to
+run to its end.
 
 A read error on a descriptor fetch writes a DESC_ERROR record for that index,
 sets FETCH_ERROR and pauses the queue, and sets the STOPPED cause. A
@@ -550,7 +559,8 @@ reserved: write zero, the block ignores them.
      - destination of (c0', c1')
    * - 383:320
      - STRIDE
-     - ROT: distance between the outputs of successive rotations
+     - ROT: distance between the outputs of successive rotations. Ignored by
+       KS.
    * - 415:384
      - HOST_TAG
      - copied into the record
