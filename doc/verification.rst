@@ -491,10 +491,22 @@ elaboration only, and the default arms of state registers that hold only
 their named states. For a unit below 90 % the run lists its uncovered lines
 and branches by file.
 
+Each row of ``dv/coverage/exclusions.tsv`` excludes one block of lines and
+holds, separated by tabs, the source file, the reason and the text of each
+line of the block in order, without its leading and trailing white space.
+The run finds the block by that text, so the exclusion follows its lines
+when code above them moves, and every line and branch point on the block is
+dropped. The block must stand in its file exactly once: when a line of it
+changes, or the same lines occur twice, ``make coverage`` names the row and
+stops before it reads any data. To check the table alone and see the lines
+each row excludes, run
+``python3 dv/scripts/coverage.py --check-exclusions``.
+
 The coverage step fails CI in any of these cases:
 
 * a unit is below 90 % of its lines or of its branches,
-* a row of ``dv/coverage/exclusions.tsv`` has no reason,
+* a row of ``dv/coverage/exclusions.tsv`` has no reason, or its lines do not
+  occur exactly once in its file,
 * a test plan cover point is not hit by ``make test``,
 * a test fails on its coverage build, or a test wrote no data.
 

@@ -44,18 +44,71 @@ def unit_of(path):
     return "top" if path == "rtl/gb_top.v" else "common"
 
 
-def read_exclusions():
-    """Return {file: set of lines}; a row without a reason raises ValueError."""
-    excluded = collections.defaultdict(set)
+def find_exclusions():
+    """Return the rows of the exclusion table as (table line, file, first line, last line, reason), each
+    block found by the text of its lines, and a message for every row that is malformed or whose
+    lines do not occur exactly once in its file."""
+    rows = []
+    errors = []
+    sources = {}
     for number, line in enumerate(open(EXCLUSIONS), start=1):
         if line.startswith("#") or not line.strip() or line.startswith("file\t"):
             continue
-        fields = line.rstrip("\n").split("\t")
-        if len(fields) != 3 or not fields[2].strip() or not re.fullmatch(r"\d+(-\d+)?", fields[1]):
-            raise ValueError(f"dv/coverage/exclusions.tsv:{number}: expected file, lines and a reason")
-        first, _, last = fields[1].partition("-")
-        excluded[fields[0]].update(range(int(first), int(last or first) + 1))
+        fields = [field.strip() for field in line.rstrip("\n").split("\t")]
+        where = f"dv/coverage/exclusions.tsv:{number}"
+        if len(fields) < 3 or not all(fields):
+            errors.append(f"{where}: expected a file, a reason and the text of each excluded line")
+            continue
+        path, reason, texts = fields[0], fields[1], fields[2:]
+        if re.fullmatch(r"[\d\s,-]+", reason):
+            errors.append(f"{where}: line numbers where the reason belongs; "
+                          "give the reason, then the text of each line")
+            continue
+        if path not in sources:
+            try:
+                with open(os.path.join(ROOT, path)) as handle:
+                    sources[path] = [text.strip() for text in handle.read().split("\n")]
+            except OSError as err:
+                sources[path] = err.strerror
+        source = sources[path]
+        if isinstance(source, str):
+            errors.append(f"{where}: cannot read {path}: {source}")
+            continue
+        size = len(texts)
+        starts = [i + 1 for i in range(len(source) - size + 1) if source[i:i + size] == texts]
+        if len(starts) != 1:
+            found = f"at lines {', '.join(map(str, starts))}" if starts else "nowhere"
+            block = f"the line '{texts[0]}'" if size == 1 else f"the {size} lines from '{texts[0]}'"
+            errors.append(f"{where}: {block} must occur once in {path}, found {found} ({reason})")
+            continue
+        rows.append((number, path, starts[0], starts[0] + size - 1, reason))
+    return rows, errors
+
+
+def read_exclusions():
+    """Return {file: set of lines}; a row that find_exclusions rejects raises ValueError."""
+    rows, errors = find_exclusions()
+    if errors:
+        raise ValueError("\n".join(errors))
+    excluded = collections.defaultdict(set)
+    for _, path, first, last, _ in rows:
+        excluded[path].update(range(first, last + 1))
     return excluded
+
+
+def check_exclusions():
+    """Print where each exclusion lands and every row that does not match its file."""
+    try:
+        rows, errors = find_exclusions()
+    except OSError as err:
+        return fail(f"cannot read the coverage exclusions: {err}")
+    for number, path, first, last, reason in rows:
+        span = f"{first}-{last}" if last > first else str(first)
+        print(f"dv/coverage/exclusions.tsv:{number}: {path}:{span} {reason}")
+    for error in errors:
+        print(error)
+    print(f"{len(rows)} passed, {len(errors)} failed")
+    return 1 if errors else 0
 
 
 def read_long_points():
@@ -226,8 +279,10 @@ def main(tests):
     reuse = os.environ.get("COV_REUSE", "0") not in ("", "0")
     try:
         excluded = read_exclusions()
-    except (OSError, ValueError) as err:
+    except OSError as err:
         return fail(f"cannot read the coverage exclusions: {err}")
+    except ValueError as err:
+        return fail(f"coverage exclusions that do not match their files, so no data is read:\n{err}")
     try:
         long_only = read_long_points()
     except (OSError, ValueError) as err:
@@ -411,4 +466,6 @@ def main(tests):
 if __name__ == "__main__":
     if sys.argv[1:2] == ["build-lock"]:
         sys.exit(build_locked(sys.argv[2:]))
+    if sys.argv[1:] == ["--check-exclusions"]:
+        sys.exit(check_exclusions())
     sys.exit(main(sys.argv[1:]))

@@ -99,7 +99,8 @@ COVERAGE=1`, where every test runs on a build with line and user coverage
 and each top-level model is built once and shared by the entries of its
 build, then `make coverage COV_REUSE=1`, which merges that data without
 building again, and then `make mutants`. The test step fails when a test fails, and the coverage step fails when a
-unit is below 90 % of lines or branches, an exclusion has no reason, a test
+unit is below 90 % of lines or branches, an exclusion has no reason or its
+lines do not occur exactly once in its file, a test
 writes no data, or `make test` misses a point of the test plan. A point
 listed in `dv/coverage/long_points.tsv` with its long target and reason
 would be exempt, and that list is empty. A step that ends without its
