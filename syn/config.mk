@@ -95,6 +95,17 @@ export ADDER_MAP_FILE =
 # so that the routed slack stays positive. Units are picoseconds.
 export HOLD_SLACK_MARGIN = 30
 
+# Hold repair stops at a buffer count of 20 % of the instances. gb_dma_ct, at 12 %
+# utilization, clocks its read data registers at the die edge up to 90 ps after the
+# port reference register, so each of its 1,269 input endpoints needs about two hold
+# buffers to reach the margin; its die has room for 40 %.
+GB_HOLD_BUFFER_PERCENT_gb_dma_ct = 40
+export GB_HOLD_BUFFER_PERCENT = $(GB_HOLD_BUFFER_PERCENT_$(GB_UNIT))
+ifneq ($(GB_HOLD_BUFFER_PERCENT),)
+export PRE_CTS_TCL = $(GB_ROOT)/syn/hold_budget.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GB_ROOT)/syn/hold_budget.tcl
+endif
+
 # Slow corner for synthesis and repair, both corners for sign-off
 export CORNER = WC
 export CORNERS = WC BC
