@@ -422,10 +422,13 @@ record. A full status ring holds the ABORTED
 records back like any other record, and the abort completes when they are
 written. Other queues are not affected.
 
-An abort stops the issue of the queue's work at once. The ABORTED records
-become ready when the commands already issued for those jobs have finished
-(each unit command is bounded by one limb of work) and every burst that the
-jobs had outstanding has returned its last response. The longest unit
+An abort stops the issue of the queue's work at once. A cancelled load
+stops its image read: no image burst appears on m_ct later than four cycles
+after BVALID of the ABORT write rises, and a burst already presented then
+completes under the AXI rules. The ABORTED records become ready when the
+commands already issued for those jobs have finished (each unit command is
+bounded by one limb of work) and every burst that the jobs and the load had
+outstanding has returned its last response. The longest unit
 command is the expansion of one key-a limb on one SHAKE128 lane, and a
 command offered before the abort can still start when a lane frees, so the
 abort takes at most two such expansions one after the other, plus the return
