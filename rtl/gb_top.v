@@ -221,6 +221,8 @@ module gb_top #(
   wire                                   img_req_valid;
   wire                                   img_req_ready;
   wire [             `GB_AXI_ADDR_W-1:0] img_req_addr;
+  wire                                   img_cancel;
+  wire                                   img_busy;
   wire                                   img_beat_valid;
   wire [             `GB_AXI_DATA_W-1:0] img_beat_data;
   wire                                   img_beat_last;
@@ -364,6 +366,8 @@ module gb_top #(
       .img_req_valid(img_req_valid),
       .img_req_ready(img_req_ready),
       .img_req_addr(img_req_addr),
+      .img_cancel(img_cancel),
+      .img_busy(img_busy),
       .img_beat_valid(img_beat_valid),
       .img_beat_data(img_beat_data),
       .img_beat_last(img_beat_last),
@@ -608,6 +612,8 @@ module gb_top #(
       .img_req_valid(img_req_valid),
       .img_req_ready(img_req_ready),
       .img_req_addr(img_req_addr),
+      .img_cancel(img_cancel),
+      .img_busy(img_busy),
       .img_beat_valid(img_beat_valid),
       .img_beat_data(img_beat_data),
       .img_beat_last(img_beat_last),

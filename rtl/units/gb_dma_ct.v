@@ -39,6 +39,8 @@ module gb_dma_ct #(
     input  wire                      img_req_valid,
     output wire                      img_req_ready,
     input  wire [`GB_AXI_ADDR_W-1:0] img_req_addr,
+    input  wire                      img_cancel,
+    output wire                      img_busy,
     output wire                      img_beat_valid,
     output wire [        BEAT_W-1:0] img_beat_data,
     output wire                      img_beat_last,
@@ -93,6 +95,7 @@ module gb_dma_ct #(
   localparam integer IMG_BEAT_W = 10;
   localparam [IMG_BURST_W-1:0] IMG_BURSTS_ALL = IMG_BURSTS[IMG_BURST_W-1:0];
   localparam [IMG_BEAT_W-1:0] IMG_LAST_BEAT = `GB_IMG_BEATS - 1;
+  localparam integer IMG_OUT_W = 6;
   localparam integer OUT_W = 6;
   localparam [OUT_W-1:0] OUT_LIMIT = `GB_AXI_OUTSTANDING;
   localparam [`GB_AXI_ADDR_W-1:0] BURST_STEP = 64'd1024;
@@ -107,6 +110,11 @@ module gb_dma_ct #(
   reg  [   IMG_BURST_W-1:0] img_left_reg;
   reg  [`GB_AXI_ADDR_W-1:0] img_addr_reg;
   reg  [    IMG_BEAT_W-1:0] img_beat_reg;
+  reg  [     IMG_OUT_W-1:0] img_out_reg;
+  reg                       img_drop_reg;
+  wire                      img_start;
+  wire                      img_issue;
+  wire                      img_return;
   wire                      img_pending;
 
   wire [               2:0] ar_grant;
@@ -120,6 +128,7 @@ module gb_dma_ct #(
 
   reg                       r_valid_reg;
   reg  [  `GB_AXI_ID_W-1:0] r_id_reg;
+  reg                       r_last_reg;
   reg  [        BEAT_W-1:0] r_data_reg;
   reg  [               1:0] r_resp_reg;
   wire                      r_desc;
@@ -242,33 +251,54 @@ module gb_dma_ct #(
   end
 
   // Parameter image read
+  // A request offered in the cycle of a cancel is not started.
+  assign img_start  = img_req_valid && img_req_ready && !img_cancel;
+  assign img_issue  = ar_load && ar_grant[2];
+  assign img_return = r_image && r_last_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       img_busy_reg <= 1'b0;
       img_left_reg <= {IMG_BURST_W{1'b0}};
       img_beat_reg <= {IMG_BEAT_W{1'b0}};
+      img_out_reg  <= {IMG_OUT_W{1'b0}};
+      img_drop_reg <= 1'b0;
     end else begin
-      if (img_req_valid && img_req_ready) begin
+      if (img_start) begin
         img_busy_reg <= 1'b1;
         img_left_reg <= IMG_BURSTS_ALL;
+        img_beat_reg <= {IMG_BEAT_W{1'b0}};
+        img_drop_reg <= 1'b0;
       end else begin
-        if (ar_load && ar_grant[2]) begin
+        // Stop the issue at a cancel and drop the beats still to come
+        if (img_cancel && img_busy_reg) begin
+          img_left_reg <= {IMG_BURST_W{1'b0}};
+          img_drop_reg <= 1'b1;
+        end else if (img_issue) begin
           img_left_reg <= img_left_reg - 1'b1;
         end
+        if (r_image) begin
+          img_beat_reg <= (img_beat_reg == IMG_LAST_BEAT) ? {IMG_BEAT_W{1'b0}} : img_beat_reg + 1'b1;
+        end
+        // End a whole read at its last beat, a cancelled one once no burst is left or outstanding
         if (r_image && (img_beat_reg == IMG_LAST_BEAT)) begin
           img_busy_reg <= 1'b0;
         end
+        if (img_drop_reg && (img_left_reg == {IMG_BURST_W{1'b0}}) &&
+            (img_out_reg == {IMG_OUT_W{1'b0}})) begin
+          img_busy_reg <= 1'b0;
+        end
       end
-      if (r_image) begin
-        img_beat_reg <= (img_beat_reg == IMG_LAST_BEAT) ? {IMG_BEAT_W{1'b0}} : img_beat_reg + 1'b1;
-      end
+      // Count the image bursts issued and not yet returned
+      img_out_reg <= img_out_reg + {{(IMG_OUT_W - 1) {1'b0}}, img_issue} -
+          {{(IMG_OUT_W - 1) {1'b0}}, img_return};
     end
   end
 
   always @(posedge clk) begin
-    if (img_req_valid && img_req_ready) begin
+    if (img_start) begin
       img_addr_reg <= img_req_addr;
-    end else if (ar_load && ar_grant[2]) begin
+    end else if (img_issue) begin
       img_addr_reg <= img_addr_reg + BURST_STEP;
     end
   end
@@ -287,6 +317,7 @@ module gb_dma_ct #(
   always @(posedge clk) begin
     if (r_fire) begin
       r_id_reg   <= m_ct_rid;
+      r_last_reg <= m_ct_rlast;
       r_data_reg <= m_ct_rdata;
       r_resp_reg <= m_ct_rresp;
     end
@@ -300,10 +331,11 @@ module gb_dma_ct #(
   assign desc_rsp_valid = rst_n && r_desc;
   assign desc_rsp_data  = r_data_reg;
   assign desc_rsp_resp  = r_resp_reg;
-  assign img_beat_valid = rst_n && r_image;
+  assign img_beat_valid = rst_n && r_image && !img_drop_reg;
   assign img_beat_data  = r_data_reg;
   assign img_beat_resp  = r_resp_reg;
   assign img_beat_last  = (img_beat_reg == IMG_LAST_BEAT);
+  assign img_busy       = img_busy_reg;
 
   // Status record write
   always @(posedge clk) begin

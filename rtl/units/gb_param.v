@@ -22,6 +22,8 @@ module gb_param (
     output wire                        img_req_valid,
     input  wire                        img_req_ready,
     output wire [                63:0] img_req_addr,
+    output wire                        img_cancel,
+    input  wire                        img_busy,
     input  wire                        img_beat_valid,
     input  wire [               511:0] img_beat_data,
     input  wire                        img_beat_last,
@@ -167,6 +169,7 @@ module gb_param (
       .img_req_valid(img_req_valid),
       .img_req_ready(img_req_ready),
       .img_req_addr(img_req_addr),
+      .img_busy(img_busy),
       .img_beat_valid(img_beat_valid),
       .img_beat_data(img_beat_data),
       .img_beat_last(img_beat_last),
@@ -244,6 +247,9 @@ module gb_param (
       .fin_valid(check_done),
       .fin_code(check_code)
   );
+
+  // Stop the image read of a cancelled load
+  assign img_cancel = cancel;
 
   // Report the first failure in order: read, CRC, legality
   always @(*) begin

@@ -60,8 +60,9 @@ module gb_param_ctrl #(
   reg [QUEUES-1:0] abort_hit_reg;
   reg [QUEUES-1:0] cancel_reg;
 
-  // Running load
+  // Running load, and a cancelled one whose loader has not yet stopped
   reg busy_reg;
+  reg drain_reg;
   reg [QUEUE_W-1:0] run_queue_reg;
   reg [SLOT_W-1:0] run_slot_reg;
   reg run_image_reg;
@@ -83,6 +84,7 @@ module gb_param_ctrl #(
   assign cancel_valid = run_cancel;
 
   // Pick the cancelled load to report next
+  // A cancelled running load waits until its image read and checks have stopped.
   reg                   report_found;
   reg     [QUEUE_W-1:0] report_queue;
   integer               ci;
@@ -90,7 +92,7 @@ module gb_param_ctrl #(
     report_found = 1'b0;
     report_queue = {QUEUE_W{1'b0}};
     for (ci = QUEUES - 1; ci >= 0; ci = ci - 1) begin
-      if (cancel_reg[ci]) begin
+      if (cancel_reg[ci] && !(drain_reg && (run_queue_reg == ci[QUEUE_W-1:0]))) begin
         report_found = 1'b1;
         report_queue = ci[QUEUE_W-1:0];
       end
@@ -141,6 +143,7 @@ module gb_param_ctrl #(
       abort_hit_reg <= {QUEUES{1'b0}};
       cancel_reg <= {QUEUES{1'b0}};
       busy_reg <= 1'b0;
+      drain_reg <= 1'b0;
       run_queue_reg <= {QUEUE_W{1'b0}};
       run_slot_reg <= {SLOT_W{1'b0}};
       run_image_reg <= 1'b0;
@@ -169,6 +172,10 @@ module gb_param_ctrl #(
         cancel_reg[report_queue] <= 1'b0;
       end
       if (run_cancel) busy_reg <= 1'b0;
+
+      // Wait for the loader and checker to go idle in a cycle after the cancel
+      if (run_cancel) drain_reg <= 1'b1;
+      else if (start_ready) drain_reg <= 1'b0;
 
       if (start_valid) begin
         busy_reg <= 1'b1;

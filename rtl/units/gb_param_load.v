@@ -21,6 +21,7 @@ module gb_param_load #(
     input  wire [    511:0] img_beat_data,
     input  wire             img_beat_last,
     input  wire [      1:0] img_beat_resp,
+    input  wire             img_busy,
     // Image writes
     output reg              wr_prime,
     output reg              wr_seed,
@@ -129,17 +130,22 @@ module gb_param_load #(
           end
         end
         StRequest: begin
-          if (img_req_ready) state_reg <= StReceive;
+          // The image client drops a request taken in the cycle of a cancel.
+          if (cancel) state_reg <= StIdle;
+          else if (img_req_ready) state_reg <= StReceive;
         end
         default: begin
-          // A cancelled load still takes every beat of its read, so that the
-          // image client is free for the next load, but keeps none of them.
           if (img_beat_valid) begin
             beat_valid_reg <= !(cancel || drop_reg);
             beat_index_reg <= count_reg;
             beat_resp_reg <= img_beat_resp;
             count_reg <= count_reg + 1'b1;
-            if (count_reg == LastBeat) state_reg <= StIdle;
+          end
+          // End a cancelled read when the image client has stopped it
+          if (cancel || drop_reg) begin
+            if (!img_busy) state_reg <= StIdle;
+          end else if (img_beat_valid && (count_reg == LastBeat)) begin
+            state_reg <= StIdle;
           end
         end
       endcase
