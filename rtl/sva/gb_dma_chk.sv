@@ -30,8 +30,17 @@ module gb_dma_chk #(
     input logic                      img_req_valid,
     input logic                      img_req_ready,
     input logic [`GB_AXI_ADDR_W-1:0] img_req_addr,
+    input logic                      img_cancel,
+    input logic                      img_busy,
     input logic                      img_beat_valid,
     input logic                      img_beat_last,
+    input logic                      m_ct_arvalid,
+    input logic                      m_ct_arready,
+    input logic [  `GB_AXI_ID_W-1:0] m_ct_arid,
+    input logic                      m_ct_rvalid,
+    input logic                      m_ct_rready,
+    input logic [  `GB_AXI_ID_W-1:0] m_ct_rid,
+    input logic                      m_ct_rlast,
     input logic                      m_ct_wvalid,
     input logic [`GB_AXI_STRB_W-1:0] m_ct_wstrb,
     input logic [               2:0] rd_beat_valid,
@@ -55,12 +64,21 @@ module gb_dma_chk #(
   localparam integer OPEN_W = 16;
   localparam integer IMG_BEAT_W = 10;
   localparam logic [IMG_BEAT_W-1:0] IMG_LAST_BEAT = IMG_BEAT_W'(`GB_IMG_BEATS - 1);
+  localparam logic [`GB_AXI_ID_W-1:0] ID_IMAGE = `GB_AXI_ID_W'(2);
+  localparam integer IMG_OUT_W = 6;
 
   logic [        OPEN_W-1:0] cmd_open_reg;
   logic                      desc_open_reg;
   logic                      stat_open_reg;
   logic                      img_open_reg;
   logic [    IMG_BEAT_W-1:0] img_beat_reg;
+  logic                      img_cancelled_reg;
+  logic                      img_cancelled_old_reg;
+  logic                      ar_held_reg;
+  logic [     IMG_OUT_W-1:0] img_out_reg;
+  logic                      img_start;
+  logic                      ar_image_new;
+  logic                      img_quiet;
   logic [               4:0] cmd_logn;
   // Only the offset within a 1 KiB block is checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -70,14 +88,25 @@ module gb_dma_chk #(
   assign cmd_logn = cmd_data[`GB_DMC_LOGN];
   assign cmd_addr = cmd_data[`GB_DMC_ADDR];
 
+  // A request offered in the cycle of a cancel is not started
+  assign img_start = img_req_valid && img_req_ready && !img_cancel;
+
+  // An image burst presented on AR for the first time, and no image burst on AR or outstanding
+  assign ar_image_new = m_ct_arvalid && !ar_held_reg && (m_ct_arid == ID_IMAGE);
+  assign img_quiet = (img_out_reg == '0) && !(m_ct_arvalid && (m_ct_arid == ID_IMAGE));
+
   // Track commands and client requests in flight
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cmd_open_reg  <= '0;
+      cmd_open_reg <= '0;
       desc_open_reg <= 1'b0;
       stat_open_reg <= 1'b0;
-      img_open_reg  <= 1'b0;
-      img_beat_reg  <= '0;
+      img_open_reg <= 1'b0;
+      img_beat_reg <= '0;
+      img_cancelled_reg <= 1'b0;
+      img_cancelled_old_reg <= 1'b0;
+      ar_held_reg <= 1'b0;
+      img_out_reg <= '0;
     end else begin
       cmd_open_reg <= cmd_open_reg + OPEN_W'(cmd_valid && cmd_ready) - OPEN_W'(done_valid);
       if (desc_req_valid && desc_req_ready) begin
@@ -90,14 +119,28 @@ module gb_dma_chk #(
       end else if (stat_done_valid) begin
         stat_open_reg <= 1'b0;
       end
-      if (img_req_valid && img_req_ready) begin
+      // A cancelled read passes no further beat
+      if (img_start) begin
         img_open_reg <= 1'b1;
-      end else if (img_beat_valid && img_beat_last) begin
+      end else if ((img_beat_valid && img_beat_last) || img_cancel) begin
         img_open_reg <= 1'b0;
       end
-      if (img_beat_valid) begin
+      if (img_start) begin
+        img_beat_reg <= '0;
+      end else if (img_beat_valid) begin
         img_beat_reg <= img_beat_last ? '0 : img_beat_reg + 1'b1;
       end
+      // Follow a cancel until the next read starts
+      if (img_start) begin
+        img_cancelled_reg <= 1'b0;
+      end else if (img_cancel && img_busy) begin
+        img_cancelled_reg <= 1'b1;
+      end
+      img_cancelled_old_reg <= img_cancelled_reg;
+      // Count the image bursts that were taken on AR and have not returned RLAST
+      ar_held_reg <= m_ct_arvalid && !m_ct_arready;
+      img_out_reg <= img_out_reg + IMG_OUT_W'(m_ct_arvalid && m_ct_arready && (m_ct_arid == ID_IMAGE)) -
+          IMG_OUT_W'(m_ct_rvalid && m_ct_rready && m_ct_rlast && (m_ct_rid == ID_IMAGE));
     end
   end
 
@@ -170,6 +213,33 @@ module gb_dma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !(img_req_valid && img_req_ready) || !img_open_reg);
 
+  img_taken_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !(img_req_valid && img_req_ready) || !img_busy);
+
+  // A request taken in the cycle of a cancel starts no read
+  img_cancel_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (img_req_valid && img_req_ready && img_cancel) |=> !img_busy);
+
+  // A cancel stops the issue of image bursts after its own cycle and the beats after its cycle
+  img_cancel_stops_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) !(img_cancelled_old_reg && ar_image_new));
+
+  img_cancel_drops_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) !(img_cancelled_reg && img_beat_valid));
+
+  // img_busy falls only once every image burst has returned its last beat, and then soon
+  img_busy_ends_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(img_busy) |-> img_quiet);
+
+  img_cancel_ends_soon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (img_cancel && img_busy && img_quiet) ##1 img_quiet |-> ##1 (!img_busy || !img_cancelled_reg));
+
+  img_cancel_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (img_cancelled_reg && img_quiet) |-> ##2 (!img_busy || !img_cancelled_reg));
+
   // Write data carries full strobes
   w_full_strobes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -239,8 +309,17 @@ bind gb_dma gb_dma_chk u_gb_dma_chk (
     .img_req_valid(img_req_valid),
     .img_req_ready(img_req_ready),
     .img_req_addr(img_req_addr),
+    .img_cancel(img_cancel),
+    .img_busy(img_busy),
     .img_beat_valid(img_beat_valid),
     .img_beat_last(img_beat_last),
+    .m_ct_arvalid(m_ct_arvalid),
+    .m_ct_arready(m_ct_arready),
+    .m_ct_arid(m_ct_arid),
+    .m_ct_rvalid(m_ct_rvalid),
+    .m_ct_rready(m_ct_rready),
+    .m_ct_rid(m_ct_rid),
+    .m_ct_rlast(m_ct_rlast),
     .m_ct_wvalid(m_ct_wvalid),
     .m_ct_wstrb(m_ct_wstrb),
     .rd_beat_valid(rd_beat_valid),

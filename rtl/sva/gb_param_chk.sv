@@ -39,7 +39,11 @@ module gb_param_chk #(
     input logic [  SLOT_W-1:0] load_done_slot,
     input logic [`GB_ST_W-1:0] load_done_status,
     input logic [   GEN_W-1:0] load_done_gen,
-    input logic [SLOTS*64-1:0] slot_state
+    input logic [SLOTS*64-1:0] slot_state,
+    input logic                load_idle,
+    input logic                check_idle,
+    input logic                img_req_valid,
+    input logic                img_busy
 );
 
   function automatic logic [REF_W-1:0] refs(input logic [SLOT_W-1:0] slot, input logic image);
@@ -58,6 +62,8 @@ module gb_param_chk #(
   logic [QUEUES-1:0] hit_old_reg;
   logic [QUEUES-1:0] committed_reg;
   logic [       2:0] hit_age_reg                                                 [QUEUES];
+  logic [QUEUES-1:0] run_cancelled_reg;
+  logic [QUEUES-1:0] drain_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,11 +71,20 @@ module gb_param_chk #(
       hit_reg <= '0;
       hit_old_reg <= '0;
       committed_reg <= '0;
+      run_cancelled_reg <= '0;
+      drain_reg <= '0;
       for (int q = 0; q < QUEUES; q++) hit_age_reg[q] <= '0;
     end else begin
       hit_old_reg <= hit_reg;
+      // Age an abort, except while its cancelled running load waits for the loader to stop
       for (int q = 0; q < QUEUES; q++) begin
-        if (hit_reg[q]) hit_age_reg[q] <= hit_age_reg[q] + 1'b1;
+        if (hit_reg[q] && !drain_reg[q]) hit_age_reg[q] <= hit_age_reg[q] + 1'b1;
+      end
+      // Follow a cancelled running load until the loader and checker are idle and its read has ended
+      if (load_idle && check_idle && !img_busy) drain_reg <= '0;
+      if (cancel_valid) begin
+        run_cancelled_reg[run_queue_reg] <= 1'b1;
+        drain_reg[run_queue_reg] <= 1'b1;
       end
       if (commit) committed_reg[run_queue_reg] <= 1'b1;
       if (load_done_valid) begin
@@ -77,6 +92,7 @@ module gb_param_chk #(
         hit_reg[load_done_queue] <= 1'b0;
         hit_old_reg[load_done_queue] <= 1'b0;
         committed_reg[load_done_queue] <= 1'b0;
+        run_cancelled_reg[load_done_queue] <= 1'b0;
         hit_age_reg[load_done_queue] <= '0;
       end
       if (abort_valid && ((open_reg[abort_queue]
@@ -143,7 +159,8 @@ module gb_param_chk #(
   a_running_open :
   assert property (@(posedge clk) disable iff (!rst_n) !busy_reg || open_reg[run_queue_reg]);
 
-  // Report an aborted load within four cycles, ABORTED only after an abort
+  // Report an aborted load within four cycles, not counting the wait for a cancelled
+  // running load to stop, and ABORTED only after an abort
   for (genvar gq = 0; gq < QUEUES; gq++) begin : g_abort
     a_abort_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) hit_age_reg[gq] < 3'd4);
@@ -171,6 +188,27 @@ module gb_param_chk #(
   // Leave the loader idle after a cancel until the next start
   a_cancel_frees :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |=> !busy_reg);
+
+  // Withdraw the image request at a cancel
+  a_cancel_withdraws :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |=> !img_req_valid);
+
+  // Keep the loader busy while its image read is in progress
+  a_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !img_busy || !load_idle);
+
+  // Report a cancelled running load only after the loader and checker have stopped and its read has ended
+  a_aborted_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_done_valid && (load_done_status == `GB_ST_ABORTED) && run_cancelled_reg[load_done_queue])
+      || !drain_reg[load_done_queue]);
+
+  // Cancel a load during its image read and in the cycle of its request
+  c_cancel_reading :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_valid && img_busy);
+
+  c_cancel_request :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_valid && img_req_valid);
 
   // Keep the active image and generation of an aborted load's slot
   logic [SLOTS-1:0] past_valid_reg;
@@ -227,14 +265,7 @@ module gb_param_chk #(
 
 endmodule
 
-bind gb_param_ctrl gb_param_chk #(
-    .QUEUES (QUEUES),
-    .QUEUE_W(QUEUE_W),
-    .SLOTS  (SLOTS),
-    .SLOT_W (SLOT_W),
-    .REF_W  (REF_W),
-    .GEN_W  (GEN_W)
-) u_gb_param_chk (
+bind gb_param gb_param_chk u_gb_param_chk (
     .clk(clk),
     .rst_n(rst_n),
     .load_valid(load_valid),
@@ -243,18 +274,18 @@ bind gb_param_ctrl gb_param_chk #(
     .abort_valid(abort_valid),
     .abort_queue(abort_queue),
     .start_valid(start_valid),
-    .start_ready(start_ready),
+    .start_ready(u_ctrl.start_ready),
     .start_queue(start_queue),
-    .busy_reg(busy_reg),
-    .cancel_valid(cancel_valid),
+    .busy_reg(u_ctrl.busy_reg),
+    .cancel_valid(cancel),
     .fin_valid(fin_valid),
     .fin_status(fin_status),
-    .run_queue_reg(run_queue_reg),
-    .run_slot_reg(run_slot_reg),
-    .run_image_reg(run_image_reg),
-    .pend_valid_reg(pend_valid_reg),
-    .valid_reg(valid_reg),
-    .active_reg(active_reg),
+    .run_queue_reg(u_ctrl.run_queue_reg),
+    .run_slot_reg(u_ctrl.run_slot_reg),
+    .run_image_reg(u_ctrl.run_image_reg),
+    .pend_valid_reg(u_ctrl.pend_valid_reg),
+    .valid_reg(u_ctrl.valid_reg),
+    .active_reg(u_ctrl.active_reg),
     .acq_valid(acq_valid),
     .acq_slot(acq_slot),
     .rel_valid(rel_valid),
@@ -265,5 +296,9 @@ bind gb_param_ctrl gb_param_chk #(
     .load_done_slot(load_done_slot),
     .load_done_status(load_done_status),
     .load_done_gen(load_done_gen),
-    .slot_state(slot_state)
+    .slot_state(slot_state),
+    .load_idle(load_idle),
+    .check_idle(check_idle),
+    .img_req_valid(img_req_valid),
+    .img_busy(img_busy)
 );

@@ -10,6 +10,7 @@ module gb_param_ctrl_fv (
     input logic                abort_valid,
     input logic                abort_queue,
     input logic                drain_end,
+    input logic                run_idle,
     input logic                fin_valid,
     input logic [`GB_ST_W-1:0] fin_status,
     input logic [        31:0] fin_detail,
@@ -98,10 +99,11 @@ module gb_param_ctrl_fv (
       .slot_state(slot_state)
   );
 
-  // Loader: runs one load, finishes only while running, drains after a cancel
+  // Loader: runs one load, finishes only while running, drains after a cancel. While it runs it
+  // may look idle for a cycle, as between the read and the checks.
   logic loader_run_reg;
   logic loader_drain_reg;
-  assign start_ready = !loader_run_reg && !loader_drain_reg;
+  assign start_ready = loader_run_reg ? run_idle : !loader_drain_reg;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       loader_run_reg   <= 1'b0;
@@ -139,6 +141,10 @@ module gb_param_ctrl_fv (
   logic              run_queue_reg;
   logic              run_slot_reg;
   logic              run_image_reg;
+
+  // Cancelled running loads, and those whose loader has not been seen idle since the cancel
+  logic [Queues-1:0] run_cancelled_reg;
+  logic [Queues-1:0] stop_wait_reg;
 
   // Slot state fields
   logic [ Slots-1:0] slot_valid;
@@ -206,12 +212,20 @@ module gb_param_ctrl_fv (
       run_queue_reg <= 1'b0;
       run_slot_reg  <= 1'b0;
       run_image_reg <= 1'b0;
+      run_cancelled_reg <= '0;
+      stop_wait_reg <= '0;
     end else begin
       fin_seen_reg  <= fin_valid;
       fin_queue_reg <= run_queue_reg;
+      // Age an abort, except while its cancelled running load waits for the loader
       for (int q = 0; q < Queues; q++) begin
         hit_old_reg[q] <= hit_reg[q];
-        if (hit_reg[q]) hit_age_reg[q] <= hit_age_reg[q] + 1'b1;
+        if (hit_reg[q] && !stop_wait_reg[q]) hit_age_reg[q] <= hit_age_reg[q] + 1'b1;
+      end
+      if (start_ready) stop_wait_reg <= '0;
+      if (cancel_valid) begin
+        run_cancelled_reg[run_queue_reg] <= 1'b1;
+        stop_wait_reg[run_queue_reg] <= 1'b1;
       end
       if (fin_valid && (fin_status == `GB_ST_OK)) committed_reg[run_queue_reg] <= 1'b1;
 
@@ -221,6 +235,7 @@ module gb_param_ctrl_fv (
         hit_old_reg[load_done_queue] <= 1'b0;
         hit_age_reg[load_done_queue] <= '0;
         committed_reg[load_done_queue] <= 1'b0;
+        run_cancelled_reg[load_done_queue] <= 1'b0;
       end
 
       // An abort hits the queue's load unless that load finishes in the same cycle
@@ -306,6 +321,9 @@ module gb_param_ctrl_fv (
       end
       if (load_done_valid && (load_done_status == `GB_ST_ABORTED)) begin
         a_aborted_hit : assert (hit_reg[load_done_queue]);
+        // Report a cancelled running load only after its loader was idle in a cycle after the cancel
+        if (run_cancelled_reg[load_done_queue])
+          a_aborted_after_stop : assert (!stop_wait_reg[load_done_queue]);
         a_aborted_uncommitted : assert (!committed_reg[load_done_queue]);
         a_aborted_gen : assert (load_done_gen == slot_gen[load_done_slot]);
       end
