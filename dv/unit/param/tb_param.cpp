@@ -20,6 +20,7 @@
 namespace {
 
 constexpr int kBeats = 520;
+constexpr int kBurstBeats = 16, kBursts = (kBeats + kBurstBeats - 1) / kBurstBeats, kOutstanding = 32;
 constexpr uint8_t kStOk = 0x00, kStAborted = 0x01, kStCrc = 0x0C, kStIllegal = 0x0D, kStRead = 0x0E;
 constexpr int kPrdQ = 0, kPrdKeydir = 9;
 constexpr int kLatency = 2;
@@ -113,6 +114,7 @@ class Bench {
     m->bconv_prd_req_valid = 0;
     m->img_beat_valid = 0;
     m->img_req_ready = 0;
+    m->img_busy = 0;
     m->eval();
   }
 
@@ -133,13 +135,37 @@ class Bench {
   std::map<uint64_t, std::string> memory;
   std::set<int> error_beats;
 
-  // Image client model
+  // Image client model, as the DMA chapter describes it: bursts of 16 beats, at most 32 of
+  // them outstanding, each returning after a latency. A cancel stops the issue, drops the beats
+  // still to come and ends img_busy 2 cycles after the last beat of its bursts, and no sooner
+  // than 2 cycles after the cancel.
+  struct Burst {
+    uint64_t ready;
+    int beats;
+  };
   bool img_busy = false;
+  bool img_drop = false;
+  int img_left = 0;
   int img_beat = 0;
+  std::deque<Burst> img_bursts;
+  bool beat_now = false;
   uint64_t img_addr = 0;
   uint64_t img_requests = 0;
+  uint64_t img_taken_cycle = 0;
+  uint64_t img_last_beat_cycle = 0;
+  uint64_t img_cancel_cycle = 0;
+  uint64_t img_fall_cycle = 0;
+  int img_cancel_outstanding = 0;
+  uint64_t img_cancels = 0;
+  uint64_t dropped_requests = 0;
   int beat_gap_percent = 20;
+  int latency_min = 4, latency_max = 24;
+  int force_ready = -1;
   bool steady = false;
+
+  // Queue of a cancelled read still draining, and the one whose ABORTED record may come
+  int drain_queue = -1;
+  bool drain_open = false;
 
   // Queue aborts, by cycle
   std::map<uint64_t, int> aborts;
@@ -201,6 +227,12 @@ class Bench {
     m->rst_n = 1;
     slots = {};
     img_busy = false;
+    img_drop = false;
+    img_left = 0;
+    img_bursts.clear();
+    drain_queue = -1;
+    drain_open = false;
+    force_ready = -1;
     load_queue.clear();
     acqs.clear();
     releases.clear();
@@ -227,14 +259,23 @@ class Bench {
       m->load_slot = load_queue.front().slot;
       m->load_addr = load_queue.front().addr | rand(4096);
     }
-    // Image client
-    m->img_req_ready = run && !img_busy && (steady || chance(60));
-    m->img_beat_valid = run && img_busy && (steady || !chance(beat_gap_percent));
+    // Image client: issue a burst, then return a beat of the oldest burst once its latency is over
+    m->img_busy = img_busy;
+    m->img_req_ready = run && !img_busy && (force_ready < 0 ? (steady || chance(60)) : force_ready == 1);
+    if (run && img_busy && img_left > 0 && int(img_bursts.size()) < kOutstanding && (steady || chance(70))) {
+      int beats = img_left == 1 ? kBeats - (kBursts - 1) * kBurstBeats : kBurstBeats;
+      uint64_t latency = uint64_t(latency_min) + (steady ? 0 : rand(uint32_t(latency_max - latency_min + 1)));
+      img_bursts.push_back({cycle + latency, beats});
+      --img_left;
+    }
+    beat_now = run && img_busy && !img_bursts.empty() && img_bursts.front().ready <= cycle &&
+               (steady || !chance(beat_gap_percent));
+    m->img_beat_valid = beat_now && !img_drop;
     // Queue abort
     auto abort = aborts.find(cycle);
     m->abort_valid = run && abort != aborts.end();
     m->abort_queue = abort != aborts.end() ? abort->second : 0;
-    if (m->img_beat_valid) {
+    if (beat_now) {
       auto it = memory.find(img_addr);
       const Line& line = man.data[it == memory.end() ? std::string("base_ok") : it->second][img_beat];
       for (int w = 0; w < 16; ++w) {
@@ -299,16 +340,47 @@ class Bench {
       load_queue.pop_front();
       load_target[r.queue] = {r.slot, memory[r.addr]};
     }
-    // Image reads
-    if (m->img_req_valid && m->img_req_ready) {
+    // Image reads: a request offered in the cycle of a cancel is not started
+    if (m->img_req_valid && m->img_req_ready && m->img_cancel) ++dropped_requests;
+    if (m->img_req_valid && m->img_req_ready && !m->img_cancel) {
       check(!img_busy, "one image read at a time");
+      check(img_bursts.empty(), "no burst left of an earlier read", img_bursts.size(), 0);
       img_busy = true;
+      img_drop = false;
+      img_left = kBursts;
       img_beat = 0;
       img_addr = m->img_req_addr;
+      img_taken_cycle = cycle;
       check((img_addr & 0xFFF) == 0, "image address aligned", img_addr);
       ++img_requests;
     }
-    if (m->img_beat_valid && ++img_beat == kBeats) img_busy = false;
+    if (beat_now) {
+      img_last_beat_cycle = cycle;
+      if (--img_bursts.front().beats == 0) img_bursts.pop_front();
+      if (++img_beat == kBeats && !img_drop) {
+        img_busy = false;
+        img_fall_cycle = cycle + 1;
+      }
+    }
+    // A cancel comes only in the cycle after an abort, and stops the read in progress
+    if (m->img_cancel) {
+      ++img_cancels;
+      check(aborts.count(cycle - 1) != 0, "cancel only in the cycle after an abort");
+      if (img_busy && !img_drop) {
+        img_drop = true;
+        img_left = 0;
+        img_cancel_cycle = cycle;
+        img_cancel_outstanding = int(img_bursts.size());
+        drain_queue = aborts.count(cycle - 1) ? aborts[cycle - 1] : -1;
+        drain_open = true;
+      }
+    }
+    if (img_busy && img_drop && img_left == 0 && img_bursts.empty() &&
+        cycle + 1 >= std::max(img_last_beat_cycle, img_cancel_cycle) + 2) {
+      img_busy = false;
+      img_fall_cycle = cycle + 1;
+      drain_open = false;
+    }
     // Load completions against the reference slots
     if (m->load_done_valid) {
       Done d{cycle, m->load_done_queue, m->load_done_slot, uint8_t(m->load_done_status), m->load_done_detail,
@@ -316,6 +388,13 @@ class Bench {
       dones.push_back(d);
       auto target = load_target[d.queue];
       check(d.slot == target.first, "done slot", d.slot, target.first);
+      // The record of a cancelled read waits until the image client has stopped it
+      if (d.queue == drain_queue) {
+        check(d.status == kStAborted, "cancelled read reports ABORTED", d.status, kStAborted);
+        check(!drain_open && d.cycle > img_fall_cycle, "ABORTED record after img_busy fell", d.cycle,
+              img_fall_cycle);
+        drain_queue = -1;
+      }
       SlotRef& s = slots[d.slot];
       if (d.status == kStOk) {
         s.valid = true;
@@ -419,6 +498,19 @@ class Bench {
   }
 
   uint64_t slot_state(int s) { return (uint64_t(m->slot_state[2 * s + 1]) << 32) | m->slot_state[2 * s]; }
+
+  // Slot state without the running and parked flags: valid, active, references and generation
+  std::array<uint64_t, 8> kept_state() {
+    std::array<uint64_t, 8> k{};
+    for (int s = 0; s < 8; ++s) k[s] = slot_state(s) & ~uint64_t(0xC);
+    return k;
+  }
+
+  // Run until a queue has its record
+  bool wait_record(int queue, size_t from, int budget) {
+    for (int i = 0; i < budget && dones_of(queue, from) == 0; ++i) tick();
+    return dones_of(queue, from) != 0;
+  }
 };
 
 void test_legal(Bench& b) {
@@ -665,25 +757,185 @@ void test_abort_running(Bench& b) {
       b.idle(beat - kBeats);
     }
     b.check((b.slot_state(5) & 4) != 0, "load running at the abort", b.slot_state(5));
-    b.aborts[b.cycle] = 1;
-    b.idle(8);
+    uint64_t abort_cycle = b.cycle;
+    b.aborts[abort_cycle] = 1;
+    // The record waits for the end of a cancelled read, or for the checks to stop
+    b.wait_record(1, first, 4000);
     b.check(b.dones_of(1, first) == 1, "one record for the aborted load", b.dones_of(1, first), 1);
+    bool drained = b.img_cancel_cycle == abort_cycle + 1;
     if (b.dones.size() > first) {
       const Done& d = b.dones.back();
       b.check(d.status == kStAborted && d.gen == gen, "running load reports ABORTED at beat " + std::to_string(beat),
               (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
+      if (drained) {
+        b.check(d.cycle == b.img_fall_cycle + 3, "record three cycles after img_busy falls", d.cycle - b.img_fall_cycle,
+                3);
+      } else {
+        b.check(d.cycle <= abort_cycle + 16, "record soon after an abort outside the read", d.cycle - abort_cycle, 16);
+      }
     }
+    b.check(beat < 0 || b.img_requests == requests + 1, "aborted load's read taken before the abort",
+            b.img_requests - requests, 1);
+    b.check(beat < 0 || beat >= kBeats - 1 || drained, "abort during the read cancels it");
     b.check((b.slot_state(5) & 0xC) == 0, "slot free after the abort", b.slot_state(5));
-    // Another queue's load to the same slot follows the drain of the old read
+    uint64_t aborted_reads = b.img_requests - requests;
+    // Another queue's load to the same slot follows the end of the old read
     b.load(3, 5, "small_b");
     b.check(b.run_loads(1), "next load after the abort");
     b.check(b.dones.back().queue == 3 && b.dones.back().status == kStOk && b.dones.back().gen == gen + 1,
             "next load commits", b.dones.back().gen, gen + 1);
-    b.check(b.img_requests == requests + 2, "aborted read drained, one more read", b.img_requests - requests, 2);
+    b.check(b.img_requests == requests + aborted_reads + 1, "aborted load reads no more, one more read",
+            b.img_requests - requests - aborted_reads, 1);
     b.check(b.dones_of(1, first) == 1, "aborted load never commits", b.dones_of(1, first), 1);
     b.read_constants(5, b.slots[5].active, "small_b", 80);
     b.read_constants(5, active, name, 40);
     b.check(b.drain_reads(), "new and previous images readable");
+  }
+}
+
+// Abort a running load in the cycle after its request is first offered, with the request
+// taken in the cancel cycle or left waiting, and check that no read starts
+void test_cancel_request(Bench& b) {
+  std::printf("load cancelled in the cycle of its image request\n");
+  b.reset();
+  b.load(0, 2, "small_a");
+  b.check(b.run_loads(1), "first load");
+  for (int ready : {1, 0, 1}) {
+    size_t first = b.dones.size();
+    uint64_t requests = b.img_requests, dropped = b.dropped_requests, cancels = b.img_cancels;
+    uint32_t gen = b.slots[2].gen;
+    auto kept = b.kept_state();
+    b.force_ready = 0;
+    b.load(1, 2, "mid");
+    int guard = 0;
+    while (!b.m->img_req_valid && guard++ < 100) b.tick();
+    b.idle(int(b.rand(3)));
+    uint64_t abort_cycle = b.cycle;
+    b.aborts[abort_cycle] = 1;
+    b.tick();
+    // Offer ready in the cancel cycle, then hold it low to catch a request that stays
+    b.force_ready = ready;
+    b.check(b.m->img_req_valid && b.m->img_cancel, "request offered in the cancel cycle");
+    b.tick();
+    b.force_ready = 0;
+    b.check(!b.m->img_req_valid, "request withdrawn after the cancel");
+    b.check(b.img_cancels == cancels + 1, "one cancel", b.img_cancels - cancels, 1);
+    b.check(b.dropped_requests == dropped + uint64_t(ready), "request taken in the cancel cycle dropped",
+            b.dropped_requests - dropped, uint64_t(ready));
+    b.wait_record(1, first, 100);
+    b.check(b.dones_of(1, first) == 1, "one record for the cancelled load", b.dones_of(1, first), 1);
+    if (b.dones.size() > first) {
+      const Done& d = b.dones.back();
+      b.check(d.status == kStAborted && d.gen == gen, "cancelled load reports ABORTED",
+              (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
+      b.check(d.cycle == abort_cycle + 4, "record four cycles after the abort", d.cycle - abort_cycle, 4);
+    }
+    b.check(b.kept_state() == kept, "no slot state changed");
+    b.force_ready = -1;
+    b.idle(300);
+    b.check(b.img_requests == requests && !b.img_busy, "cancelled load read nothing", b.img_requests - requests, 0);
+    b.check(b.dones_of(1, first) == 1, "no further record", b.dones_of(1, first), 1);
+    b.check(b.kept_state() == kept, "no slot state changed later");
+    // The next load reads and commits its own image
+    b.load(3, 2, "small_b");
+    b.check(b.run_loads(1), "next load");
+    b.check(b.dones.back().queue == 3 && b.dones.back().status == kStOk && b.dones.back().gen == gen + 1,
+            "next load commits", b.dones.back().gen, gen + 1);
+    b.check(b.img_requests == requests + 1, "next load read once", b.img_requests - requests, 1);
+    b.read_constants(2, b.slots[2].active, "small_b", 60);
+    b.read_constants(2, b.slots[2].active ^ 1, b.slots[2].name[b.slots[2].active ^ 1], 30);
+    b.check(b.drain_reads(), "new and previous images readable");
+  }
+}
+
+// Abort a load in mid-read while bursts of a slow memory are outstanding
+void test_cancel_reading(Bench& b) {
+  std::printf("load cancelled in mid-read with bursts outstanding\n");
+  b.reset();
+  b.load(0, 6, "small_a");
+  b.check(b.run_loads(1), "first load");
+  b.latency_min = 30;
+  b.latency_max = 120;
+  const int beats[] = {0, 16, 100, 333, 480, 505};
+  for (int beat : beats) {
+    size_t first = b.dones.size();
+    uint64_t requests = b.img_requests;
+    uint32_t gen = b.slots[6].gen;
+    auto kept = b.kept_state();
+    b.load(2, 6, "full");
+    int guard = 0;
+    while (!(b.img_busy && b.img_beat >= beat && !b.img_bursts.empty() && b.img_beat + 4 <= kBeats) &&
+           guard++ < 40000)
+      b.tick();
+    uint64_t abort_cycle = b.cycle;
+    b.aborts[abort_cycle] = 2;
+    b.idle(2);
+    b.check(b.img_cancel_cycle == abort_cycle + 1, "cancel stops the read at beat " + std::to_string(beat));
+    b.check(b.img_cancel_outstanding > 0, "bursts outstanding at the cancel", b.img_cancel_outstanding);
+    b.wait_record(2, first, 4000);
+    b.check(b.dones_of(2, first) == 1, "one record for the cancelled load", b.dones_of(2, first), 1);
+    if (b.dones.size() > first) {
+      const Done& d = b.dones.back();
+      b.check(d.status == kStAborted && d.gen == gen, "cancelled load reports ABORTED",
+              (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
+      b.check(!b.img_busy && d.cycle == b.img_fall_cycle + 3 && b.img_fall_cycle > b.img_cancel_cycle,
+              "record three cycles after img_busy fell", d.cycle - b.img_fall_cycle, 3);
+      std::printf("  cancel at beat %d with %d bursts outstanding: record %llu cycles after the abort\n", beat,
+                  b.img_cancel_outstanding, (unsigned long long)(d.cycle - abort_cycle));
+    }
+    b.check(b.kept_state() == kept, "no slot state changed");
+    b.load(3, 6, "small_b");
+    b.check(b.run_loads(1), "next load");
+    b.check(b.dones.back().queue == 3 && b.dones.back().status == kStOk && b.dones.back().gen == gen + 1,
+            "next load commits", b.dones.back().gen, gen + 1);
+    b.check(b.img_requests == requests + 2, "one read each", b.img_requests - requests, 2);
+    b.read_constants(6, b.slots[6].active, "small_b", 60);
+    b.check(b.drain_reads(), "next load's image readable");
+  }
+  b.latency_min = 4;
+  b.latency_max = 24;
+}
+
+// Abort a load after its last beat, while the checker runs
+void test_cancel_checking(Bench& b) {
+  std::printf("load cancelled after its last beat while the checker runs\n");
+  b.reset();
+  b.load(0, 1, "small_a");
+  b.check(b.run_loads(1), "first load");
+  const int delays[] = {0, 1, 2, 3, 4, 40, 900, 3000};
+  for (int delay : delays) {
+    size_t first = b.dones.size();
+    uint64_t requests = b.img_requests;
+    uint32_t gen = b.slots[1].gen;
+    auto kept = b.kept_state();
+    b.load(2, 1, "full");
+    int guard = 0;
+    while (!(b.img_busy && b.img_beat == kBeats - 1) && guard++ < 40000) b.tick();
+    while (b.img_busy && guard++ < 40000) b.tick();
+    b.idle(delay);
+    b.check((b.slot_state(1) & 4) != 0, "load running at the abort", b.slot_state(1));
+    uint64_t abort_cycle = b.cycle;
+    b.aborts[abort_cycle] = 2;
+    b.wait_record(2, first, 200);
+    b.check(b.dones_of(2, first) == 1, "one record for the cancelled load", b.dones_of(2, first), 1);
+    if (b.dones.size() > first) {
+      const Done& d = b.dones.back();
+      b.check(d.status == kStAborted && d.gen == gen, "cancelled load reports ABORTED",
+              (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
+      b.check(d.cycle > b.img_fall_cycle && d.cycle >= abort_cycle + 4, "record after the read and the cancel",
+              d.cycle - abort_cycle, 4);
+      std::printf("  cancel %d cycles after the read: record %llu cycles after the abort\n", delay,
+                  (unsigned long long)(d.cycle - abort_cycle));
+    }
+    b.check(b.img_cancel_cycle < abort_cycle, "no read in progress at the cancel");
+    b.check(b.kept_state() == kept, "no slot state changed");
+    b.load(3, 1, "small_b");
+    b.check(b.run_loads(1), "next load");
+    b.check(b.dones.back().queue == 3 && b.dones.back().status == kStOk && b.dones.back().gen == gen + 1,
+            "next load commits", b.dones.back().gen, gen + 1);
+    b.check(b.img_requests == requests + 2, "one read each", b.img_requests - requests, 2);
+    b.read_constants(1, b.slots[1].active, "small_b", 60);
+    b.check(b.drain_reads(), "next load's image readable");
   }
 }
 
@@ -820,6 +1072,12 @@ int main(int argc, char** argv) {
   test_abort_parked(b);
   std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
   test_abort_running(b);
+  std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
+  test_cancel_request(b);
+  std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
+  test_cancel_reading(b);
+  std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
+  test_cancel_checking(b);
   std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
   test_abort_commit_window(b);
   std::printf("  %d passed, %d failed so far\n", b.passed, b.failed);
