@@ -177,24 +177,51 @@ that cycle wins over the abort. A load accepted in the cycle of
 ``abort_valid`` is cancelled as well.
 
 A cancelled load is reported with ``load_done_valid``, status ABORTED, DETAIL
-zero and the slot's generation at that moment. The report uses the first cycle
-in which no finishing load is reported, lowest queue first, so it follows
-``abort_valid`` by three cycles, or four when a finish of another queue's load
-takes the cycle. Every accepted load therefore gets exactly one
-``load_done_valid``.
+zero and the slot's generation at that moment. Every accepted load therefore
+gets exactly one ``load_done_valid``. A parked load is reported as soon as
+the abort takes effect. A running load is reported two cycles after the first
+cycle after the cancel in which the loader and the checker are both idle.
+Each report takes the first cycle in which no finishing load is reported and
+no lower queue's record is due, so each figure below grows by one cycle for
+every other record that takes its cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cancelled load
+     - ``load_done_valid``
+   * - parked
+     - three cycles after ``abort_valid``
+   * - running, image request not yet taken
+     - four cycles after ``abort_valid``
+   * - running, during the image read
+     - three cycles after ``img_busy`` falls
+   * - running, during the checks
+     - two cycles after the checker has drained its multiplications
 
 A cancelled running load stops in both stages at once:
 
-* ``gb_param_load`` still takes every remaining beat of the image read,
-  because the image client returns exactly ``GB_IMG_BEATS`` beats for each
-  request. The beats are dropped without a RAM write, a CRC update or a field
-  check, and no result is reported.
+* ``gb_param_load`` withdraws an image request that has not been taken, and
+  gb_dma does not take a request offered in the cycle of the cancel. During
+  the read, the cancel pulse goes to gb_dma as ``img_cancel``, and gb_dma
+  stops issuing the image bursts and discards the beats of those still
+  outstanding (DMA chapter, Ordering). ``gb_param_load`` drops a beat
+  that arrives in the cycle of the cancel without a RAM write, a CRC update
+  or a field check, reports no result, and returns to idle once ``img_busy``
+  is low. It does not wait for the rest of the image.
 * ``gb_param_check`` stops issuing, waits until its multiplications and the
   Barrett pipeline are empty, and returns to idle without a result.
 
+``abort_valid`` rises in the cycle in which BVALID of the ABORT write rises,
+and the cancel pulse follows one cycle later, so no image burst of the
+cancelled load appears on ``m_ct`` later than two cycles after that BVALID.
+Because the record waits for ``img_busy`` to fall, every image burst of the
+load has returned its last beat before the ABORTED record is written, and you
+may reuse the image memory from then on.
+
 The slot is free for the next load in the cycle after the cancel, and
 ``slot_state`` shows it neither running nor parked. The next load starts when
-both the loader and the checker are idle, so it waits for the rest of the
+both the loader and the checker are idle, so it waits for the end of the
 cancelled read or for the multiplications in flight. The target image of the
 cancelled load is the inactive one, which no job can reference, so the partial
 contents it holds are never read.
@@ -241,8 +268,9 @@ A header failure skips the arithmetic passes. A multiplication is issued only
 when its modulus passed the range and Barrett checks and its operands are
 below the modulus, so the multiplier never sees inputs outside its contract.
 
-Measured load times, from ``load_valid`` to ``load_done_valid`` with 20 % idle
-beats on the image client (``make test-param``):
+Measured load times (``make test-param``), from ``load_valid`` to
+``load_done_valid`` with 20 % idle beats and a latency of 4 to 24 cycles per
+burst on the image client:
 
 .. list-table::
    :header-rows: 1
@@ -250,9 +278,9 @@ beats on the image client (``make test-param``):
    * - image
      - cycles
    * - N = 2^12, 3 Q and 2 P primes
-     - 978
+     - 999
    * - N = 2^16, 48 Q and 12 P primes
-     - 6,997
+     - 7,006
 
 References
 ~~~~~~~~~~
@@ -359,21 +387,28 @@ Verification
        cycle, contended constant reads, reset in mid-load, an abort of a
        parked load, an abort of a running load before its read is taken,
        at five beats, in each of the five cycles after the last beat and at
-       two points of the checks, an abort swept from
+       two points of the checks, a load cancelled in the cycle of its image
+       request (taken in that cycle or left waiting), in mid-read at six
+       points with up to 32 bursts outstanding and at eight points of the
+       checks, each followed by the next load, an abort swept from
        12 cycles before to 2 cycles after the commit, and a slot handed to
-       another queue after an abort of its parked load, with
-       ``gb_param_chk`` bound
-     - 11,639 checks passed, 4,807 constants compared
+       another queue after an abort of its parked load, on an image client
+       that models ``img_busy`` and ``img_cancel`` as the DMA chapter states
+       them, with ``gb_param_chk`` bound
+     - 14,512 checks passed, 5,917 constants compared
    * - ``make formal-param``
      - ``gb_param_ctrl`` with 2 queues, 2 slots, 2-bit reference counts,
-       4-bit generations, two job contexts and a loader that stops at a
-       cancel and then drains for any number of cycles, by ``abc pdr``
+       4-bit generations, two job contexts and a loader that may look idle
+       for a cycle while it runs, stops at a cancel and then drains for any
+       number of cycles, by ``abc pdr``
      - unbounded proof: no mixed generation, no reference-count underflow,
        every accepted load done exactly once, a committed load active with
        the next generation at its done, a free load started whenever the
-       loader is idle, an aborted load reported within four cycles, ABORTED
-       only after an abort and with the slot's generation, and a cancelled
-       load never started or committed afterwards
+       loader is idle, an aborted load reported within four cycles, not
+       counting the wait of a cancelled running load for its loader, that load
+       reported only after its loader was idle in a cycle after the cancel,
+       ABORTED only after an abort and with the slot's generation, and a
+       cancelled load never started or committed afterwards
    * - ``make formal-cmd``
      - ``gb_cmd`` with four queues and a sequencer of two contexts that
        retires in order within a queue, by k-induction at depth 4
@@ -388,12 +423,17 @@ Verification
 The expected values of both testbenches come from their own reference code,
 written from the interface specification. ``gb_param_chk`` also carries the
 cover point ``c_acquire_at_commit``, a launch on the slot of a commit in the
-same cycle. ``make test-param`` is built without coverage. Both testbenches
-call ``final()`` before they exit, so the build of ``make coverage`` writes
-their coverage data, and there the point is hit once, in the case of an
-acquire in the commit cycle. The proofs use immediate
-assertions over auxiliary state, and ``gb_param_chk`` and ``gb_cmd_chk``
-carry the same properties as clocked assertions for simulation.
+same cycle, and ``c_cancel_reading`` and ``c_cancel_request``, a cancel
+during the image read and in the cycle of the image request.
+``make test-param`` is built without coverage. Both testbenches call
+``final()`` before they exit, so the build of ``make coverage`` writes their
+coverage data, and there ``c_acquire_at_commit`` is hit once, in the case of an
+acquire in the commit cycle. A coverage build of ``make test-param`` hits
+``c_cancel_reading`` 10 times and ``c_cancel_request`` 3 times. These three
+points are not in the test plan of the Verification chapter. The proofs use
+immediate assertions over auxiliary state, and ``gb_param_chk`` and
+``gb_cmd_chk`` carry the same properties as clocked assertions for
+simulation.
 
 ``make coverage`` merges these unit tests with the quick top-level suite of
 both builds. It measured 97.3 % of lines and 97.1 % of branches in gb_cmd,

@@ -185,13 +185,30 @@ until that request has finished. A descriptor fetch is one beat and returns
 on ``desc_rsp_*``. A status record is one beat with full strobes and returns
 its write response on ``stat_done_*``. An image read is 33 bursts (32 of 16
 beats and one of 8, because the image base is 4 KiB aligned and the image is
-520 beats) and returns exactly ``GB_IMG_BEATS`` beats in address order, with
-``img_beat_last`` on the last. Responses have no ready. Each is driven from a
-register for one cycle, and you must take it in that cycle. RREADY of each port
-follows the space in its limb line buffer, which drains into the scratchpad,
-and BREADY is high outside reset. Neither waits for another AXI channel or
-for the completion order. A full line buffer delays client beats on the
-ciphertext port but never drops them.
+520 beats). Unless it is cancelled, it returns exactly ``GB_IMG_BEATS``
+beats in address order, with ``img_beat_last`` on the last.
+
+Responses have no ready. Each is driven from a register for one cycle, and
+you must take it in that cycle. RREADY of each port follows the space in its
+limb line buffer, which drains into the scratchpad, and BREADY is high
+outside reset. Neither waits for another AXI channel or for the completion
+order. A full line buffer delays client beats on the ciphertext port but
+never drops them.
+
+``img_busy`` is high from the cycle after an image request is taken until
+the read ends. A whole read ends with its last beat, and ``img_busy`` is low
+in the next cycle. A one-cycle pulse on ``img_cancel`` during a read stops
+it. A burst chosen in the cycle of the pulse still goes out, so no new image
+burst appears on AR later than the cycle after the pulse, and a burst
+already on AR stays there until ARREADY. From the cycle after the pulse no
+image beat reaches ``img_beat_valid``. The bursts already issued still
+return all their beats under the AXI rules, and gb_dma discards them.
+``img_busy`` then falls once no image burst is outstanding: no later than
+three cycles after the last RLAST handshake of those bursts or two cycles
+after the pulse, whichever is later, and never before that RLAST. A request
+offered in the cycle of the pulse is not taken, even if ``img_req_ready`` is
+high, and a pulse with no read in progress has no effect. The next read
+starts at beat 0.
 
 Error handling
 --------------
@@ -259,5 +276,10 @@ responses, and the reset behavior above. The bound checkers (``gb_dma_chk``
 and ``gb_axi_chk`` on each master) check handshakes, burst rules, the
 outstanding limit, per-ID response counts and the internal buffer limits,
 including that no scratchpad line lands in the write engine before the
-previous one has drained, during every case. ``make test-dma-seeds`` repeats every case on eight more
+previous one has drained, during every case. ``gb_dma_chk`` also checks the
+image cancel: no new image burst on AR from the second cycle after the
+pulse until the next read is taken, no image beat from the cycle after it,
+``img_busy`` falling only with no image burst outstanding and within the
+bound above, and no read started by a request taken in the cycle of the
+pulse. ``make test-dma-seeds`` repeats every case on eight more
 seeds and is not part of CI.
