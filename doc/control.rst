@@ -379,7 +379,7 @@ Verification
        data in flight, each followed by an access in the first cycle after
        the reset. ``gb_axil_chk`` and ``gb_cmd_chk`` are bound. Every launch
        is checked to wait for the record of its queue's last load.
-     - 10,682 checks passed, 903 records checked
+     - 10,716 checks passed, 903 records checked
    * - ``make test-param``
      - legal images from a Python generator (Miller-Rabin primes, zlib CRC), every
        legality code, CRC mismatch, read error, two loads to one slot from two
