@@ -26,6 +26,8 @@ constexpr int kLineWords = 288;
 constexpr int kBeatWords = 16;
 constexpr int kSpadReadLatency = 4;
 constexpr int kImageBeats = 520;
+constexpr int kImageBursts = 33;
+constexpr uint32_t kImageId = 2;
 constexpr int kBurstBeats = 16;
 constexpr int kBurstBytes = kBurstBeats * kBeatBytes;
 constexpr int kMaxBursts = 32;
@@ -211,13 +213,15 @@ class Bench {
   std::map<uint64_t, int> error_bursts;
   uint64_t cycle = 0;
   Counters count;
+  int print_base = 0;
 
   // Checks
   void check(bool ok, const char* what, long a = 0, long b = 0) {
     count.checks++;
     if (!ok) {
       count.failures++;
-      if (count.failures <= 12) std::printf("    mismatch at cycle %lu: %s (%ld, %ld)\n", (unsigned long)cycle, what, a, b);
+      if (count.failures - print_base <= 12)
+        std::printf("    mismatch at cycle %lu: %s (%ld, %ld)\n", (unsigned long)cycle, what, a, b);
     }
   }
   // Assertion failures raise the context's error count
@@ -259,6 +263,32 @@ class Bench {
   int img_beat = 0;
   int desc_done = 0, stat_done = 0, img_done = 0;
 
+  // Image cancel: a cancelled read drains its bursts until img_busy falls
+  struct CancelRecord {
+    uint64_t pulse;
+    uint64_t fall;
+    uint64_t last_rlast;
+    int bursts_at_pulse;
+    int beats_at_pulse;
+    int bursts;
+    int drained;
+  };
+  bool img_drain = false;
+  int img_issued = 0;
+  int img_out = 0;
+  int img_rlasts = 0;
+  uint64_t img_pulse = 0, img_last_rlast = 0;
+  int img_pulse_bursts = 0, img_pulse_beats = 0, img_drained = 0;
+  int img_cancelled = 0, img_dropped = 0, img_ignored = 0;
+  std::vector<CancelRecord> cancel_log;
+  void pulse_cancel() { cancel_next_ = true; }
+  void offer_img(uint64_t addr) {
+    check(!img_holding_, "image request offered while another is held");
+    img_queue.push_front({addr, {}});
+    img_holding_ = true;
+  }
+  const Vgb_dma& dut() const { return *dut_; }
+
   int burst_resp(uint64_t burst_addr) const {
     auto it = error_bursts.find(burst_addr);
     return it == error_bursts.end() ? kOkay : it->second;
@@ -289,7 +319,7 @@ class Bench {
   bool idle() const {
     return cmd_queue.empty() && in_flight.empty() && !cmd_holding_ && desc_queue.empty() &&
            stat_queue.empty() && img_queue.empty() && !desc_open && !stat_open && !img_open &&
-           !desc_holding_ && !stat_holding_ && !img_holding_;
+           !desc_holding_ && !stat_holding_ && !img_holding_ && !img_drain;
   }
 
   // Record what an accepted command must produce
@@ -351,6 +381,10 @@ class Bench {
     cmd_holding_ = desc_holding_ = stat_holding_ = img_holding_ = false;
     desc_open = stat_open = img_open = false;
     img_beat = 0;
+    img_drain = false;
+    img_issued = img_out = img_rlasts = 0;
+    cancel_next_ = false;
+    img_ar_held_ = false;
     for (int i = 0; i < cycles; i++) step();
     rst_n_ = true;
   }
@@ -373,8 +407,8 @@ class Bench {
         return true;
       }
     }
-    std::printf("    timeout: %zu commands in flight, %zu queued, desc %d stat %d img %d\n", in_flight.size(),
-                cmd_queue.size(), int(desc_open), int(stat_open), int(img_open));
+    std::printf("    timeout: %zu commands in flight, %zu queued, desc %d stat %d img %d, image drain %d\n",
+                in_flight.size(), cmd_queue.size(), int(desc_open), int(stat_open), int(img_open), int(img_drain));
     return false;
   }
 
@@ -391,6 +425,9 @@ class Bench {
   bool rst_n_ = false;
   int errors_seen_ = 0;
   bool cmd_holding_ = false, desc_holding_ = false, stat_holding_ = false, img_holding_ = false;
+  bool cancel_next_ = false;
+  bool img_ar_held_ = false;
+  uint64_t img_ar_held_addr_ = 0;
 
   void drive_inputs();
   void sample_and_clock();
@@ -468,6 +505,7 @@ void Bench::drive_inputs() {
   if (!img_holding_ && !img_queue.empty() && rst_n_ && rng_.chance(client_rate)) img_holding_ = true;
   d->img_req_valid = img_holding_;
   if (img_holding_) d->img_req_addr = img_queue.front().addr;
+  d->img_cancel = cancel_next_;
 
   // Scratchpad
   d->spad_wr_req_ready = rst_n_ && rng_.chance(timing.spad_wr_grant);
@@ -545,6 +583,17 @@ void Bench::sample_and_clock() {
   get_bytes(d->img_beat_data, img_data.data(), kBeatBytes);
   bool img_last = d->img_beat_last;
   int img_resp = d->img_beat_resp;
+  bool img_cancel = cancel_next_;
+  cancel_next_ = false;
+  bool img_busy = d->img_busy;
+  bool img_ready = d->img_req_ready;
+  bool img_ar = d->m_ct_arvalid && d->m_ct_arid == kImageId;
+  bool img_ar_fire = img_ar && d->m_ct_arready;
+  uint64_t img_ar_addr = d->m_ct_araddr;
+  int img_ar_len = d->m_ct_arlen;
+  bool img_r = d->m_ct_rvalid && d->m_ct_rid == kImageId;
+  bool img_r_fire = img_r && d->m_ct_rready;
+  bool img_rlast_fire = img_r_fire && d->m_ct_rlast;
   bool spad_wr_fire = d->spad_wr_req_valid && d->spad_wr_req_ready;
   uint32_t spad_wr_slot = d->spad_wr_req_slot;
   Line spad_wr_line;
@@ -687,8 +736,60 @@ void Bench::sample_and_clock() {
     stat_open = true;
   }
 
+  // Image timing against the state before this cycle's handshakes
+  if (rst_n_) {
+    check(!(img_busy && img_ready), "image request ready while busy");
+    if (img_ar_held_)
+      check(img_ar && img_ar_addr == img_ar_held_addr_, "image burst withdrawn before ARREADY",
+            long(img_ar_held_addr_ - img_now.addr));
+    if (img_open) {
+      check(img_busy, "image busy low during a read", img_beat, img_issued);
+    } else if (img_drain) {
+      long since = long(cycle - img_pulse);
+      check(!img_ar || since < 2 || img_ar_held_, "new image burst presented after the cancel", since, img_issued);
+      check(!img_rsp, "image beat valid after the cancel", since, img_drained);
+      check(!img_r || img_r_fire, "cancelled image beat held on R", since, img_drained);
+      if (img_out > 0 || img_ar) {
+        check(img_busy, "image busy fell before the last RLAST", since, img_out);
+      } else {
+        uint64_t deadline = std::max(img_pulse + 2, img_rlasts ? img_last_rlast + 3 : 0);
+        check(!img_busy || cycle < deadline, "image busy late after the cancel", since,
+              img_rlasts ? long(cycle - img_last_rlast) : -1);
+        if (!img_busy) {
+          cancel_log.push_back({img_pulse, cycle, img_rlasts ? img_last_rlast : 0, img_pulse_bursts, img_pulse_beats,
+                                img_issued, img_drained});
+          img_drain = false;
+        }
+      }
+    } else {
+      check(!img_busy, "image busy with no read");
+      check(!img_ar, "image burst with no read", long(img_ar_addr));
+    }
+    img_ar_held_ = img_ar && !img_ar_fire;
+    img_ar_held_addr_ = img_ar_addr;
+  }
+
+  // Image bursts: 32 of 16 beats and one of 8 in address order
+  if (rst_n_ && img_ar_fire) {
+    int k = img_issued;
+    int expect_len = (k < kImageBursts - 1 ? kBurstBeats : kImageBeats - (kImageBursts - 1) * kBurstBeats) - 1;
+    check(k < kImageBursts, "image burst beyond the last", k);
+    check(img_ar_addr == img_now.addr + uint64_t(k) * kBurstBytes, "image burst address", k,
+          long(img_ar_addr - img_now.addr));
+    check(img_ar_len == expect_len, "image burst length", k, img_ar_len);
+    img_issued++;
+    img_out++;
+  }
+  if (rst_n_ && img_rlast_fire) {
+    check(img_out > 0, "image RLAST with no burst outstanding", img_out);
+    img_out--;
+    img_rlasts++;
+    img_last_rlast = cycle;
+  }
+  if (rst_n_ && img_drain && img_r_fire) img_drained++;
+
   // Image client
-  if (img_rsp) {
+  if (img_rsp && !img_drain) {
     check(img_open, "image beat without a request");
     uint64_t addr = img_now.addr + uint64_t(img_beat) * kBeatBytes;
     check(img_data == memory.read(addr), "image beat data", img_beat);
@@ -698,18 +799,40 @@ void Bench::sample_and_clock() {
     check(img_last == (img_beat == kImageBeats - 1), "image last flag", img_beat);
     img_beat++;
     if (img_last || img_beat == kImageBeats) {
+      check(img_issued == kImageBursts, "image bursts of a whole read", img_issued);
       img_open = false;
       img_beat = 0;
       img_done++;
     }
   }
+
+  // A cancel ends a read in progress and has no effect otherwise
+  if (rst_n_ && img_cancel) {
+    if (img_open) {
+      img_open = false;
+      img_drain = true;
+      img_pulse = cycle;
+      img_pulse_bursts = img_issued;
+      img_pulse_beats = img_beat;
+      img_drained = 0;
+      img_cancelled++;
+    } else if (!img_drain) {
+      img_ignored++;
+    }
+  }
   if (img_fire) {
-    check(!img_open, "second image request taken");
+    check(!img_open && !img_drain, "second image request taken");
     img_now = img_queue.front();
     img_queue.pop_front();
     img_holding_ = false;
-    img_open = true;
-    img_beat = 0;
+    if (img_cancel) {
+      img_dropped++;
+    } else {
+      img_open = true;
+      img_beat = 0;
+      img_issued = 0;
+      img_rlasts = 0;
+    }
   }
   cycle++;
 }
@@ -1067,6 +1190,218 @@ bool case_write_rate(Bench& tb, Allocator& a) {
   return ok;
 }
 
+// Step until a condition holds, at most limit cycles
+template <class F>
+bool step_until(Bench& tb, F cond, uint64_t limit) {
+  uint64_t end = tb.cycle + limit;
+  while (!cond()) {
+    if (tb.cycle >= end) return false;
+    tb.step();
+  }
+  return true;
+}
+
+// Print the cancels logged since from
+void print_cancels(Bench& tb, size_t from) {
+  for (size_t i = from; i < tb.cancel_log.size(); i++) {
+    const Bench::CancelRecord& r = tb.cancel_log[i];
+    std::printf("    cancel at burst %d beat %d: %d bursts issued, %d beats drained, busy fell %lu cycles after the "
+                "pulse",
+                r.bursts_at_pulse, r.beats_at_pulse, r.bursts, r.drained, (unsigned long)(r.fall - r.pulse));
+    if (r.last_rlast)
+      std::printf(" and %ld after the last RLAST\n", long(r.fall) - long(r.last_rlast));
+    else
+      std::printf(", no burst returned\n");
+  }
+}
+
+// Follow a cancel with a whole read from another address
+bool whole_read_after(Bench& tb, Allocator& a, int cancels_before, int done_before, bool queued) {
+  if (!queued) tb.queue_img(a.next_image());
+  bool ok = finish(tb, 60000);
+  tb.check(tb.img_cancelled - cancels_before == 1, "reads cancelled", tb.img_cancelled - cancels_before, 1);
+  tb.check(tb.img_done - done_before == 1, "whole reads after the cancel", tb.img_done - done_before, 1);
+  return ok;
+}
+
+// A request offered in the cycle of a cancel is not started, even when it is taken
+bool case_cancel_request(Bench& tb, Allocator& a) {
+  bool ok = true;
+  int taken = 0;
+  tb.client_rate = 1.0;
+  for (int round = 0; round < 4; round++) {
+    tb.timing.ar_ready = (round & 1) ? 0.15 : 0.7;
+    int dropped = tb.img_dropped, done = tb.img_done;
+    for (int i = 0; i < 3 + 7 * round; i++) tb.step();
+    tb.offer_img(a.next_image());
+    tb.pulse_cancel();
+    tb.step();
+    bool was_taken = tb.img_dropped > dropped;
+    taken += was_taken;
+    std::printf("    round %d: request %s in the cycle of the cancel\n", round, was_taken ? "taken" : "not taken");
+    // Watch for bursts or busy past the longest memory latency
+    for (int i = 0; i < 600; i++) tb.step();
+    tb.queue_img(a.next_image());
+    ok = finish(tb, 60000) && ok;
+    tb.check(tb.img_done - done == (was_taken ? 1 : 2), "whole reads after the dropped request", tb.img_done - done);
+  }
+  tb.check(taken > 0, "image requests taken in the cycle of a cancel", taken);
+  return ok;
+}
+
+// A read cancelled at several points, each followed by a whole read from another address
+bool case_cancel_mid(Bench& tb, Allocator& a) {
+  enum Point { kAccepted, kBursts, kPresented, kAllIssued, kBeats };
+  struct Round {
+    const char* name;
+    Point point;
+    int count;
+    double ar_ready;
+    int lat_min;
+    bool next_at_pulse;
+  } rounds[] = {
+      {"in the cycle after the request", kAccepted, 0, 0.7, 1, false},
+      {"after one burst", kBursts, 1, 0.15, 1, false},
+      {"after one burst, next request at the pulse", kBursts, 1, 0.7, 1, true},
+      {"after 16 bursts", kBursts, 16, 0.7, 1, false},
+      {"after 16 bursts, slow ARREADY, next request at the pulse", kBursts, 16, 0.15, 1, true},
+      {"with an image burst held on AR", kPresented, 4, 0.05, 1, false},
+      {"after the last burst, before its data", kAllIssued, 0, 0.7, 200, false},
+      {"after the last burst, slow ARREADY, next request at the pulse", kAllIssued, 0, 0.15, 200, true},
+      {"after 300 beats", kBeats, 300, 0.7, 1, false},
+      {"with the last burst returning", kBeats, 514, 0.7, 1, true},
+  };
+  bool ok = true;
+  tb.client_rate = 1.0;
+  for (const Round& r : rounds) {
+    tb.timing.ar_ready = r.ar_ready;
+    tb.timing.lat_min = r.lat_min;
+    int cancels = tb.img_cancelled, done = tb.img_done;
+    size_t logged = tb.cancel_log.size();
+    std::printf("    cancel %s\n", r.name);
+    tb.queue_img(a.next_image());
+    bool reached = step_until(tb, [&tb]() { return tb.img_open; }, 2000);
+    switch (r.point) {
+      case kAccepted:
+        break;
+      case kBursts:
+        reached = reached && step_until(tb, [&]() { return tb.img_issued >= r.count; }, 20000);
+        break;
+      case kPresented:
+        reached = reached && step_until(tb, [&]() {
+          return tb.img_issued >= r.count && tb.dut().m_ct_arvalid && tb.dut().m_ct_arid == kImageId;
+        }, 20000);
+        break;
+      case kAllIssued:
+        reached = reached && step_until(tb, [&tb]() { return tb.img_issued == kImageBursts; }, 20000);
+        reached = reached && tb.img_out > 0;
+        break;
+      case kBeats:
+        reached = reached && step_until(tb, [&]() { return tb.img_beat >= r.count; }, 20000);
+        break;
+    }
+    reached = reached && tb.img_open;
+    tb.check(reached, "cancel point reached with the read in progress", tb.img_issued, tb.img_beat);
+    if (r.next_at_pulse) tb.offer_img(a.next_image());
+    tb.pulse_cancel();
+    tb.step();
+    ok = whole_read_after(tb, a, cancels, done, r.next_at_pulse) && ok;
+    print_cancels(tb, logged);
+  }
+  return ok;
+}
+
+// Cancels with limb reads and writes, descriptors and status records on the ciphertext port
+bool case_cancel_limbs(Bench& tb, Allocator& a) {
+  Rng rng(15);
+  struct Round {
+    double spad_wr_grant;
+    double ar_ready;
+    int at_burst;
+  } rounds[] = {{0.6, 0.7, 9}, {0.08, 0.15, 20}, {0.6, 0.1, 31}, {0.05, 0.7, 3}};
+  bool ok = true;
+  for (const Round& r : rounds) {
+    tb.timing.spad_wr_grant = r.spad_wr_grant;
+    tb.timing.ar_ready = r.ar_ready;
+    tb.port(kPortCt).clear_stats();
+    int cancels = tb.img_cancelled, done = tb.img_done, limbs = tb.done_count;
+    size_t logged = tb.cancel_log.size();
+    for (int i = 0; i < 8; i++) {
+      int logn = rng.range(12, 13);
+      if (rng.chance(0.4))
+        tb.queue_write(logn, a.next_write_slot(logn), a.next_write_addr(logn));
+      else
+        tb.queue_read(kPortCt, logn, a.next_read_slot(kPortCt, logn), a.next_read_addr(kPortCt, logn));
+      tb.queue_desc(a.next_desc());
+      tb.queue_stat(a.next_stat());
+    }
+    tb.queue_read(kPortKey0, 12, a.next_read_slot(kPortKey0, 12), a.next_read_addr(kPortKey0, 12));
+    tb.queue_read(kPortKey1, 12, a.next_read_slot(kPortKey1, 12), a.next_read_addr(kPortKey1, 12));
+    for (int i = 0; i < 60; i++) tb.step();
+    tb.queue_img(a.next_image());
+    bool reached = step_until(tb, [&]() { return tb.img_open && tb.img_issued >= r.at_burst; }, 40000);
+    reached = reached && tb.img_open;
+    tb.check(reached, "cancel point reached with the read in progress", tb.img_issued, tb.img_beat);
+    tb.check(!tb.in_flight.empty(), "limb commands in flight at the cancel", long(tb.in_flight.size()));
+    std::printf("    cancel after %d bursts with %zu limb commands in flight, grant %.2f, ARREADY %.2f\n",
+                tb.img_issued, tb.in_flight.size(), r.spad_wr_grant, r.ar_ready);
+    tb.pulse_cancel();
+    tb.step();
+    ok = whole_read_after(tb, a, cancels, done, false) && ok;
+    tb.check(tb.done_count - limbs == 10, "limb commands completed", tb.done_count - limbs, 10);
+    std::printf("    beats held on ct R %lu cycles\n", (unsigned long)tb.port(kPortCt).r_held);
+    print_cancels(tb, logged);
+  }
+  return ok;
+}
+
+// Cancels with no read in progress: idle, in the cycle of the last beat, after it, and
+// between limb commands
+bool case_cancel_idle(Bench& tb, Allocator& a) {
+  int ignored = tb.img_ignored, cancels = tb.img_cancelled, done = tb.img_done;
+  int pulses = 0;
+  auto pulse = [&tb, &pulses]() {
+    tb.pulse_cancel();
+    tb.step();
+    pulses++;
+  };
+  for (int i = 0; i < 3; i++) {
+    pulse();
+    for (int k = 0; k < 5 + 40 * i; k++) tb.step();
+  }
+  tb.timing.lat_min = 100;
+  for (int round = 0; round < 2; round++) {
+    tb.timing.ar_ready = round ? 0.15 : 0.7;
+    tb.queue_img(a.next_image());
+    bool reached = step_until(tb, [&tb]() { return tb.dut().img_beat_valid && tb.dut().img_beat_last; }, 20000);
+    tb.check(reached, "last image beat reached", tb.img_beat);
+    // Pulse in the cycle of the last beat, then in each of the two cycles after it
+    if (round == 0) pulse();
+    else tb.step();
+    pulse();
+    pulse();
+  }
+  tb.timing.lat_min = 1;
+  tb.timing.ar_ready = 0.7;
+  Rng rng(16);
+  for (int i = 0; i < 6; i++) {
+    tb.queue_read(kPortCt, 12, a.next_read_slot(kPortCt, 12), a.next_read_addr(kPortCt, 12));
+    tb.queue_write(12, a.next_write_slot(12), a.next_write_addr(12));
+    tb.queue_desc(a.next_desc());
+  }
+  for (int i = 0; i < 6; i++) {
+    for (int k = rng.range(20, 300); k > 0; k--) tb.step();
+    pulse();
+  }
+  tb.queue_img(a.next_image());
+  bool ok = finish(tb, 60000);
+  std::printf("    %d pulses with no read in progress\n", pulses);
+  tb.check(tb.img_ignored - ignored == pulses, "pulses with no read in progress", tb.img_ignored - ignored, pulses);
+  tb.check(tb.img_cancelled == cancels, "reads cancelled", tb.img_cancelled - cancels, 0);
+  tb.check(tb.img_done - done == 3, "whole reads", tb.img_done - done, 3);
+  return ok;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1082,6 +1417,8 @@ int main(int argc, char** argv) {
       {"stalls", case_stalls},     {"errors", case_errors},         {"order", case_order},         {"reset", case_reset},
       {"reset_long", case_reset_long}, {"read_rate", case_read_rate}, {"write_rate", case_write_rate},
       {"errors_full", case_errors_full}, {"reset_full", case_reset_full},
+      {"cancel_request", case_cancel_request}, {"cancel_mid", case_cancel_mid},
+      {"cancel_limbs", case_cancel_limbs}, {"cancel_idle", case_cancel_idle},
   };
   Bench tb(2026);
   Allocator alloc;
@@ -1095,6 +1432,7 @@ int main(int argc, char** argv) {
     tb.reset(4);
     tb.assertion_failed();
     Counters before = tb.count;
+    tb.print_base = tb.count.failures;
     uint64_t start = tb.cycle;
     c.fn(tb, alloc);
     bool asserted = tb.assertion_failed();
