@@ -1318,7 +1318,12 @@ bool case_cancel_limbs(Bench& tb, Allocator& a) {
     double spad_wr_grant;
     double ar_ready;
     int at_burst;
-  } rounds[] = {{0.6, 0.7, 9}, {0.08, 0.15, 20}, {0.6, 0.1, 31}, {0.05, 0.7, 3}};
+    bool reads_only;
+  } rounds[] = {{0.6, 0.7, 9, false},
+                {0.08, 0.15, 20, false},
+                {0.6, 0.1, 31, false},
+                {0.05, 0.7, 3, false},
+                {0.03, 0.7, 24, true}};
   bool ok = true;
   for (const Round& r : rounds) {
     tb.timing.spad_wr_grant = r.spad_wr_grant;
@@ -1328,7 +1333,7 @@ bool case_cancel_limbs(Bench& tb, Allocator& a) {
     size_t logged = tb.cancel_log.size();
     for (int i = 0; i < 8; i++) {
       int logn = rng.range(12, 13);
-      if (rng.chance(0.4))
+      if (!r.reads_only && rng.chance(0.4))
         tb.queue_write(logn, a.next_write_slot(logn), a.next_write_addr(logn));
       else
         tb.queue_read(kPortCt, logn, a.next_read_slot(kPortCt, logn), a.next_read_addr(kPortCt, logn));
