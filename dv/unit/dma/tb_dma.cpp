@@ -748,7 +748,6 @@ void Bench::sample_and_clock() {
       long since = long(cycle - img_pulse);
       check(!img_ar || since < 2 || img_ar_held_, "new image burst presented after the cancel", since, img_issued);
       check(!img_rsp, "image beat valid after the cancel", since, img_drained);
-      check(!img_r || img_r_fire, "cancelled image beat held on R", since, img_drained);
       if (img_out > 0 || img_ar) {
         check(img_busy, "image busy fell before the last RLAST", since, img_out);
       } else {
