@@ -215,6 +215,11 @@ void AxiSlave::sample(const AxiMasterOut& in, bool in_reset) {
   if (prev_w_wait_ && (!in.wvalid || in.wstrb != prev_in_.wstrb || in.wlast != prev_in_.wlast ||
                        std::memcmp(in.wdata, prev_in_.wdata, 64) != 0))
     fail("W changed or dropped while waiting for WREADY");
+  // Log a request in its first cycle of VALID
+  if (tracing && in.arvalid && !prev_ar_wait_)
+    trace.push_back({cycle, in.araddr, in.arlen & 15, EV_AR_VALID, false});
+  if (tracing && has_write_ && in.awvalid && !prev_aw_wait_)
+    trace.push_back({cycle, in.awaddr, in.awlen & 15, EV_AW_VALID, false});
   if (in.arvalid && !out_.arready) ar_stalls++;
   if (has_write_ && in.awvalid && !out_.awready) aw_stalls++;
   if (has_write_ && in.wvalid && !out_.wready) w_stalls++;
@@ -237,6 +242,7 @@ void AxiSlave::sample(const AxiMasterOut& in, bool in_reset) {
     b.resp = error_resp(b.addr, (b.len + 1) * 64, false);
     reads_.push_back(b);
     read_bursts++;
+    if (tracing) trace.push_back({cycle, b.addr, b.len, EV_AR_HS, false});
     for (auto& wr : request_watches)
       if (b.addr < wr.hi && b.addr + uint64_t(b.len + 1) * 64 > wr.lo) {
         if (!wr.beats) wr.first_cycle = cycle;
@@ -251,6 +257,7 @@ void AxiSlave::sample(const AxiMasterOut& in, bool in_reset) {
   if (out_.rvalid && in.rready) {
     Burst& b = reads_[r_cur_];
     read_beats++;
+    if (tracing) trace.push_back({cycle, b.addr, b.beat, EV_R_BEAT, b.beat == b.len});
     if (out_.rresp) {
       if (!first_error_cycle) first_error_cycle = cycle;
       error_beats++;
@@ -285,6 +292,7 @@ void AxiSlave::sample(const AxiMasterOut& in, bool in_reset) {
       b.resp = error_resp(b.addr, (b.len + 1) * 64, true);
       writes_.push_back(b);
       write_bursts++;
+      if (tracing) trace.push_back({cycle, b.addr, b.len, EV_AW_HS, false});
       writes_open_++;
       if (writes_open_ > max_writes_outstanding) max_writes_outstanding = writes_open_;
       if (writes_open_ > cfg.max_outstanding) fail("more than 32 write bursts outstanding");
@@ -324,6 +332,8 @@ void AxiSlave::save(CheckpointWriter& w) const {
   w.pods(watches_);
   w.pods(read_watches);
   w.pods(request_watches);
+  w.pod(tracing);
+  w.pods(trace);
   w.strs(violations_);
   for (uint64_t v : {read_beats, write_beats, read_bursts, write_bursts, error_bursts, ar_stalls,
                      aw_stalls, w_stalls, r_gaps, b_gaps, error_beats, first_error_cycle, cycle})
@@ -351,6 +361,8 @@ void AxiSlave::load(CheckpointReader& r) {
   r.pods(watches_);
   r.pods(read_watches);
   r.pods(request_watches);
+  r.pod(tracing);
+  r.pods(trace);
   r.strs(violations_);
   for (uint64_t* v : {&read_beats, &write_beats, &read_bursts, &write_bursts, &error_bursts,
                       &ar_stalls, &aw_stalls, &w_stalls, &r_gaps, &b_gaps, &error_beats,

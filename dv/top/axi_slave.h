@@ -69,6 +69,16 @@ struct ErrRange {
   int remaining;  // bursts still to hit, negative for no limit
 };
 
+// One event of a traced port: a request presented or accepted, a read beat, in sample cycles
+enum AxiEventKind : uint8_t { EV_AR_VALID, EV_AR_HS, EV_R_BEAT, EV_AW_VALID, EV_AW_HS };
+struct AxiEvent {
+  uint64_t cycle;
+  uint64_t addr;  // start address of the burst
+  uint32_t len;   // AxLEN of a request, beat index of a read beat
+  AxiEventKind kind;
+  bool last;      // RLAST of a read beat
+};
+
 struct WatchRange {
   uint64_t lo, hi;
   uint64_t beats = 0;
@@ -109,6 +119,10 @@ class AxiSlave {
     request_watches.push_back({lo, hi, 0, 0});
     return request_watches.size() - 1;
   }
+
+  // Every AR and AW presented and accepted and every R beat, while tracing is set
+  bool tracing = false;
+  std::vector<AxiEvent> trace;
 
   const std::vector<std::string>& violations() const { return violations_; }
   void clear_violations() { violations_.clear(); }

@@ -40,11 +40,16 @@ struct AxilSlaveOut {
 
 class AxilMaster {
  public:
+  // Cycles count samples, as AxiSlave::cycle does: a write is taken once both its address and
+  // its data have been accepted, and b_cycle is the first cycle of BVALID for it
   struct Result {
     bool done = false;
     uint32_t resp = 0;
     uint32_t data = 0;
+    uint64_t taken_cycle = 0;
+    uint64_t b_cycle = 0;
   };
+  uint64_t cycle = 0;
 
   explicit AxilMaster(uint64_t seed) : rng_(seed) {}
 
@@ -128,6 +133,7 @@ class AxilMaster {
   }
 
   void sample(const AxilSlaveOut& in, bool in_reset) {
+    cycle++;
     if (in_reset) {
       if (in.awready || in.wready || in.bvalid || in.arready || in.rvalid)
         fail("control port drives READY or VALID high in reset");
@@ -147,6 +153,10 @@ class AxilMaster {
       prot_handshakes[0][out_.awprot & 7]++;
     }
     if (out_.wvalid && in.wready) w_done_ = true;
+    if (w_started_ && aw_done_ && w_done_ && !results_[writes_.front().id].taken_cycle)
+      results_[writes_.front().id].taken_cycle = cycle;
+    if (in.bvalid && w_started_ && !results_[writes_.front().id].b_cycle)
+      results_[writes_.front().id].b_cycle = cycle;
     if (out_.arvalid && in.arready) {
       ar_done_ = true;
       prot_handshakes[1][out_.arprot & 7]++;
@@ -188,6 +198,7 @@ class AxilMaster {
     w.pod(max_delay);
     w.pod(random_prot);
     w.pod(prot_handshakes);
+    w.pod(cycle);
     w.rng(rng_);
     w.pod(next_id_);
     w.pods(writes_);
@@ -210,6 +221,7 @@ class AxilMaster {
     r.pod(max_delay);
     r.pod(random_prot);
     r.pod(prot_handshakes);
+    r.pod(cycle);
     r.rng(rng_);
     r.pod(next_id_);
     r.pods(writes_);

@@ -767,6 +767,8 @@ void Env::begin_test() {
     s->clear_errors();
     s->clear_watches();
     s->clear_violations();
+    s->tracing = false;
+    s->trace.clear();
     // Count traffic per test, so waits on beat counts start from zero
     s->read_beats = s->write_beats = s->read_bursts = s->write_bursts = 0;
     s->max_reads_outstanding = s->max_writes_outstanding = 0;

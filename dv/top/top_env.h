@@ -127,6 +127,10 @@ class Env {
   uint64_t desc_addr(int q, uint32_t index) const {
     return q_base_[q] + uint64_t(index & ((1u << q_size_[q]) - 1)) * 64;
   }
+  // Address of status record index in the status ring
+  uint64_t status_addr(uint32_t index) const {
+    return s_base_ + uint64_t(index & ((1u << s_size_) - 1)) * 64;
+  }
   // Expect one more record for a descriptor that the block fetches again (after DESC_ERROR)
   void expect_again(int q, uint32_t index);
 
