@@ -930,6 +930,7 @@ and ``c_ring_15`` and ``c_ring_16`` are hit by ``top_ring_quick_15`` and
    "``c_rescale_level_1``", "a job at l = 1 with RESCALE passes the launch checks", "corner case, rescale at level 1", "gb_cov_launch (gb_seq_launch)", "``test``, ``test-top-corners``"
    "``c_abort_parked_load``", "an abort hits its queue's parked parameter load", "use case 4 and gb_param, double-buffered slots", "gb_cov_param (gb_param)", "``test``"
    "``c_abort_loading_load``", "an abort hits its queue's parameter load while the image is read", "use case 4 and gb_param, double-buffered slots", "gb_cov_param (gb_param)", "``test``"
+   "``top_abort_load_read``", "a load into slot 3 aborted after 1, 8, 24, 32 and all 33 of its image bursts, with 200 cycles of read latency and ARREADY in a quarter of the cycles on the ciphertext port. No image burst may rise later than four cycles after BVALID of the ABORT write, the ABORTED record's AW must follow the RLAST of every image burst issued, and no image burst or beat may follow the record. The record keeps the generation, the queue ends PAUSED with STOPPED, the slot is neither LOADING nor PARKED, and the same image then loads and serves a KS job exact under the next generation", "Interface, Queue control (a cancelled load stops its image read) and Ordering and hazards", "top-level harness", "``test``"
    "``c_load_parked``", "a parameter load is parked behind references", "use case 3, replaced while other tenants' jobs run", "gb_cov_param (gb_param)", "``test``, ``test-top-commit-race``, ``test-top-long-rules``, ``test-top-corners``"
    "``c_commit_race``", "a launch takes a reference in the cycle its slot commits", "corner case, a commit racing a launch on the same slot", "gb_cov_param (gb_param)", "``test``, ``test-top-commit-race``"
    "``c_grant_aged``", "a scratchpad request is granted after the age limit of 16 cycles", "gb_spad, priority with aging", "gb_cov_spad (gb_spad)", "``test-spad``"

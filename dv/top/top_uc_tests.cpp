@@ -674,6 +674,238 @@ void test_uc4_abort_loading(Env& env) {
 
 namespace {
 
+// One image burst of an aborted load on the ciphertext port, its cycles 0 when not seen
+struct ImageBurst {
+  uint64_t addr = 0;
+  uint32_t len = 0;
+  uint64_t presented = 0, accepted = 0, last_beat = 0;
+};
+
+// What the trace of one round shows about the image [lo, hi) and the record at rec_addr
+struct AbortTrace {
+  std::map<uint64_t, ImageBurst> bursts;
+  uint64_t beats = 0, beats_after_record = 0, record_aw = 0;
+};
+
+AbortTrace read_trace(const std::vector<AxiEvent>& trace, uint64_t lo, uint64_t hi,
+                      uint64_t rec_addr, uint64_t since) {
+  AbortTrace a;
+  for (const AxiEvent& e : trace)
+    if (e.kind == EV_AW_VALID && e.addr == rec_addr && e.cycle >= since && !a.record_aw)
+      a.record_aw = e.cycle;
+  for (const AxiEvent& e : trace) {
+    if (e.addr < lo || e.addr >= hi) continue;
+    ImageBurst& b = a.bursts[e.addr];
+    b.addr = e.addr;
+    if (e.kind == EV_AR_VALID && !b.presented) {
+      b.presented = e.cycle;
+      b.len = e.len;
+    }
+    if (e.kind == EV_AR_HS) b.accepted = e.cycle;
+    if (e.kind == EV_R_BEAT) {
+      a.beats++;
+      if (a.record_aw && e.cycle > a.record_aw) a.beats_after_record++;
+      if (e.last) b.last_beat = e.cycle;
+    }
+  }
+  return a;
+}
+
+size_t accepted_in(const std::vector<AxiEvent>& trace, uint64_t lo, uint64_t hi) {
+  size_t n = 0;
+  for (const AxiEvent& e : trace) n += e.kind == EV_AR_HS && e.addr >= lo && e.addr < hi;
+  return n;
+}
+
+// Image bursts accepted and not yet returned whole
+size_t open_in(const std::vector<AxiEvent>& trace, uint64_t lo, uint64_t hi) {
+  size_t n = 0;
+  for (const AxiEvent& e : trace)
+    if (e.addr >= lo && e.addr < hi) {
+      if (e.kind == EV_AR_HS) n++;
+      if (e.kind == EV_R_BEAT && e.last) n--;
+    }
+  return n;
+}
+
+// Offset of an address in the image
+std::string image_offset(uint64_t addr, uint64_t base) {
+  char buf[24];
+  std::snprintf(buf, sizeof buf, "A+0x%llx", (unsigned long long)(addr - base));
+  return buf;
+}
+
+// The first eight items of a list and its last one
+std::string listing(const std::vector<std::string>& items) {
+  std::string s;
+  for (size_t i = 0; i < items.size() && i < 8; i++) s += " " + items[i] + ";";
+  if (items.size() > 8)
+    s += " ... " + std::to_string(items.size() - 8) + " more, the last " + items.back() + ";";
+  return s;
+}
+
+// Offset of a cycle from the cycle t of the abort write
+std::string rel(uint64_t cycle, uint64_t t) {
+  int64_t d = int64_t(cycle) - int64_t(t);
+  return d < 0 ? "t" + std::to_string(d) : "t+" + std::to_string(d);
+}
+
+}  // namespace
+
+// Use case 4: an abort stops the image read of its queue's load, and the ABORTED record waits
+// for the image bursts already issued
+void test_abort_load_read(Env& env) {
+  CheckerErrors checker_errors(env);
+  std::mt19937_64 rng = start_test(env, kQuickBudget, 45);
+  constexpr int kQueue = 2, kSlot = 3;
+  constexpr uint32_t kLatency = 200;
+  constexpr int kBursts = (gbm::kImgBeats + 15) / 16;
+  const gbm::Image img[2] = {make_image(env, 12, 4, 2, kSmall, 451),
+                             make_image(env, 12, 4, 2, kSmall, 452)};
+  const uint64_t addr[2] = {env.place_image(img[0].encode()), env.place_image(img[1].encode())};
+  load(env, kQueue, kSlot, img[0], 0x8600);
+  uint32_t gen = 1;
+  expect_eq(env, env.records.back().rec.generation, gen, "generation of the first load");
+  int active = 0;
+
+  // Image bursts accepted before the abort is written; the last point follows the last burst
+  const int points[] = {1, 8, 24, 32, kBursts};
+  for (int round = 0; round < 5; round++) {
+    const int k = points[round];
+    const int target = 1 - active;
+    const uint64_t lo = addr[target], hi = lo + gbm::kImgBytes;
+    const uint32_t tag = uint32_t(0x8610 + round);
+    const std::string head =
+        "abort after " + std::to_string(k) + " of " + std::to_string(kBursts) + " image bursts: ";
+    progress("round %llu: load of image %llu into slot 3, abort after %llu image bursts", round,
+             target, k);
+
+    // Slow ciphertext port for the image read
+    SeenRecord rec;
+    uint32_t li = 0;
+    AxilMaster::Result w;
+    {
+      MemoryTiming timing(env);
+      env.ct.cfg.lat_min = env.ct.cfg.lat_max = kLatency;
+      env.ct.cfg.arready_p = 0.25;
+      env.ct.trace.clear();
+      env.ct.tracing = true;
+      li = env.enqueue_unchecked(kQueue, env.load_desc(kSlot, lo, tag));
+      env.doorbell(kQueue);
+      bool reached = step_until(
+          env, [&] { return accepted_in(env.ct.trace, lo, hi) >= size_t(k); }, 20000);
+      expect(env, reached, head + "the image read did not reach the abort point");
+
+      // Write ABORT at once and follow its handshakes
+      uint64_t id = env.lite.push_write(GB_REG_Q(kQueue, GB_Q_CTRL), GB_QCTRL_ABORT, 0xF, true);
+      while (!env.lite.done(id)) env.step();
+      w = env.lite.take(id);
+      rec = wait_tag(env, tag);
+      expect_stopped(env, kQueue, head + "abort of a load in its image read");
+
+      // Follow the port until no image burst is open and four latencies have passed
+      bool quiet = step_until(env, [&] {
+        return open_in(env.ct.trace, lo, hi) == 0 && env.cycle > rec.cycle + 4 * kLatency;
+      }, 40000, 10);
+      expect(env, quiet, head + "image bursts still open 40,000 cycles after the record");
+      env.ct.tracing = false;
+    }
+
+    // The figures of the round, relative to the cycle t in which the ABORT write was taken
+    const uint64_t t = w.taken_cycle, bv = w.b_cycle;
+    AbortTrace a = read_trace(env.ct.trace, lo, hi, env.status_addr(rec.ring_index), t);
+    size_t issued = 0, at_t = 0;
+    uint64_t last_data = 0;
+    for (const auto& kv : a.bursts) {
+      if (kv.second.accepted) issued++;
+      if (kv.second.accepted && kv.second.accepted <= t) at_t++;
+      last_data = std::max(last_data, kv.second.last_beat);
+    }
+    std::printf("    image at A = %#llx; t = cycle %llu with %zu of %d image bursts issued, "
+                "BVALID at %s, record AW at %s; %zu bursts issued and %llu beats returned in all\n",
+                (unsigned long long)lo, (unsigned long long)t, at_t, kBursts, rel(bv, t).c_str(),
+                a.record_aw ? rel(a.record_aw, t).c_str() : "none",
+                issued, (unsigned long long)a.beats);
+    std::fflush(stdout);
+    if (!t || !bv) {
+      env.fail(head + "the ABORT write was not seen taken and answered");
+      return;
+    }
+    if (at_t < size_t(k) || !a.record_aw) {
+      env.fail(head + "no record write seen after the abort, or the abort point was missed");
+      return;
+    }
+    if (at_t == size_t(kBursts) && last_data && last_data <= t) {
+      env.fail(head + "the image's last beat returned before the abort, so the case did not arise");
+      return;
+    }
+
+    // 1: no image burst presented later than four cycles after BVALID
+    std::vector<std::string> late;
+    for (const auto& kv : a.bursts) {
+      const ImageBurst& b = kv.second;
+      if (b.presented > bv + 4)
+        late.push_back(image_offset(b.addr, lo) + " (" + std::to_string(b.len + 1) +
+                       " beats) at " + rel(b.presented, t));
+    }
+    if (!late.empty())
+      env.fail(head + std::to_string(late.size()) + " image bursts presented later than BVALID (" +
+               rel(bv, t) + ") + 4, ARVALID rising at" + listing(late));
+
+    // 2: the record after the last beat of every issued burst, and no image traffic after it
+    std::vector<std::string> early, after;
+    for (const auto& kv : a.bursts) {
+      const ImageBurst& b = kv.second;
+      if (b.accepted && (!b.last_beat || b.last_beat >= a.record_aw))
+        early.push_back(image_offset(b.addr, lo) + " issued at " + rel(b.accepted, t) +
+                        ", RLAST " +
+                        (b.last_beat ? "at " + rel(b.last_beat, t) : std::string("never")));
+      if (b.presented > a.record_aw)
+        after.push_back(image_offset(b.addr, lo) + " (" + std::to_string(b.len + 1) +
+                        " beats) at " + rel(b.presented, t));
+    }
+    if (!early.empty())
+      env.fail(head + "record AW at " + rel(a.record_aw, t) + " before the RLAST of " +
+               std::to_string(early.size()) + " issued image bursts:" + listing(early));
+    if (!after.empty() || a.beats_after_record)
+      env.fail(head + std::to_string(after.size()) + " image bursts presented and " +
+               std::to_string(a.beats_after_record) +
+               " image beats returned after the record AW at " + rel(a.record_aw, t) + ":" +
+               listing(after));
+
+    // The record and the state it leaves
+    expect_eq(env, rec.rec.status, gbm::ST_ABORTED, head + "status of the cancelled load");
+    expect_eq(env, rec.rec.queue, kQueue, head + "queue of the record");
+    expect_eq(env, rec.rec.opcode, gbm::OP_PARAM_LOAD, head + "opcode of the record");
+    expect_eq(env, rec.rec.slot, kSlot, head + "slot of the record");
+    expect_eq(env, rec.rec.desc_index, li, head + "index of the cancelled load");
+    expect_eq(env, rec.rec.generation, gen, head + "generation in the record");
+    expect_eq(env, rec.rec.detail, 0, head + "detail of the record");
+    expect_eq(env, env.csr_read(GB_REG_P(kSlot, GB_P_GEN)), gen, head + "P_GEN");
+    uint32_t ps = env.csr_read(GB_REG_P(kSlot, GB_P_STATE));
+    expect_eq(env, ps & (GB_PSTATE_LOADING | GB_PSTATE_PARKED), 0, head + "LOADING or PARKED");
+    expect(env, (ps & GB_PSTATE_VALID) != 0, head + "slot 3 lost its active image");
+    expect_eq(env, queue_state(env, kQueue), GB_QST_PAUSED, head + "Q_STATUS after the abort");
+
+    // 4: the same image loads and serves a job, exact under the new generation
+    size_t n = env.records.size();
+    env.queue_ctrl(kQueue, GB_QCTRL_RUN);
+    env.submit(kQueue, env.load_desc(kSlot, lo, tag + 0x10));
+    gbm::Desc job = ks_desc(env, img[target], kSlot, 0, 3, round % 2 == 0, true, tag + 0x20, rng);
+    env.submit(kQueue, job);
+    env.wait_records(n + 2);
+    gen++;
+    active = target;
+    expect_eq(env, env.records[n].rec.generation, gen, head + "generation of the next load");
+    expect_eq(env, env.records[n + 1].rec.generation, gen, head + "generation of the job");
+    progress("round %llu: image %llu committed as generation %llu, its job checked", round,
+             target, gen);
+  }
+  expect_eq(env, slot_refs(env, kSlot), 0, "references left on slot 3");
+}
+
+namespace {
+
 // Image of the memory-error tests: three digits of two limbs at level 5
 const std::vector<KeyDef> kThreeDigits = {{3, 5}};
 
@@ -833,6 +1065,7 @@ const std::vector<TestDef>& uc_tests() {
         {"top_uc4_abort_waiting", test_uc4_abort_waiting, false},
         {"top_uc4_abort_parked_load", test_uc4_abort_parked_load, false},
         {"top_uc4_abort_loading", test_uc4_abort_loading, false},
+        {"top_abort_load_read", test_abort_load_read, false},
         {"top_uc5_slverr", test_uc5_slverr, false},
         {"top_uc5_decerr", test_uc5_decerr, true},
         {"top_uc5_region", test_uc5_region, true},
