@@ -822,10 +822,11 @@ void test_abort_load_read(Env& env) {
       last_data = std::max(last_data, kv.second.last_beat);
     }
     std::printf("    image at A = %#llx; t = cycle %llu with %zu of %d image bursts issued, "
-                "BVALID at %s, record AW at %s; %zu bursts issued and %llu beats returned in all\n",
+                "BVALID at %s, record AW at %s; %zu bursts issued and %llu beats returned in all, "
+                "the last RLAST at %s\n",
                 (unsigned long long)lo, (unsigned long long)t, at_t, kBursts, rel(bv, t).c_str(),
-                a.record_aw ? rel(a.record_aw, t).c_str() : "none",
-                issued, (unsigned long long)a.beats);
+                a.record_aw ? rel(a.record_aw, t).c_str() : "none", issued,
+                (unsigned long long)a.beats, rel(last_data, t).c_str());
     std::fflush(stdout);
     if (!t || !bv) {
       env.fail(head + "the ABORT write was not seen taken and answered");
