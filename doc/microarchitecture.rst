@@ -174,13 +174,15 @@ ciphertext port.
        ``stat_req_data``
      - ``stat_done_valid``, ``stat_done_resp``
    * - gb_param image
-     - ``img_req_valid``, ``img_req_ready``, ``img_req_addr``
+     - ``img_req_valid``, ``img_req_ready``, ``img_req_addr``,
+       ``img_cancel``
      - ``img_beat_valid``, ``img_beat_data``, ``img_beat_last``,
-       ``img_beat_resp``
+       ``img_beat_resp``, ``img_busy``
 
 Each client has at most one request outstanding. Responses have no ready
 signal. An image read returns exactly ``GB_IMG_BEATS`` beats in address
-order. The limb command's completion carries ``done_resp``, the worst
+order, unless ``img_cancel`` ends it. ``img_busy`` is high until every
+burst of the read has returned. The limb command's completion carries ``done_resp``, the worst
 response of the limb's bursts (DECERR over SLVERR over OKAY).
 
 Control
@@ -267,15 +269,17 @@ target.
        ``stat_req_valid``, ``stat_req_ready``, ``stat_req_addr[63:0]``,
        ``stat_req_data[511:0]``, ``stat_done_valid``, ``stat_done_resp[1:0]``,
        ``img_req_valid``, ``img_req_ready``, ``img_req_addr[63:0]``,
-       ``img_beat_valid``, ``img_beat_data[511:0]``, ``img_beat_last``,
-       ``img_beat_resp[1:0]``; the masters ``m_ct_*``, ``m_key0_*`` and
+       ``img_cancel``, ``img_busy``, ``img_beat_valid``,
+       ``img_beat_data[511:0]``, ``img_beat_last``, ``img_beat_resp[1:0]``;
+       the masters ``m_ct_*``, ``m_key0_*`` and
        ``m_key1_*`` as at gb_top
    * - gb_param
      - ``load_valid``, ``load_ready``, ``load_queue[1:0]``,
        ``load_slot[2:0]``, ``load_addr[63:0]``; ``load_done_valid``,
        ``load_done_queue[1:0]``, ``load_done_status[7:0]``,
        ``load_done_detail[31:0]``, ``load_done_slot[2:0]``,
-       ``load_done_gen[31:0]``; the master side of the image client port;
+       ``load_done_gen[31:0]``; the master side of the image client port,
+       with ``img_cancel`` (out) and ``img_busy`` (in);
        ``acq_valid``, ``acq_slot[2:0]`` (in) and ``acq_ok``, ``acq_image``,
        ``acq_gen[31:0]`` (out, registered, valid in the next cycle);
        ``rel_valid``, ``rel_slot[2:0]``, ``rel_image``; ``abort_valid``,
