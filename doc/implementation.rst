@@ -1159,14 +1159,14 @@ cells with the tap cells and without the fill cells.
      - 15,215
    * - ``gb_dma_ct``
      - whole, 12 % utilization
-     - 3e64dc0
+     - cab88c4
      - 0
      - 0
-     - +797.4 / +965.1
-     - +53.4 / +32.4
-     - 15 %
-     - 11,231
-     - 13,799
+     - +792.5 / +967.9
+     - +62.5 / +31.4
+     - 17 %
+     - 11,328
+     - 17,038
    * - ``gb_xpose_slice``
      - ``SLICE_W`` = 1, ``ROW_W`` = 6
      - 3e64dc0
@@ -1317,6 +1317,24 @@ detailed routing moved the slack of those paths below the repaired 0 ps.
 repair after clock tree synthesis and after global routing leaves a margin
 for detailed routing. The rows from ``gb_dma_ct`` on were laid out with that
 margin, the earlier rows without it.
+
+The ``gb_dma_ct`` row is its run on the RTL with the image cancel. Its first
+run on that RTL stopped in clock tree synthesis, where hold repair reached
+the flow's limit of 20 % of the instances in buffers (2,754) at +14.8 ps,
+short of the 30 ps margin. ``make pnr-cts-dma_ct`` showed the cause. The
+port reference is the first register of the netlist, which changes with the
+RTL, and it is now one of the earliest clock sinks (231.9 ps at the slow
+corner, against 229.7 to 328.1 ps for all sinks). The read data registers
+that ``m_ct_rdata`` feeds sit along the edge of the die, which is sized for
+12 % utilization, and their leaf clock buffers hang on wires of up to 55 ps.
+The worst hold path before repair, from ``m_ct_rdata[7]`` to its register,
+misses by 6.2 ps (WC) and 32.0 ps (BC) with a skew of 92 ps, and 406
+endpoints miss hold. A buffer every 50 µm of clock wire (``CTS_BUF_DISTANCE``
+= 50, a trial of ``pnr-cts-dma_ct``) left -26.2 ps at BC, so the tree was
+kept. Instead ``syn/config.mk`` gives hold repair of this form a budget of
+40 % of the instances (``syn/hold_budget.tcl``, after clock tree synthesis
+and global routing). The run inserted 3,271 hold buffers and reached the
+margin.
 
 The ``gb_seq_ctx`` row is its fifth run, on the RTL of 729949f, whose plan
 is made from a register of the free space. Its worst path at the slow corner

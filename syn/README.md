@@ -8,6 +8,7 @@ These files run the stock OpenROAD flow for ASAP7 on one unit at a time. You nee
 | `constraints.sdc` | the one set of constraints: 2,778 ps clock, minimum and maximum delays on every port |
 | `sta.tcl` | slow-corner timing of a synthesized netlist after pre-placement buffering |
 | `signoff.tcl` | routed timing at both corners, router DRC count and unrouted-net count |
+| `hold_budget.tcl` | raises the buffer budget of timing repair for a form that sets `GB_HOLD_BUFFER_PERCENT_UNIT` in `config.mk` |
 | `fakeram/` | maps from the RAM wrappers onto the platform's fakeram and fakeregfile macros |
 | `syn.mk` | make targets, included by the top Makefile |
 | `blocks.mk` | the blocks that each parent run links as timing models, read by `config.mk` and `syn.mk` |
