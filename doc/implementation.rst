@@ -1139,24 +1139,24 @@ cells with the tap cells and without the fill cells.
      - 3,323
    * - ``gb_param_ctrl``
      - whole
-     - de1c067
+     - e243af0
      - 0
      - 0
-     - +866.4 / +1,006.9
-     - +38.9 / +30.0
+     - +801.1 / +974.2
+     - +44.1 / +33.6
      - 44 %
-     - 1,163
-     - 4,221
+     - 1,161
+     - 4,247
    * - ``gb_param_load``
      - whole
-     - 18df15c
+     - e243af0
      - 0
      - 0
-     - +955.6 / +1,032.9
-     - +60.3 / +35.1
-     - 43 %
-     - 4,789
-     - 15,215
+     - +978.2 / +1,051.8
+     - +57.0 / +35.3
+     - 42 %
+     - 4,822
+     - 15,102
    * - ``gb_dma_ct``
      - whole, 12 % utilization
      - cab88c4
@@ -2025,6 +2025,19 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
      - ``top_ks`` (20,094 cycles), ``top_mem_error`` (14,042), ``top_abort``
        (22,010) and ``top_rot`` (154,487) pass bit-exactly, 4 of 4, in 87
        minutes of build and run on a machine loaded well past its cores
+   * - netlists of ``make gate-top-synth`` with the image cancel, ``gb_cmd``
+       and ``gb_seq`` on commit 53c7069 and ``gb_param`` on bc93263 (the RTL
+       of this revision)
+     - ``gb_cmd`` 28,606 cells, 4,666 flops, slack +380.4 ps; ``gb_seq``
+       76,140 cells and 16 RAM macros, 10,534 flops, slack +546.1 ps;
+       ``gb_param`` 126,976 cells and 492 RAM macros, 3,878 flops, slack
+       +441.8 ps
+   * - Icarus from unknown state with these netlists (``gate-top-reset``)
+     - the same three checks pass
+   * - Verilator top-level tests with these netlists (``gate-top-sim``)
+     - ``top_ks`` (20,094 cycles), ``top_mem_error`` (14,042), ``top_abort``
+       (22,010) and ``top_rot`` (154,487) pass bit-exactly, 4 of 4, in 27
+       minutes of build and run on four cores
 
 The Verilator model is compiled in 32 groups (``GATE_TOP_GROUPS``), because
 the default of one group per compile job needed more memory per compiler than

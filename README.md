@@ -73,12 +73,15 @@ limb-sized commands to each unit and tracks their completions.
 This revision is the candidate for release 1.0 and has not been released.
 Every feature above is in both builds, no data corruption or hang is known,
 and the faults found by the design reviews and the random soak are fixed
-(Design review chapter). The design RTL is that of commit de1c067 with three
-changes of logic, all in the region plan of gb_seq_ctx: the resident-c0
+(Design review chapter). The design RTL is that of commit de1c067 with four
+changes of logic. Three are in the region plan of gb_seq_ctx: the resident-c0
 region tried on its own size (51e905b), the region request held while the
 free space changes, so that a job that waits behind another takes the plan
 of the space freed (c422b7f), and the plan made from a register of the free
-space (729949f), which a layout miss asked for. The other changes are layout
+space (729949f), which a layout miss asked for. The fourth stops the
+image read of a parameter load that an abort cancels, and holds the load's
+ABORTED record until the bursts already issued have returned (gb_dma_ct,
+gb_param_load and gb_param_ctrl, 0f8a316). The other changes are layout
 parameters and named footprints proven equivalent at their defaults. CI
 measures coverage and runs the proofs on this revision. The long targets of
 Measured results ran on de1c067, and five of them ran again on fb7e329 and
