@@ -2013,8 +2013,8 @@ compares them with the register table (``0x534B4247`` and ``0x01300001``).
    * - Verilator top-level tests with these netlists (``gate-top-sim``)
      - not completed. The build was stopped after 80 minutes, still in
        Verilator's front end at 4.9 GB, and was not started again.
-   * - netlists of ``make gate-top-synth`` on commit de1c067 (the RTL of
-       this revision)
+   * - netlists of ``make gate-top-synth`` on commit de1c067, before the
+       region plan and image cancel changes
      - ``gb_cmd`` 28,606 cells, 4,666 flops, slack +380.4 ps; ``gb_seq``
        75,933 cells and 16 RAM macros, 10,512 flops, slack +431.1 ps;
        ``gb_param`` 126,102 cells and 492 RAM macros, 3,877 flops, slack
