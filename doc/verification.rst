@@ -951,10 +951,12 @@ and ``c_ring_15`` and ``c_ring_16`` are hit by ``top_ring_quick_15`` and
 Results
 -------
 
-The design RTL of this revision is that of commit de1c067. Commit 093d7b3
-differs from it only by the ``BEAT_W`` parameter of gb_dma_wr and the
-``COEF_W`` parameter of gb_auto_lanes, whose defaults keep each block as it
-was, so its runs hold for this revision. The unit figures that every run
+The design RTL of this revision is that of commit de1c067 with the changes
+that the README lists under Release status: three in the region plan of
+gb_seq_ctx and the stop of a cancelled load's image read. Each row names the
+revision it ran on. Commit 093d7b3 differs from de1c067 only by the
+``BEAT_W`` parameter of gb_dma_wr and the ``COEF_W`` parameter of
+gb_auto_lanes, whose defaults keep each block as it was. The unit figures that every run
 of ``make test`` prints are given in the chapter of each unit.
 
 The top-level entries of ``make test`` were run on coverage builds on commit
@@ -1104,6 +1106,13 @@ and no long run has been made on 729949f or later.
        datapath cycles (limit 1,500)
    * - ``make test-top-uc45``
      - e032b15
+     - 9 of 9 pass
+   * - ``make test-top-uc3``
+     - e243af0
+     - 2 of 2 pass: 200 jobs bit-exact, and a slot change adds 8 and 6 idle
+       datapath cycles (limit 1,500)
+   * - ``make test-top-uc45``
+     - e243af0
      - 9 of 9 pass
    * - ``make test-top-uc6``, ``TOP_SEED`` 1 and 2
      - fb7e329
