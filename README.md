@@ -152,10 +152,12 @@ The Implementation chapter (Layout) lists the 28 forms.
 
 Each figure was measured by the make target beside it on the revision named.
 Targets are the requirements' figures. The long runs were made on e032b15,
-whose design RTL is that of de1c067, except the rows that name fb7e329. The
-design RTL has changed since then only in the region plan of gb_seq_ctx
-(Release status), which changes when and how a job's region is placed, so
-those long runs are of the earlier plan. `make test` runs the quick suites
+whose design RTL is that of de1c067, except the rows that name a later
+revision. The design RTL has changed since de1c067 in the region plan of
+gb_seq_ctx, which changes when and how a job's region is placed, and in the
+stop of a cancelled load's image read (Release status), so the runs on
+e032b15 are of the earlier plan. Use cases 3, 4 and 5 and the netlist runs
+ran on this revision's RTL (e243af0). `make test` runs the quick suites
 and the region-plan tests on this revision. The runs by revision are in the
 Verification chapter (Results), and the synthesis and layout of every unit
 in the Implementation chapter (Results, Layout).
@@ -172,8 +174,9 @@ in the Implementation chapter (Results, Layout).
 | random soak, seeds 101 to 124 of 100 jobs on both builds | 48 of 48 seeds pass (4,992 descriptors), every record and output as the model gives | | `test-top-rand-long` | e032b15 |
 | port and register rules of the Interface chapter | 16 of 16 probes on the KS and on the KSR build with `TOP_SEED` 1 | as specified | `test-top-probe` | e032b15 |
 | use case 2, sustained KS at N = 2^13, l = 23, dnum = 3, K = 8, 300-cycle memory | 71,072 / 71,183 / 71,146 cycles per job and 93.88 / 93.75 / 93.69 % NTT utilization by NTT_BUSY on `TOP_SEED` 1 / 2 / 3, 24 of 24 bit-exact on each | at most 80,000 cycles, at least 85 % | `test-top-perf` | e032b15 |
-| use case 3, random commits under traffic on four queues | 200 jobs bit-exact under their generations; a slot change adds 8 and 6 idle datapath cycles | at most 1,500 | `test-top-uc3` | e032b15 |
-| use cases 4 and 5, aborts and AXI errors | 9 of 9 as specified, other queues and next jobs bit-exact | | `test-top-uc45` | e032b15 |
+| use case 3, random commits under traffic on four queues | 200 jobs bit-exact under their generations; a slot change adds 8 and 6 idle datapath cycles | at most 1,500 | `test-top-uc3` | e243af0 |
+| use cases 4 and 5, aborts and AXI errors | 9 of 9 as specified, other queues and next jobs bit-exact | | `test-top-uc45` | e243af0 |
+| abort of a parameter load in its image read, five abort points at 200 cycles of latency and 25 % ARREADY | no image burst later than four cycles after BVALID of the ABORT write, the record's address 9 or 10 cycles after the last image beat, reload and job bit-exact in each round | no burst later than four cycles after BVALID, the record after the last image beat | `test` (`top_abort_load_read`) | this revision |
 | commit racing a launch on the same slot | pass, `c_commit_race` hit | | `test-top-ks-plan` in `test` | b532a89 |
 | largest rotation job, N = 2^16, l+1 = 48, K = 12, R = 1 | bit-exact, 2,903,999 cycles | runs | `test-top-rot-long` | fb7e329 |
 | largest rotation job, R = 8 | bit-exact, ROTS_DONE 8, 23,073,744 cycles from launch to record | | `test-top-rot-n16-r8 ROT_THREADS=3` | e032b15 |
@@ -193,9 +196,9 @@ in the Implementation chapter (Results, Layout).
 | mutants | 40 rows: 37 killed, M07, M16 and M27 proved equivalent, none waived | at most two waived | `mutants` | 580be87 |
 | synthesis of the full-size KSR `gb_top`, 64 MiB scratchpad, worst setup slack at the slow corner | +209.5 ps, 29,526,778 cells, 11,609 RAM macros | no negative slack at 2,778 ps | `synth` | de1c067 |
 | synthesis of each unit and block | every one positive, the least +80.7 ps (304-row bank group) | no negative slack | `synth-UNIT`, `model-UNIT`, and `synth-spad_bank_group SYN_SPAD_ROWS=304` for the least | de1c067, except gb_ntt_sched and gb_ntt_lead (1b2b863) and the 304-row bank group (624e141) |
-| layout: unrouted nets, router DRC, setup and hold at both corners | none in the 22 forms signed off on the present RTL, the least setup slack +48.9 ps | every net routed, no violation, no negative slack | `pnr-UNIT` | gb_modmul on an earlier revision, the others 8c177e6 to 580be87 |
+| layout: unrouted nets, router DRC, setup and hold at both corners | none in the 22 forms signed off on the present RTL, the least setup slack +48.9 ps | every net routed, no violation, no negative slack | `pnr-UNIT` | gb_modmul on an earlier revision, the others 8c177e6 to e243af0 |
 | unit tests on the gb_modmul and gb_cmd netlists, reset from unknown state | 24 of 24 cases and 10,682 of 10,682 checks pass, every control output known after reset | every control output known after reset | `gate-modmul`, `gate-cmd` | 80fde5a |
-| KSR top level with the gb_cmd, gb_seq and gb_param netlists | `top_ks`, `top_rot`, `top_mem_error` and `top_abort` bit-exact, every control output known after reset | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` | de1c067 |
+| KSR top level with the gb_cmd, gb_seq and gb_param netlists | `top_ks`, `top_rot`, `top_mem_error` and `top_abort` bit-exact, every control output known after reset | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` | e243af0 (gb_cmd and gb_seq synthesized on 53c7069, the same RTL) |
 | CI in a fresh clone with an empty HOME | 24 minutes on eight cores, 452 passed, 0 failed (580be87, with four proofs running beside it), and 74 minutes on two cores with one test worker, 450 passed (`taskset -c 0,1`, b532a89, long runs on the other six cores) | about half an hour on eight cores, well inside 120 minutes on two | `.ci/run` | 580be87, b532a89 |
 
 Outside CI, `make synth` ran whole on de1c067, `make pnr` has signed off 22
@@ -217,7 +220,7 @@ none.
 - The layout forms of gb_seq_ctx, gb_bconv_mac_group, gb_kmac_group and gb_mdown_group are above the 35,000 cells that each run is kept under (36,718 to 43,468 cells), because no smaller form keeps them whole.
 - Synthesis timing uses ideal wires and clock, and unit pairs outside the 1,000 worst endpoints of `gb_top` are known only to have more than +333.9 ps, because `make synth` reports no more.
 - gb_ntt_sched, gb_ntt_lead and the 304-row gb_spad_bank_group were not synthesized again on the present RTL, because their RTL has changed since their runs only in formatting.
-- The long targets of Measured results, `synth-seq` and the gate-level runs that take gb_seq were not run again after the changes of gb_seq_ctx's region plan, except `test-top-resident`, `test-top-uc6` (seeds 1 and 2), `test-top-review` and the full-scratchpad parts of `test-top-rot-long`, which ran on fb7e329, after 51e905b but before c422b7f. `make test` runs the region-plan tests on this revision, among them `top_rot_plan_wait` for a job that waits behind another.
+- The long targets of Measured results and `synth-seq` were not run again after the changes of gb_seq_ctx's region plan, except `test-top-uc3` and `test-top-uc45`, which ran on this revision, and `test-top-resident`, `test-top-uc6` (seeds 1 and 2), `test-top-review` and the full-scratchpad parts of `test-top-rot-long`, which ran on fb7e329, after 51e905b but before c422b7f. `make test` runs the region-plan tests on this revision, among them `top_rot_plan_wait` for a job that waits behind another.
 - Some checks of the Design review, Verification and Implementation chapters have no run on this revision, each for the reason its chapter gives: the footprint check of DR-3, the idle cycles of DR-11, the soak seeds of F-2, the bound checkers at gate level, and `test-top-uc6` beyond seeds 1 and 2.
 - The netlist of the whole `gb_top` is not simulated, because it is too large. The release netlist check runs on gb_cmd, gb_seq and gb_param only.
 - RREADY is probed only in part, because the read line buffer cannot be seen at the ports. The probe of a cause set in the cycle of its W1C write times both cycles from `irq`, because neither can be seen at the ports.
