@@ -272,7 +272,11 @@ SLVERR or DECERR on chosen bursts. A behavioral scratchpad grants with random
 delay and returns read data ``GB_SPAD_RD_LAT`` cycles after the grant. The
 expected memory image and scratchpad lines come from a bit-by-bit packing
 reference. The test also checks completion order per port, client data and
-responses, and the reset behavior above. The bound checkers (``gb_dma_chk``
+responses, and the reset behavior above. Four cases cancel image reads: in
+the cycle of the request, at ten points of a read with slow and fast
+ARREADY, beside limb traffic with the ciphertext line buffer full, and with
+no read in progress. Each checks the cancel timing above cycle by cycle and
+follows a cancelled read with a whole one, checked beat by beat. The bound checkers (``gb_dma_chk``
 and ``gb_axi_chk`` on each master) check handshakes, burst rules, the
 outstanding limit, per-ID response counts and the internal buffer limits,
 including that no scratchpad line lands in the write engine before the
