@@ -1260,15 +1260,12 @@ seven tasks passed in 63 s.
 Coverage
 ~~~~~~~~
 
-The coverage step of the two-core CI run of commit b532a89 (``make test
-COVERAGE=1``, then ``make coverage COV_REUSE=1``) passed. Every test of
+The coverage step of the CI run of commit 8b7f217 on eight cores (``make
+test COVERAGE=1``, then ``make coverage COV_REUSE=1``) passed. Every test of
 ``make test`` passed on its coverage build, every unit meets 90 % of its
 lines and of its branches with the exclusions of
-``dv/coverage/exclusions.tsv``, and ``make test`` hits all 100 points of the
-test plan, so ``dv/coverage/long_points.tsv`` lists none. The scratchpad
-testbench hits ``c_grant_aged`` 41,057 times and ``grant_at_bound`` once, and
-the quick ring tests hit ``c_ring_14`` four times, ``c_ring_15`` twice and
-``c_ring_16`` once.
+``dv/coverage/exclusions.tsv``, and ``make test`` hits all 102 points of the
+test plan, so ``dv/coverage/long_points.tsv`` lists none.
 
 .. list-table::
    :header-rows: 1
@@ -1280,7 +1277,7 @@ the quick ring tests hit ``c_ring_14`` four times, ``c_ring_15`` twice and
      - 66 of 66, 100 %
      - 64 of 64, 100 %
    * - gb_bconv
-     - 168 of 168, 100 %
+     - 176 of 176, 100 %
      - 142 of 142, 100 %
    * - gb_cmd
      - 117 of 117, 100 %
@@ -1289,8 +1286,8 @@ the quick ring tests hit ``c_ring_14`` four times, ``c_ring_15`` twice and
      - 6 of 6, 100 %
      - 22 of 22, 100 %
    * - gb_dma
-     - 161 of 161, 100 %
-     - 184 of 184, 100 %
+     - 164 of 164, 100 %
+     - 186 of 186, 100 %
    * - gb_kexp
      - 167 of 167, 100 %
      - 70 of 70, 100 %
@@ -1307,11 +1304,11 @@ the quick ring tests hit ``c_ring_14`` four times, ``c_ring_15`` twice and
      - 282 of 282, 100 %
      - 283 of 284, 99.6 %
    * - gb_param
-     - 294 of 294, 100 %
-     - 185 of 188, 98.4 %
+     - 297 of 297, 100 %
+     - 189 of 192, 98.4 %
    * - gb_seq
-     - 639 of 649, 98.5 %
-     - 566 of 574, 98.6 %
+     - 645 of 649, 99.4 %
+     - 570 of 574, 99.3 %
    * - gb_spad
      - 66 of 66, 100 %
      - 22 of 22, 100 %

@@ -190,16 +190,16 @@ in the Implementation chapter (Results, Layout).
 | key expansion rate, 24 lanes busy | 167.91 bytes per cycle | 168 | `test-kexp` | b532a89 |
 | automorphism, cycles per line back to back | 1.007 to 1.014 | | `test-auto` | b532a89 |
 | parameter load, N = 2^12 with 5 primes / full N = 2^16 image | 978 / 6,997 cycles | | `test-param` | b532a89 |
-| line and branch coverage per unit over `make test` | at least 98.9 % of lines (gb_bconv) and 98.4 % of branches (gb_param) in every unit | 90 % | `test COVERAGE=1`, `coverage COV_REUSE=1` | 580be87 |
-| test plan cover points hit by `make test` | 102 of 102 | every point | `test COVERAGE=1`, `coverage COV_REUSE=1` | 580be87 |
-| proofs of gb_param, gb_cmd and gb_spad | 7 of 7 pass, unbounded (k-induction at depth 1 and 4, PDR) and the bounded decode and reach tasks | | `formal` | 580be87 |
-| mutants | 40 rows: 37 killed, M07, M16 and M27 proved equivalent, none waived | at most two waived | `mutants` | 580be87 |
+| line and branch coverage per unit over `make test` | at least 99.4 % of lines (gb_seq) and 98.4 % of branches (gb_param) in every unit | 90 % | `test COVERAGE=1`, `coverage COV_REUSE=1` | 8b7f217 |
+| test plan cover points hit by `make test` | 102 of 102 | every point | `test COVERAGE=1`, `coverage COV_REUSE=1` | 8b7f217 |
+| proofs of gb_param, gb_cmd and gb_spad | 7 of 7 pass, unbounded (k-induction at depth 1 and 4, PDR) and the bounded decode and reach tasks | | `formal` | 8b7f217 |
+| mutants | 40 rows: 37 killed, M07, M16 and M27 proved equivalent, none waived | at most two waived | `mutants` | 8b7f217 |
 | synthesis of the full-size KSR `gb_top`, 64 MiB scratchpad, worst setup slack at the slow corner | +209.5 ps, 29,526,778 cells, 11,609 RAM macros | no negative slack at 2,778 ps | `synth` | de1c067 |
 | synthesis of each unit and block | every one positive, the least +80.7 ps (304-row bank group) | no negative slack | `synth-UNIT`, `model-UNIT`, and `synth-spad_bank_group SYN_SPAD_ROWS=304` for the least | de1c067, except gb_ntt_sched and gb_ntt_lead (1b2b863) and the 304-row bank group (624e141) |
 | layout: unrouted nets, router DRC, setup and hold at both corners | none in the 22 forms signed off on the present RTL, the least setup slack +48.9 ps | every net routed, no violation, no negative slack | `pnr-UNIT` | gb_modmul on an earlier revision, the others 8c177e6 to e243af0 |
 | unit tests on the gb_modmul and gb_cmd netlists, reset from unknown state | 24 of 24 cases and 10,682 of 10,682 checks pass, every control output known after reset | every control output known after reset | `gate-modmul`, `gate-cmd` | 80fde5a |
 | KSR top level with the gb_cmd, gb_seq and gb_param netlists | `top_ks`, `top_rot`, `top_mem_error` and `top_abort` bit-exact, every control output known after reset | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` | e243af0 (gb_cmd and gb_seq synthesized on 53c7069, the same RTL) |
-| CI in a fresh clone with an empty HOME | 24 minutes on eight cores, 452 passed, 0 failed (580be87, with four proofs running beside it), and 74 minutes on two cores with one test worker, 450 passed (`taskset -c 0,1`, b532a89, long runs on the other six cores) | about half an hour on eight cores, well inside 120 minutes on two | `.ci/run` | 580be87, b532a89 |
+| CI in a fresh clone with an empty HOME | 22 minutes on eight cores, 452 passed, 0 failed (8b7f217), and 74 minutes on two cores with one test worker, 450 passed (`taskset -c 0,1`, b532a89, long runs on the other six cores) | about half an hour on eight cores, well inside 120 minutes on two | `.ci/run` | 8b7f217, b532a89 |
 
 Outside CI, `make synth` ran whole on de1c067, `make pnr` has signed off 22
 of its 30 forms on the present RTL, and every long target above ran on
