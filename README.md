@@ -228,6 +228,7 @@ none.
 - `.ci/run` runs two test workers on two cores since 181615e, and that form has not been timed on two cores, because the two-core time (74 minutes) was measured on b532a89 with one worker.
 - Legality checks do not test primality, so a composite q that passes the table and root checks is accepted.
 - The bound checkers gb_dma_chk and gb_auto_chk take the buffer counters and line widths of the full-size units, so the reduced forms of gb_dma and gb_auto are not simulated with the checkers bound. `test-dma` with 16-word buffers passes without them.
+- The SDC times every port against the clock pin of the first register of the netlist, so an RTL change can make an early or a late clock sink the reference and move a form's port hold or setup slack. On the present RTL gb_dma_ct's reference became one of its earliest sinks, and its read data registers needed a larger hold buffer budget (Implementation chapter, Layout).
 - `make equiv-UNIT` does not check that a module named in `EQUIV_BLACKBOX` is the same on both sides. Each proof of the Implementation chapter names only unchanged modules or modules proven on their own.
 
 ## Repository layout
