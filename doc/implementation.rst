@@ -1297,6 +1297,16 @@ cells with the tap cells and without the fill cells.
      - 41 %
      - 36,172
      - 26,982
+   * - ``gb_dma``
+     - ``BEAT_W`` = 8, ``WORDS`` = 16, ``WORD_ADDR_W`` = 4
+     - ca0f148
+     - 0
+     - 0
+     - +689.7 / +900.0
+     - +52.0 / +33.7
+     - 42 %
+     - 11,334
+     - 32,882
 
 Each row was measured by ``make pnr-UNIT`` of its unit on the commit named.
 The ``gb_modmul`` run was made on an earlier revision whose reports were not
@@ -1584,16 +1594,17 @@ Every module is inside a signed-off form except these. ``gb_top``,
 and ``gb_kexp_rr``, ``gb_ntt_ctx``, ``gb_seq_pick``, ``gb_spad_arb``,
 ``gb_spad_group`` and ``gb_spad_row`` are instantiated only by those
 parents. ``gb_bconv`` with ``gb_bconv_const``, ``gb_bconv_mac``,
-``gb_bconv_out`` and ``gb_bconv_reduce``, and ``gb_dma``, are in forms that
-have not been laid out. ``gb_bconv_mac_group``, ``gb_kmac_group``,
+``gb_bconv_out`` and ``gb_bconv_reduce`` are in a form that has not been
+laid out. ``gb_dma`` signed off in its form on ca0f148. ``gb_bconv_mac_group``, ``gb_kmac_group``,
 ``gb_mdown_group``, ``gb_param_store`` and ``gb_spad_bank_group`` are only
 in forms that have not signed off. ``gb_seq_ctx`` and the modules of its
 form signed off on 580be87, after the run of this table. ``gb_top`` has
 no logic of its own, only the instances of its units and constant ties.
 
-``gb_bconv_reduce_group``, ``gb_dma_ct`` and ``gb_dma_key`` gained
-parameters for the forms of their parents after their layouts, each proven
-equivalent at its defaults (above), so their rows stand.
+``gb_bconv_reduce_group`` and ``gb_dma_key`` gained parameters for the
+forms of their parents after their layouts, each proven equivalent at its
+defaults (above), so their rows stand. ``gb_dma_ct``, ``gb_param_ctrl`` and
+``gb_param_load`` were laid out again on the RTL with the image cancel.
 
 Macro clock skew
 ~~~~~~~~~~~~~~~~

@@ -86,7 +86,7 @@ parameters and named footprints proven equivalent at their defaults. CI
 measures coverage and runs the proofs on this revision. The long targets of
 Measured results ran on de1c067, and five of them ran again on fb7e329 and
 c422b7f (Known issues). The release is held back by the layout, which has
-signed off 22 of the 30 layout forms on the present RTL (Known issues).
+signed off 23 of the 30 layout forms on the present RTL (Known issues).
 
 ## Running the tests
 
@@ -196,12 +196,12 @@ in the Implementation chapter (Results, Layout).
 | mutants | 40 rows: 37 killed, M07, M16 and M27 proved equivalent, none waived | at most two waived | `mutants` | 8b7f217 |
 | synthesis of the full-size KSR `gb_top`, 64 MiB scratchpad, worst setup slack at the slow corner | +209.5 ps, 29,526,778 cells, 11,609 RAM macros | no negative slack at 2,778 ps | `synth` | de1c067 |
 | synthesis of each unit and block | every one positive, the least +80.7 ps (304-row bank group) | no negative slack | `synth-UNIT`, `model-UNIT`, and `synth-spad_bank_group SYN_SPAD_ROWS=304` for the least | de1c067, except gb_ntt_sched and gb_ntt_lead (1b2b863) and the 304-row bank group (624e141) |
-| layout: unrouted nets, router DRC, setup and hold at both corners | none in the 22 forms signed off on the present RTL, the least setup slack +48.9 ps | every net routed, no violation, no negative slack | `pnr-UNIT` | gb_modmul on an earlier revision, the others 8c177e6 to e243af0 |
+| layout: unrouted nets, router DRC, setup and hold at both corners | none in the 23 forms signed off on the present RTL, the least setup slack +48.9 ps | every net routed, no violation, no negative slack | `pnr-UNIT` | gb_modmul on an earlier revision, the others 8c177e6 to ca0f148 |
 | unit tests on the gb_modmul and gb_cmd netlists, reset from unknown state | 24 of 24 cases and 10,682 of 10,682 checks pass, every control output known after reset | every control output known after reset | `gate-modmul`, `gate-cmd` | 80fde5a |
 | KSR top level with the gb_cmd, gb_seq and gb_param netlists | `top_ks`, `top_rot`, `top_mem_error` and `top_abort` bit-exact, every control output known after reset | one top-level test passes, every control output known after reset | `gate-top-sim`, `gate-top-reset` | e243af0 (gb_cmd and gb_seq synthesized on 53c7069, the same RTL) |
 | CI in a fresh clone with an empty HOME | 22 minutes on eight cores, 452 passed, 0 failed (8b7f217), and 74 minutes on two cores with one test worker, 450 passed (`taskset -c 0,1`, b532a89, long runs on the other six cores) | about half an hour on eight cores, well inside 120 minutes on two | `.ci/run` | 8b7f217, b532a89 |
 
-Outside CI, `make synth` ran whole on de1c067, `make pnr` has signed off 22
+Outside CI, `make synth` ran whole on de1c067, `make pnr` has signed off 23
 of its 30 forms on the present RTL, and every long target above ran on
 de1c067 or the revision in its row.
 
@@ -213,7 +213,7 @@ reported without failing CI. No test is known to fail, and that file lists
 none.
 
 - Key expansion runs at 167.91 bytes per cycle against 168, because a lane is offered one cycle after it goes idle and loses a round when two lanes finish in the same cycle. `test-kexp` accepts this with a stated tolerance.
-- `make pnr` has not run whole. 22 of its 30 forms are signed off on the present RTL (Implementation chapter, Layout). Not signed off: gb_param_store (below); the new forms of gb_bconv and gb_dma, not run for lack of machine time; gb_spad_bank_group (14 coefficients per bank), not run; gb_bconv_mac_group, gb_kmac_group and gb_mdown_group, which need 15 to 18 GB each and were not run; and gb_auto_lanes, not run.
+- `make pnr` has not run whole. 23 of its 30 forms are signed off on the present RTL (Implementation chapter, Layout). Not signed off: gb_param_store (below); the new form of gb_bconv, not run for lack of machine time; gb_spad_bank_group (14 coefficients per bank), not run; gb_bconv_mac_group, gb_kmac_group and gb_mdown_group, which need 15 to 18 GB each and were not run; and gb_auto_lanes, not run.
 - gb_param_store (`SLOTS` = 1) has no layout after three attempts, because the write-data pins of its RAM macros, fed from its input ports, miss hold by 298 ps before repair. The cause is the skew of the flow's separate macro clock tree: detailed placement moves its clock buffers up to 99 µm from their macros, which sit in blocks without standard-cell rows, so the macro clock pins see the edge 200 to 551 ps after it against 232 to 246 ps for the registers (`pnr-cts-param_store`). With 8 µm between macro rows the worst hold before repair is -178 ps, and repair then needs 12,442 buffers that do not place (Implementation chapter, Macro clock skew).
 - gb_kexp, gb_kmac, gb_mdown, gb_ntt, gb_param, gb_seq, gb_spad and gb_twid have no layout form of their own logic, and 15 modules, these parents and the modules that only they instantiate, are in no layout form (Implementation chapter, Layout forms of each module). The Implementation chapter (Too large to route here) gives what form each would need. gb_top has no logic of its own.
 - The paths that leave gb_seq_ctx and return through gb_seq (`alloc_lines` to `alloc_base`, `alloc_req` to `alloc_grant`) are timed in its layout only through port budgets taken from ideal-wire figures, and whole only by `synth-seq` with ideal wires, because a block layout cuts them at its ports.
