@@ -146,7 +146,7 @@ need only Python's standard library.
 because the whole block is far above 40,000 cells. Each run is kept under
 about 35,000 cells, to route in the memory of a 23 GB machine, so a unit is
 laid out whole, at a reduced size set by its parameters, or as its blocks.
-The Implementation chapter (Layout) lists the 28 forms.
+The Implementation chapter (Layout) lists the 30 forms.
 
 ## Measured results
 
