@@ -395,7 +395,7 @@ Verification
        another queue after an abort of its parked load, on an image client
        that models ``img_busy`` and ``img_cancel`` as the DMA chapter states
        them, with ``gb_param_chk`` bound
-     - 14,512 checks passed, 5,917 constants compared
+     - 14,526 checks passed, 5,917 constants compared
    * - ``make formal-param``
      - ``gb_param_ctrl`` with 2 queues, 2 slots, 2-bit reference counts,
        4-bit generations, two job contexts and a loader that may look idle

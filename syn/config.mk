@@ -97,8 +97,8 @@ export HOLD_SLACK_MARGIN = 30
 
 # Hold repair stops at a buffer count of 20 % of the instances. gb_dma_ct, at 12 %
 # utilization, clocks its read data registers at the die edge up to 90 ps after the
-# port reference register, so each of its 1,269 input endpoints needs about two hold
-# buffers to reach the margin; its die has room for 40 %.
+# port reference register, so about two hold buffers for each of the 1,269 endpoints
+# below the margin are needed to reach it; its die has room for 40 %.
 GB_HOLD_BUFFER_PERCENT_gb_dma_ct = 40
 export GB_HOLD_BUFFER_PERCENT = $(GB_HOLD_BUFFER_PERCENT_$(GB_UNIT))
 ifneq ($(GB_HOLD_BUFFER_PERCENT),)

@@ -511,6 +511,28 @@ class Bench {
     for (int i = 0; i < budget && dones_of(queue, from) == 0; ++i) tick();
     return dones_of(queue, from) != 0;
   }
+
+  // Check that a cancelled load has exactly one record, ABORTED with the slot's old generation
+  const Done* aborted_record(int queue, size_t from, uint32_t gen) {
+    check(dones_of(queue, from) == 1, "one record for the cancelled load", dones_of(queue, from), 1);
+    if (dones.size() <= from) return nullptr;
+    const Done& d = dones.back();
+    check(d.status == kStAborted && d.gen == gen, "cancelled load reports ABORTED",
+          (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
+    return &d;
+  }
+
+  // Load small_b into the slot from queue 3 and check that it commits the next generation
+  // with one image read
+  void check_next_load(int slot, uint32_t gen) {
+    uint64_t requests = img_requests;
+    load(3, slot, "small_b");
+    check(run_loads(1), "next load");
+    check(dones.back().queue == 3 && dones.back().status == kStOk && dones.back().gen == gen + 1,
+          "next load commits", dones.back().gen, gen + 1);
+    check(img_requests == requests + 1, "next load read once", img_requests - requests, 1);
+    read_constants(slot, slots[slot].active, "small_b", 60);
+  }
 };
 
 void test_legal(Bench& b) {
@@ -823,13 +845,8 @@ void test_cancel_request(Bench& b) {
     b.check(b.dropped_requests == dropped + uint64_t(ready), "request taken in the cancel cycle dropped",
             b.dropped_requests - dropped, uint64_t(ready));
     b.wait_record(1, first, 100);
-    b.check(b.dones_of(1, first) == 1, "one record for the cancelled load", b.dones_of(1, first), 1);
-    if (b.dones.size() > first) {
-      const Done& d = b.dones.back();
-      b.check(d.status == kStAborted && d.gen == gen, "cancelled load reports ABORTED",
-              (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
-      b.check(d.cycle == abort_cycle + 4, "record four cycles after the abort", d.cycle - abort_cycle, 4);
-    }
+    if (const Done* d = b.aborted_record(1, first, gen))
+      b.check(d->cycle == abort_cycle + 4, "record four cycles after the abort", d->cycle - abort_cycle, 4);
     b.check(b.kept_state() == kept, "no slot state changed");
     b.force_ready = -1;
     b.idle(300);
@@ -837,12 +854,7 @@ void test_cancel_request(Bench& b) {
     b.check(b.dones_of(1, first) == 1, "no further record", b.dones_of(1, first), 1);
     b.check(b.kept_state() == kept, "no slot state changed later");
     // The next load reads and commits its own image
-    b.load(3, 2, "small_b");
-    b.check(b.run_loads(1), "next load");
-    b.check(b.dones.back().queue == 3 && b.dones.back().status == kStOk && b.dones.back().gen == gen + 1,
-            "next load commits", b.dones.back().gen, gen + 1);
-    b.check(b.img_requests == requests + 1, "next load read once", b.img_requests - requests, 1);
-    b.read_constants(2, b.slots[2].active, "small_b", 60);
+    b.check_next_load(2, gen);
     b.read_constants(2, b.slots[2].active ^ 1, b.slots[2].name[b.slots[2].active ^ 1], 30);
     b.check(b.drain_reads(), "new and previous images readable");
   }
@@ -873,23 +885,15 @@ void test_cancel_reading(Bench& b) {
     b.check(b.img_cancel_cycle == abort_cycle + 1, "cancel stops the read at beat " + std::to_string(beat));
     b.check(b.img_cancel_outstanding > 0, "bursts outstanding at the cancel", b.img_cancel_outstanding);
     b.wait_record(2, first, 4000);
-    b.check(b.dones_of(2, first) == 1, "one record for the cancelled load", b.dones_of(2, first), 1);
-    if (b.dones.size() > first) {
-      const Done& d = b.dones.back();
-      b.check(d.status == kStAborted && d.gen == gen, "cancelled load reports ABORTED",
-              (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
-      b.check(!b.img_busy && d.cycle == b.img_fall_cycle + 3 && b.img_fall_cycle > b.img_cancel_cycle,
-              "record three cycles after img_busy fell", d.cycle - b.img_fall_cycle, 3);
+    if (const Done* d = b.aborted_record(2, first, gen)) {
+      b.check(!b.img_busy && d->cycle == b.img_fall_cycle + 3 && b.img_fall_cycle > b.img_cancel_cycle,
+              "record three cycles after img_busy fell", d->cycle - b.img_fall_cycle, 3);
       std::printf("  cancel at beat %d with %d bursts outstanding: record %llu cycles after the abort\n", beat,
-                  b.img_cancel_outstanding, (unsigned long long)(d.cycle - abort_cycle));
+                  b.img_cancel_outstanding, (unsigned long long)(d->cycle - abort_cycle));
     }
     b.check(b.kept_state() == kept, "no slot state changed");
-    b.load(3, 6, "small_b");
-    b.check(b.run_loads(1), "next load");
-    b.check(b.dones.back().queue == 3 && b.dones.back().status == kStOk && b.dones.back().gen == gen + 1,
-            "next load commits", b.dones.back().gen, gen + 1);
-    b.check(b.img_requests == requests + 2, "one read each", b.img_requests - requests, 2);
-    b.read_constants(6, b.slots[6].active, "small_b", 60);
+    b.check(b.img_requests == requests + 1, "cancelled load read once", b.img_requests - requests, 1);
+    b.check_next_load(6, gen);
     b.check(b.drain_reads(), "next load's image readable");
   }
   b.latency_min = 4;
@@ -917,24 +921,16 @@ void test_cancel_checking(Bench& b) {
     uint64_t abort_cycle = b.cycle;
     b.aborts[abort_cycle] = 2;
     b.wait_record(2, first, 200);
-    b.check(b.dones_of(2, first) == 1, "one record for the cancelled load", b.dones_of(2, first), 1);
-    if (b.dones.size() > first) {
-      const Done& d = b.dones.back();
-      b.check(d.status == kStAborted && d.gen == gen, "cancelled load reports ABORTED",
-              (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
-      b.check(d.cycle > b.img_fall_cycle && d.cycle >= abort_cycle + 4, "record after the read and the cancel",
-              d.cycle - abort_cycle, 4);
+    if (const Done* d = b.aborted_record(2, first, gen)) {
+      b.check(d->cycle > b.img_fall_cycle && d->cycle >= abort_cycle + 4, "record after the read and the cancel",
+              d->cycle - abort_cycle, 4);
       std::printf("  cancel %d cycles after the read: record %llu cycles after the abort\n", delay,
-                  (unsigned long long)(d.cycle - abort_cycle));
+                  (unsigned long long)(d->cycle - abort_cycle));
     }
     b.check(b.img_cancel_cycle < abort_cycle, "no read in progress at the cancel");
     b.check(b.kept_state() == kept, "no slot state changed");
-    b.load(3, 1, "small_b");
-    b.check(b.run_loads(1), "next load");
-    b.check(b.dones.back().queue == 3 && b.dones.back().status == kStOk && b.dones.back().gen == gen + 1,
-            "next load commits", b.dones.back().gen, gen + 1);
-    b.check(b.img_requests == requests + 2, "one read each", b.img_requests - requests, 2);
-    b.read_constants(1, b.slots[1].active, "small_b", 60);
+    b.check(b.img_requests == requests + 1, "cancelled load read once", b.img_requests - requests, 1);
+    b.check_next_load(1, gen);
     b.check(b.drain_reads(), "next load's image readable");
   }
 }
