@@ -1159,7 +1159,7 @@ cells with the tap cells and without the fill cells.
      - 15,102
    * - ``gb_dma_ct``
      - whole, 12 % utilization
-     - cab88c4
+     - e243af0
      - 0
      - 0
      - +792.5 / +967.9
