@@ -512,26 +512,27 @@ class Bench {
     return dones_of(queue, from) != 0;
   }
 
-  // Check that a cancelled load has exactly one record, ABORTED with the slot's old generation
-  const Done* aborted_record(int queue, size_t from, uint32_t gen) {
-    check(dones_of(queue, from) == 1, "one record for the cancelled load", dones_of(queue, from), 1);
+  // Check that a cancelled load has exactly one record, ABORTED with the slot's old generation;
+  // where names the abort point in the messages
+  const Done* aborted_record(int queue, size_t from, uint32_t gen, const std::string& where = "") {
+    check(dones_of(queue, from) == 1, "one record for the cancelled load" + where, dones_of(queue, from), 1);
     if (dones.size() <= from) return nullptr;
     const Done& d = dones.back();
-    check(d.status == kStAborted && d.gen == gen, "cancelled load reports ABORTED",
+    check(d.status == kStAborted && d.gen == gen, "cancelled load reports ABORTED" + where,
           (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
     return &d;
   }
 
-  // Load small_b into the slot from queue 3 and check that it commits the next generation
-  // with one image read
-  void check_next_load(int slot, uint32_t gen) {
+  // Load small_b into the slot from queue 3, check that it commits the next generation with
+  // one image read, and queue reads of its first constants
+  void check_next_load(int slot, uint32_t gen, int constants = 60) {
     uint64_t requests = img_requests;
     load(3, slot, "small_b");
     check(run_loads(1), "next load");
     check(dones.back().queue == 3 && dones.back().status == kStOk && dones.back().gen == gen + 1,
           "next load commits", dones.back().gen, gen + 1);
     check(img_requests == requests + 1, "next load read once", img_requests - requests, 1);
-    read_constants(slot, slots[slot].active, "small_b", 60);
+    read_constants(slot, slots[slot].active, "small_b", constants);
   }
 };
 
@@ -783,33 +784,23 @@ void test_abort_running(Bench& b) {
     b.aborts[abort_cycle] = 1;
     // The record waits for the end of a cancelled read, or for the checks to stop
     b.wait_record(1, first, 4000);
-    b.check(b.dones_of(1, first) == 1, "one record for the aborted load", b.dones_of(1, first), 1);
     bool drained = b.img_cancel_cycle == abort_cycle + 1;
-    if (b.dones.size() > first) {
-      const Done& d = b.dones.back();
-      b.check(d.status == kStAborted && d.gen == gen, "running load reports ABORTED at beat " + std::to_string(beat),
-              (uint64_t(d.status) << 32) | d.gen, (uint64_t(kStAborted) << 32) | gen);
+    if (const Done* d = b.aborted_record(1, first, gen, " at beat " + std::to_string(beat))) {
       if (drained) {
-        b.check(d.cycle == b.img_fall_cycle + 3, "record three cycles after img_busy falls", d.cycle - b.img_fall_cycle,
-                3);
+        b.check(d->cycle == b.img_fall_cycle + 3, "record three cycles after img_busy falls",
+                d->cycle - b.img_fall_cycle, 3);
       } else {
-        b.check(d.cycle <= abort_cycle + 16, "record soon after an abort outside the read", d.cycle - abort_cycle, 16);
+        b.check(d->cycle <= abort_cycle + 16, "record soon after an abort outside the read", d->cycle - abort_cycle,
+                16);
       }
     }
     b.check(beat < 0 || b.img_requests == requests + 1, "aborted load's read taken before the abort",
             b.img_requests - requests, 1);
     b.check(beat < 0 || beat >= kBeats - 1 || drained, "abort during the read cancels it");
     b.check((b.slot_state(5) & 0xC) == 0, "slot free after the abort", b.slot_state(5));
-    uint64_t aborted_reads = b.img_requests - requests;
-    // Another queue's load to the same slot follows the end of the old read
-    b.load(3, 5, "small_b");
-    b.check(b.run_loads(1), "next load after the abort");
-    b.check(b.dones.back().queue == 3 && b.dones.back().status == kStOk && b.dones.back().gen == gen + 1,
-            "next load commits", b.dones.back().gen, gen + 1);
-    b.check(b.img_requests == requests + aborted_reads + 1, "aborted load reads no more, one more read",
-            b.img_requests - requests - aborted_reads, 1);
+    // Another queue's load to the same slot follows the end of the old read, which reads no more
+    b.check_next_load(5, gen, 80);
     b.check(b.dones_of(1, first) == 1, "aborted load never commits", b.dones_of(1, first), 1);
-    b.read_constants(5, b.slots[5].active, "small_b", 80);
     b.read_constants(5, active, name, 40);
     b.check(b.drain_reads(), "new and previous images readable");
   }
